@@ -88,8 +88,10 @@ Ports
    * - ``agc_valid``, ``agc_i_hist``, ``agc_q_hist``
      - out
      - 1, 64, 64
-     - AGC magnitude statistics. Not built yet. The outputs are held at zero
-       (listed in the known issues).
+     - AGC magnitude histograms of the raw input. ``agc_valid`` is high for
+       one cycle when a window ends. Both histograms are valid in that cycle
+       and hold their value until the next window ends (section AGC
+       statistics).
 
 Reset
 -----
@@ -155,7 +157,9 @@ Global registers
    * - 0x010
      - ``IRQ_RAW``
      - W1C
-     - Sticky event bits, one per source (table below).
+     - [17:0] sticky event bits, one per source (table below). When a
+       write of one meets a new event of the same source in the cycle that
+       the bit is written, the event wins and the bit stays set.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -434,6 +438,65 @@ Refused writes end with ``pslverr``. A code-loading write while
 ``CODE_STATUS[0]`` is set waits until the generator finishes (at most 1,030
 cycles), which is the one exception to the 16-cycle bound on APB accesses.
 
+AGC statistics
+^^^^^^^^^^^^^^
+
+The front end counts the magnitude levels of the raw input samples on each
+rail, before the IF wipe-off and the requantization, over windows of
+``2^W`` accepted samples. A sample with ``b`` input bits has the value
+``x = sext(fe_x[b-1:0])`` and the magnitude level ``x`` for ``x >= 0`` and
+``-x - 1`` for ``x < 0``, so the levels are 0 to ``2^(b-1) - 1`` (two
+levels at 2 bits, four at 3 bits, eight at 4 bits). Every accepted sample
+counts, including one flagged as a front-end error. Levels that the input
+width does not have count zero.
+
+A window starts with the first sample accepted after any of these: the
+front end is enabled, ``FE_CFG`` is written with a new input width,
+``AGC_CFG`` is written, or the block leaves reset. The counts of an
+unfinished window are discarded when the front end is disabled or one of
+these writes happens. When the ``2^W``-th sample of a window has been
+counted, the window's counts are copied to the ``AGC_*_HIST`` registers and
+to the ports, ``agc_valid`` pulses, ``AGC_STATUS`` counts the window,
+interrupt source 16 is raised, and the next window starts with the next
+accepted sample. A count of a whole window fits in 21 bits, so no counter
+wraps.
+
+The ports carry each level as a fraction of the window in 2^-8 units:
+``agc_i_hist[8k+7:8k] = min(255, count_k >> (W - 8))`` for I level ``k``
+(0 to 7), and the same for ``agc_q_hist``. Both ports are zero after reset
+until the first window ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x240
+     - ``AGC_CFG``
+     - RW
+     - [4:0] ``W``, log2 of the window length in input samples (8 to 20,
+       other values are refused). Reset value 16.
+   * - 0x244
+     - ``AGC_STATUS``
+     - RO
+     - [15:0] windows completed since reset (wraps at 2^16).
+   * - 0x260 to 0x27C
+     - ``AGC_I_HIST0`` to ``AGC_I_HIST7``
+     - RO
+     - [20:0] I samples at magnitude level ``k`` in the last completed
+       window.
+   * - 0x280 to 0x29C
+     - ``AGC_Q_HIST0`` to ``AGC_Q_HIST7``
+     - RO
+     - [20:0] Q samples at magnitude level ``k`` in the last completed
+       window.
+
+The sixteen count registers change together when a window ends. A set of
+reads belongs to one window when ``AGC_STATUS`` reads the same before and
+after it.
+
 Channel ownership
 ^^^^^^^^^^^^^^^^^
 
@@ -547,7 +610,10 @@ the shadow fields named by the mask to the loop engine and clears the mask.
      - RO
      - [1:0] owner, [2] commit pending, [3] last commit cancelled, [4]
        overrun, [5] active, [7:6] mode, [8] PLL lock, [9] code lock, [10]
-       cycle slip, [23:16] C/N0 in dB-Hz, [31:24] navigation symbols dropped.
+       cycle slip, [11] bit synchronization held, [12] secondary-code
+       synchronization held, [13] symbol synchronization lost since the
+       channel started (the rule is in the unit document of ``itz_sync``),
+       [23:16] C/N0 in dB-Hz, [31:24] navigation symbols dropped.
    * - +0x3C
      - ``CH_COMMIT_AT``
      - RO
@@ -609,6 +675,10 @@ Interrupt sources
      - Front-end error (strobes closer than 12 cycles)
    * - 15
      - Fine-acquisition error (candidate retired late)
+   * - 16
+     - AGC window completed
+   * - 17
+     - Symbol synchronization lost on a channel (``CH_STATUS[13]``)
 
 Records
 -------

@@ -51,6 +51,8 @@
 #define ITZ_IRQ_NAV_DROP       (1u << 13)
 #define ITZ_IRQ_FE_ERROR       (1u << 14)
 #define ITZ_IRQ_FINE_ERROR     (1u << 15)
+#define ITZ_IRQ_AGC_WINDOW     (1u << 16)
+#define ITZ_IRQ_SYNC_LOST      (1u << 17)
 
 #define ITZ_FE_CFG             0x020u
 #define ITZ_FE_CFG_BITS_SHIFT  0u
@@ -194,6 +196,15 @@
 #define ITZ_CODE_STATUS             0x224u
 #define ITZ_CODE_STATUS_GEN_BUSY    (1u << 0)
 
+/* AGC statistics */
+#define ITZ_AGC_CFG                 0x240u
+#define ITZ_AGC_CFG_WINDOW_MASK     0x1Fu
+#define ITZ_AGC_STATUS              0x244u
+#define ITZ_AGC_STATUS_COUNT_MASK   0xFFFFu
+#define ITZ_AGC_I_HIST(k)           (0x260u + 4u * (k))
+#define ITZ_AGC_Q_HIST(k)           (0x280u + 4u * (k))
+#define ITZ_AGC_HIST_MASK           0x1FFFFFu
+
 /* Channel ownership */
 #define ITZ_OWN_CLAIM_LO            0xF00u
 #define ITZ_OWN_CLAIM_HI            0xF04u
@@ -260,6 +271,9 @@
 #define ITZ_CH_STATUS_PLL_LOCK      (1u << 8)
 #define ITZ_CH_STATUS_CODE_LOCK     (1u << 9)
 #define ITZ_CH_STATUS_SLIP          (1u << 10)
+#define ITZ_CH_STATUS_BIT_SYNC      (1u << 11)
+#define ITZ_CH_STATUS_SEC_SYNC      (1u << 12)
+#define ITZ_CH_STATUS_SYNC_LOST     (1u << 13)
 #define ITZ_CH_STATUS_CN0_SHIFT     16u
 #define ITZ_CH_STATUS_CN0_MASK      (0xFFu << 16)
 #define ITZ_CH_STATUS_NAV_DROP_SHIFT 24u
