@@ -29,7 +29,7 @@ for test in "$@"; do
     if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
         -I"$rtl_root" -I"$dir" -Idv/sva -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
-        -Mdir "$out/obj" -j 4 > "$out/build.log" 2>&1; then
+        -Mdir "$out/obj" -j "${VERILATOR_JOBS:-4}" > "$out/build.log" 2>&1; then
       echo "FAIL $label: build (see $out/build.log)"
       grep -m 20 "%Error" "$out/build.log"
       fail=1

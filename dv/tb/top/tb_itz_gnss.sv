@@ -427,6 +427,9 @@ module tb_itz_gnss;
     return record;
   endfunction
 
+  `include "tests_track.svh"
+  `include "tests_e2e.svh"
+  `include "tests_obs.svh"
   `include "top_tests.svh"
 
   initial begin

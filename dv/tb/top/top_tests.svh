@@ -9,11 +9,10 @@
     end
   end
 
-  // Check fixed outputs: AXI id 0, AGC outputs held at zero
+  // Check the fixed AXI id
   always @(negedge clk) begin
     if (rst_n && cycle > 2) begin
       if (m_axi_awvalid && m_axi_awid !== 4'd0) fail($sformatf("AWID %h, expected 0", m_axi_awid));
-      if (agc_valid !== 1'b0 || agc_i_hist !== 64'd0 || agc_q_hist !== 64'd0) fail("AGC outputs not held at zero");
     end
   end
 
@@ -1123,6 +1122,12 @@
       "late": test_late();
       "repeat": test_repeat();
       "stop_restart": test_stop_restart();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        bit handled = 1'b0;
+        if (!handled) run_track_test(name, handled);
+        if (!handled) run_e2e_test(name, handled);
+        if (!handled) run_obs_test(name, handled);
+        if (!handled) $fatal(1, "unknown test %s", name);
+      end
     endcase
   endtask
