@@ -135,6 +135,8 @@
 `define ITZ_IRQ_NAV_DROP    13
 `define ITZ_IRQ_FE_ERROR    14
 `define ITZ_IRQ_FINE_ERROR  15
-`define ITZ_IRQ_W           16
+`define ITZ_IRQ_AGC_WINDOW  16
+`define ITZ_IRQ_SYNC_LOST   17
+`define ITZ_IRQ_W           18
 
 `endif

@@ -399,6 +399,8 @@ module itz_gnss #(
   assign irq_events[`ITZ_IRQ_NAV_DROP]    = nav_dropped;
   assign irq_events[`ITZ_IRQ_FE_ERROR]    = fe_error;
   assign irq_events[`ITZ_IRQ_FINE_ERROR]  = fine_error;
+  assign irq_events[`ITZ_IRQ_AGC_WINDOW]  = 1'b0;
+  assign irq_events[`ITZ_IRQ_SYNC_LOST]   = 1'b0;
 
   // ------------------------------------------------------------------
   // Register file, interrupts, ownership and record DMA

@@ -811,7 +811,7 @@ module tb_itz_host;
       a = 16'hFFFF;
       case (k)
         0: begin a = 16'h008; m = 32'h7; end
-        1: begin a = 16'h014; m = 32'hFFFF; end
+        1: begin a = 16'h014; m = 32'h3_FFFF; end
         2: begin a = 16'h020; m = 32'hF3; end
         3: begin a = 16'h024; m = '1; end
         4: begin a = 16'h030; m = 32'hF; end

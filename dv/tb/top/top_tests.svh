@@ -64,7 +64,7 @@
     reg_field_t fields[$];
     logic [31:0] patterns[2] = '{32'hA5C3_5A3C, 32'h5A3C_A5C3};
     fields.push_back('{16'h008, 32'h0000_0007});
-    fields.push_back('{16'h014, 32'h0000_FFFF});
+    fields.push_back('{16'h014, 32'h0003_FFFF});
     fields.push_back('{16'h020, 32'h0000_00F3});
     fields.push_back('{16'h024, 32'hFFFF_FFFF});
     fields.push_back('{16'h030, 32'h0000_000F});
