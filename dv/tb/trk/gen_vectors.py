@@ -23,6 +23,10 @@ def make_slots(rng):
         sec_mask = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 38)) << 62) if sec_len else 0
         sec_mask &= (1 << sec_len) - 1 if sec_len else 0
         slots[slot] = tm.Slot(chips, int(boc), sec_len, sec_mask)
+    # Give the last C/A slot a 25-chip secondary code from its own generator
+    side = np.random.default_rng(SEED + 7)
+    slots[7].sec_len = 25
+    slots[7].sec_mask = int(side.integers(0, 1 << 25))
     return slots
 
 
@@ -50,6 +54,9 @@ def make_samples(rng, count, fs, signals, slots):
         chip_pos += 0.5 * sig["rate"] / 1540.0 * t**2
         index = np.floor(chip_pos).astype(np.int64)
         code = 1 - 2 * slot.chips[np.mod(index, slot.length)]
+        if "sec" in sig:
+            sec = (sig["sec"] + index // slot.length) % slot.sec_len
+            code = code * (1 - 2 * ((slot.sec_mask >> sec) & 1))
         if slot.boc:
             code = code * np.where((chip_pos - index) < 0.5, 1, -1)
         phase = sig["doppler"] * t + 0.5 * sig["rate"] * t**2
@@ -191,6 +198,31 @@ def scenario_corr(slots):
     return sc
 
 
+def scenario_secedge(slots, samples):
+    fs = 8.184e6
+    sc = Scenario("secedge", 12, 45000)
+    widest = (255 << 8) | 192
+    # C/A code with a 25-chip secondary code, one period edge per dump
+    sc.start(20, 40, 200, 7, 1, widest, nco_terms(fs, 700.0, chip=1000, frac=0.5), sec=5)
+    # BOC code of 4,092 chips with a 25-chip secondary code, two period edges
+    sc.start(30, 41, 300, 4, 1, widest, nco_terms(fs, -1100.0, chip=4080, frac=0.25), sec=5)
+    # Period edge inside a two-period integration
+    sc.start(40, 42, 500, 7, 2, (255 << 8) | 255, nco_terms(fs, 700.0, chip=1000, frac=0.5),
+             sec=5)
+    # Check that the dumps depend on the secondary chip of each tap
+    for chan in sc.channels:
+        new, _ = tm.run_channel(chan["st"], chan["start"], sc.count, samples, slots, {})
+        old, _ = tm.run_channel(chan["st"], chan["start"], sc.count, samples, slots, {},
+                                per_tap_sec=False)
+        differ = sum(1 for a, b in zip(new, old) if a["acc"] != b["acc"])
+        print("secedge: ch %d, %d of %d dumps differ from a correlator that gives every tap the "
+              "prompt's secondary chip" % (chan["ch"], differ, len(new)))
+        if differ == 0:
+            raise SystemExit("secedge: ch %d does not depend on the secondary chip of each tap"
+                             % chan["ch"])
+    return sc
+
+
 def scenario_control(slots):
     fs = 8.184e6
     sc = Scenario("control", 12, 46000)
@@ -309,6 +341,8 @@ def main(out):
         dict(slot=4, start=3000, chip=4000.7, doppler=-2500.0, rate=300.0, amp=1.2),
         dict(slot=1, start=700, chip=10.1, doppler=500.0, rate=-100.0, amp=1.0),
         dict(slot=6, start=0, chip=1020.9, doppler=-300.0, rate=0.0, amp=1.0),
+        dict(slot=7, start=200, chip=1000.5, doppler=700.0, rate=0.0, amp=1.0, sec=5),
+        dict(slot=4, start=300, chip=4080.25, doppler=-1100.0, rate=0.0, amp=1.0, sec=5),
     ]
     samples = make_samples(rng, 180000, fs, signals, slots)
     with open(os.path.join(out, "samples.txt"), "w") as f:
@@ -316,6 +350,7 @@ def main(out):
     for build in (scenario_corr, scenario_control, scenario_overrun, scenario_fullload):
         write_scenario(out, build(slots), samples, slots)
     write_scenario(out, scenario_misc(slots, samples), samples, slots)
+    write_scenario(out, scenario_secedge(slots, samples), samples, slots)
     write_scenario(out, scenario_terrestrial(slots), samples, slots)
     print("vectors written to %s" % out)
 

@@ -943,6 +943,7 @@ module tb_itz_trk;
   initial begin
     int fd;
     int code;
+    string only;
     errors = 0;
     running = 1'b0;
     epoch_at = -1;
@@ -956,13 +957,18 @@ module tb_itz_trk;
       if (code != 4) $fatal(1, "bad slots.txt");
     end
     $fclose(fd);
-    run_scenario("corr", 0);
-    run_scenario("control", 0);
-    run_scenario("overrun", 0);
-    run_scenario("misc", 0);
-    run_scenario("terrestrial", 0);
-    run_scenario("fullload", 20000);
-    run_scenario("fullload", 0);
+    if (!$value$plusargs("test=%s", only)) only = "";
+    if (only != "") $display("[trk] running scenario %s only", only);
+    if (only == "" || only == "corr") run_scenario("corr", 0);
+    if (only == "" || only == "secedge") run_scenario("secedge", 0);
+    if (only == "" || only == "control") run_scenario("control", 0);
+    if (only == "" || only == "overrun") run_scenario("overrun", 0);
+    if (only == "" || only == "misc") run_scenario("misc", 0);
+    if (only == "" || only == "terrestrial") run_scenario("terrestrial", 0);
+    if (only == "" || only == "fullload") begin
+      run_scenario("fullload", 20000);
+      run_scenario("fullload", 0);
+    end
     $display("TEST PASSED");
     $finish;
   end
