@@ -70,8 +70,8 @@ module itz_trk_corr (
   reg         [ TAPS-1:0] e_neg_reg;
   reg                     e_last_reg;
 
-  reg         [ACC_W-1:0] acc_i_reg   [0:TAPS-1];
-  reg         [ACC_W-1:0] acc_q_reg   [0:TAPS-1];
+  reg         [ACC_W-1:0] acc_i_reg      [0:TAPS-1];
+  reg         [ACC_W-1:0] acc_q_reg      [0:TAPS-1];
 
   wire signed [      4:0] table_cos;
   wire signed [      4:0] table_sin;
@@ -114,6 +114,7 @@ module itz_trk_corr (
   wire [8:0] early_near = frac - {1'b0, early_late};
   wire [8:0] late_near = frac + {1'b0, early_late};
   wire [8:0] late_far = frac + {1'b0, very_early_late};
+  wire unused_steps = ^{early_far[6:0], early_near[6:0], late_near[6:0], late_far[6:0]};
 
   // Give each tap the secondary chip of the period its code chip lies in
   function tap_early_chip;

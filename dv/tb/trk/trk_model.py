@@ -216,9 +216,9 @@ def run_channel(st, start, end, samples, slots, updates, epoch=None, high_dynami
     """Dumps of one channel incarnation from start up to sample end.
 
     updates maps a dump index to the update that answers it. Returns the dump
-    list and the latched state at the epoch sample (or None). per_tap_sec
-    False gives every tap the prompt's secondary chip, as the correlator did
-    before each tap had its own."""
+    list and the latched state at the epoch sample (or None). With
+    per_tap_sec False every tap takes the prompt's secondary chip, which the
+    generator uses to show that a scenario depends on the per-tap rule."""
     dumps = []
     latch = None
     n = start
