@@ -373,6 +373,8 @@ module itz_gnss #(
   wire                      nav_rec_ready;
   wire [             255:0] nav_rec_data;
   wire [          NUM_CH*8-1:0] nav_drop_count;
+  wire [          NUM_CH*3-1:0] sync_status;
+  wire                      sync_lost;
 
   // Interrupt events
   wire [    `ITZ_IRQ_W-1:0] irq_events;
@@ -400,7 +402,7 @@ module itz_gnss #(
   assign irq_events[`ITZ_IRQ_FE_ERROR]    = fe_error;
   assign irq_events[`ITZ_IRQ_FINE_ERROR]  = fine_error;
   assign irq_events[`ITZ_IRQ_AGC_WINDOW]  = 1'b0;
-  assign irq_events[`ITZ_IRQ_SYNC_LOST]   = 1'b0;
+  assign irq_events[`ITZ_IRQ_SYNC_LOST]   = sync_lost;
 
   // ------------------------------------------------------------------
   // Register file, interrupts, ownership and record DMA
@@ -542,6 +544,7 @@ module itz_gnss #(
       .chan_active          (chan_active),
       .chan_status          (chan_status),
       .nav_drop_count       (nav_drop_count),
+      .sync_status          (sync_status),
       .lane_busy_count      (lane_busy_count),
       .meas_status          (meas_status),
       .epoch_count          (epoch_count),
@@ -1028,7 +1031,9 @@ module itz_gnss #(
       .rec_ready       (nav_rec_ready),
       .rec_data        (nav_rec_data),
       .drop_count      (nav_drop_count),
-      .dropped         (nav_dropped)
+      .dropped         (nav_dropped),
+      .sync_status     (sync_status),
+      .sync_lost       (sync_lost)
   );
 
   // ------------------------------------------------------------------

@@ -4,7 +4,7 @@ Symbol sync (itz_sync)
 ``itz_sync`` turns the prompt sums of channels in track or hold mode into
 soft navigation symbols and writes them as navigation records. A prompt
 enters an 8-entry event FIFO and one sequencer handles it in 6 cycles: it
-reads the channel's sync state (one ``itz_ram_1rw`` word of 674 bits),
+reads the channel's sync state (one ``itz_ram_1rw`` word of 677 bits),
 updates bit or secondary-code sync and the running bit sum, and writes the
 state back. A second RAM (``itz_ram_1r1w``, 64 x 107 bits) holds the
 secondary code of each channel's slot. Completed symbols are collected eight to a group. Each channel
@@ -36,6 +36,9 @@ Configuration (cfg_sync)
      - Secondary-code sync enable.
    * - [25:19]
      - Largest number of sign mismatches for a secondary-code match.
+   * - [28:26]
+     - Secondary-code loss count: lock is dropped after this many
+       consecutive symbols that do not match. 0 disables the check.
 
 Bit synchronization
 -------------------
@@ -57,6 +60,18 @@ the sum gives a soft symbol ``sat16(sum >>> h)``, its start sample is the
 boundary sample at the previous edge, and symbols are numbered from 0 for
 the first complete bit after sync. The histogram is not cleared until the
 channel stops.
+
+The histogram keeps counting after sync, so the declared edge is checked
+with every sign change. While bit sync holds, a count that reaches 63 halves
+every count (rounded down), together with the leader and runner-up values,
+so old evidence fades and a moved edge is found within a bounded time. Bit
+sync is lost when the leader is at another position than the declared edge
+and exceeds the count at the edge by at least the configured lead. This
+applies to edges from a handover as well, and a lead of 0 disables the
+check. On a loss the partial bit sum is dropped, and the ordinary decision
+above declares the new edge as soon as the leader exceeds the runner-up by
+the lead, normally on the next prompt. Symbol numbers go on from the last
+symbol before the loss.
 
 Secondary-code synchronization
 ------------------------------
@@ -84,13 +99,50 @@ within ``S`` prompts. After lock each prompt I is multiplied by its chip
 (-1 for mask bit 1) before it is summed, and a symbol ends with the prompt
 of index ``S - 1``.
 
+After lock the history and the reference are compared again at the end of
+every symbol, where ``H`` holds exactly the prompts of that symbol. A symbol
+disagrees when its mismatch count lies above the limit and below ``S``
+minus the limit. The lock is lost after ``n`` consecutive disagreeing
+symbols, where ``n`` is the loss count of ``cfg_sync`` (1 to 7), and the
+hypothesis search then continues from the current index with the history it
+has, so a new lock can come within ``S`` prompts. The symbol that completes
+the count is still delivered.
+
+Sync status and loss events
+---------------------------
+
+The unit keeps three flags per channel in flops, updated at the end of each
+prompt's job and cleared when the channel's stop is processed. They are
+read through ``CH_STATUS`` bits 11 to 13.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sync_status`` bit
+     - ``CH_STATUS`` bit
+     - Set while
+   * - ``3c``
+     - 11
+     - bit sync holds on a channel without secondary code
+   * - ``3c + 1``
+     - 12
+     - secondary-code lock holds
+   * - ``3c + 2``
+     - 13
+     - a bit-sync or secondary-code loss occurred since the channel started
+
+``sync_lost`` pulses for one cycle for every loss, on any channel, and
+drives interrupt source 17. A loss closes the channel's partial group as a
+stop does (below), because the symbols after the new edge do not follow on
+from the group's start sample.
+
 Navigation records and FIFOs
 ----------------------------
 
 A record is written when a group has 8 symbols, in the navigation record
 format of the interface specification. When a channel stops, its partial
 group is closed with the symbols it has (1 to 7) and its sync state is
-cleared. A channel's FIFO holds 32 symbols, 4 groups. While ``rec_ready``
+cleared. Symbol slots beyond the count of a closed group are zero. A channel's FIFO holds 32 symbols, 4 groups. While ``rec_ready``
 is low, records wait and groups fill. A symbol that completes while the
 channel's four groups are full is dropped: ``drop_count`` of the channel
 increments (saturating at 255) and ``dropped`` pulses for one cycle. The
@@ -100,6 +152,29 @@ The sequencer must never find the event FIFO full. At most one prompt
 arrives per loop-engine job and a job lasts at least 6 cycles, which the
 FIFO depth covers for bursts of null-answered transition dumps. An
 assertion checks it.
+
+Reads before the first write
+----------------------------
+
+The RAMs are not reset, and each read that can meet a never-written row is
+guarded by reset flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Guard
+   * - State
+     - A channel's ``written`` flag is set by its first state write. The
+       sequencer loads an all-zero state instead of the read data while the
+       flag is clear.
+   * - Mask
+     - The loaded mask and length are forced to zero unless the channel's
+       entry is valid for the prompt's slot. The valid flags are reset and are
+       set only by a completed fetch.
+   * - Symbol and header
+     - Read only for a group that was written, because the group count of
+       the channel is reset.
 
 Verification
 ------------
@@ -131,13 +206,24 @@ edge flag, order and numbering.
    * - two channels interleaved, one on slot 12 (25 chips), one on slot 21
        (NH20 code, 20 chips), 700 prompts each
      - 26 and 32 symbols, none missing, each slot read through client 9
+   * - bit edge moved from period 7 to period 16 at period 416 of a
+       2,000-period run, 1 ms prompts, lead 6
+     - one ``sync_lost`` pulse, status 101 (bit sync held, loss seen), at
+       least 25 symbols on the new edge, symbols of both edges equal to the
+       sums of their prompts, numbering without gaps, status 000 after the
+       stop
+   * - secondary code of 25 chips slips by 7 chips after 300 prompts, loss
+       count 2
+     - one ``sync_lost`` pulse, status 110, at least 18 symbols on the new
+       code phase, status 000 after the stop
    * - reset in the middle of traffic, a prompt in the first cycle after it
      - outputs idle in reset, 24 symbols on a new channel, none missing
 
 Apart from the two secondary-coded channels, the tests run one channel at a
-time. Noise that flips prompt signs between edges, a wrong bit-sync
-decision, data bits on a secondary-coded channel and a slot change during a
-track run are not tested.
+time. The last run gave 40 symbols on the moved edge and 24 after the
+secondary slip. Noise that flips prompt signs between edges, a false loss at
+low signal level, data bits on a secondary-coded channel and a slot change
+during a track run are not tested.
 
 Known limits
 ^^^^^^^^^^^^
@@ -145,5 +231,8 @@ Known limits
 - The prompts of a channel before its secondary code arrives (normally
   only the first one) take the bit-sync path and are lost to secondary
   sync.
-- Bit sync and secondary lock are never re-checked after they are declared.
+- A moved bit edge is found only after the count at the new edge passes
+  the count at the old edge by the lead. Because the counts are halved at
+  63, this takes at most about 69 data transitions (about 138 bits at random
+  data) with a lead of 6.
 - ``chan_status`` is not used.

@@ -139,6 +139,7 @@ module itz_host #(
     input wire [`ITZ_NUM_CH-1:0] chan_active,
     input wire [`ITZ_NUM_CH*16-1:0] chan_status,
     input wire [`ITZ_NUM_CH*8-1:0] nav_drop_count,
+    input wire [`ITZ_NUM_CH*3-1:0] sync_status,
     input wire [31:0] lane_busy_count,
     input wire [7:0] meas_status,
     input wire [31:0] epoch_count,
@@ -805,7 +806,8 @@ module itz_host #(
       .stop_reason          (stop_reason),
       .chan_active          (chan_active),
       .chan_status          (chan_status),
-      .nav_drop_count       (nav_drop_count)
+      .nav_drop_count       (nav_drop_count),
+      .sync_status          (sync_status)
   );
 
   // Channel ownership

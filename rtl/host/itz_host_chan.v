@@ -51,7 +51,8 @@ module itz_host_chan #(
     input  wire [               1:0] stop_reason,
     input  wire [   `ITZ_NUM_CH-1:0] chan_active,
     input  wire [`ITZ_NUM_CH*16-1:0] chan_status,
-    input  wire [ `ITZ_NUM_CH*8-1:0] nav_drop_count
+    input  wire [ `ITZ_NUM_CH*8-1:0] nav_drop_count,
+    input  wire [ `ITZ_NUM_CH*3-1:0] sync_status
 );
 
   localparam integer NUM_CH = `ITZ_NUM_CH;
@@ -213,7 +214,8 @@ module itz_host_chan #(
   wire [31:0] status_word = {
     nav_drop_count[access_ch*8+:8],
     loop_status[15:8],
-    5'd0,
+    2'd0,
+    sync_status[access_ch*3+:3],
     loop_status[5],
     loop_status[4],
     loop_status[3],

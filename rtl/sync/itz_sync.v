@@ -30,7 +30,9 @@ module itz_sync (
     input wire rec_ready,
     output wire [255:0] rec_data,
     output wire [`ITZ_NUM_CH*8-1:0] drop_count,
-    output wire dropped
+    output wire dropped,
+    output wire [`ITZ_NUM_CH*3-1:0] sync_status,
+    output wire sync_lost
 );
 
 
@@ -64,7 +66,8 @@ module itz_sync (
   localparam integer F_SEC_SEEN = 659;
   localparam integer F_SEC_LOCKED = 666;
   localparam integer F_SEC_INDEX = 667;
-  localparam integer STATE_W = 674;
+  localparam integer F_SEC_BAD = 674;
+  localparam integer STATE_W = 677;
 
   // Group header fields
   localparam integer HDR_W = 85;
@@ -94,6 +97,7 @@ module itz_sync (
   wire [3:0] cfg_shift = cfg_sync[11:8];
   wire cfg_sec_enable = cfg_sync[18];
   wire [6:0] cfg_sec_mismatch = cfg_sync[25:19];
+  wire [2:0] cfg_sec_loss = cfg_sync[28:26];
 
   // Input event queue
   // Prompts have no backpressure. The queue absorbs the bursts of transition dumps that the loop
@@ -179,6 +183,8 @@ module itz_sync (
   reg [SW-1:0] push_start_reg;
   reg [31:0] push_number_reg;
   reg push_fine_reg;
+  reg check_reg;
+  reg lost_reg;
 
   // State RAM
   wire st_en = (state_reg == S_READ) || (state_reg == S_WRITE) || (state_reg == S_FLUSH);
@@ -269,6 +275,7 @@ module itz_sync (
   wire [6:0] st_sec_seen = st_reg[F_SEC_SEEN+:7];
   wire st_sec_locked = st_reg[F_SEC_LOCKED];
   wire [6:0] st_sec_index = st_reg[F_SEC_INDEX+:7];
+  wire [2:0] st_sec_bad = st_reg[F_SEC_BAD+:3];
 
   // Boundary position and bit-edge arithmetic
   wire sec_mode = cfg_sec_enable && sec_valid_reg && (sec_len_reg != 7'd0);
@@ -277,10 +284,47 @@ module itz_sync (
   wire [5:0] edge_sum = {1'b0, pos_next} + {1'b0, ev_edge};
   wire [4:0] edge_from_bitsync = (edge_sum >= 6'd20) ? edge_sum[4:0] - 5'd20 : edge_sum[4:0];
   wire sign_now = ev_i[AW-1];
-  wire count_change = !st_locked && st_have_prev && (sign_now != st_prev_sign) &&
+  wire count_change = st_have_prev && (sign_now != st_prev_sign) &&
       (!cfg_locked_only || ev_locked) && !sec_mode;
   wire [5:0] hist_old = st_reg[F_HIST+6*st_period+:6];
   wire [5:0] hist_new = (hist_old == 6'd63) ? hist_old : hist_old + 6'd1;
+
+  // Count the sign change, and halve every count when one reaches 63 while bit sync holds
+  wire age = st_locked && (hist_new == 6'd63);
+  reg [119:0] hist_next;
+  reg [5:0] top_next;
+  reg [4:0] top_pos_next;
+  reg [5:0] second_next;
+  integer hp;
+
+  always @(*) begin
+    hist_next = st_reg[F_HIST+:120];
+    hist_next[6*st_period+:6] = hist_new;
+    top_next = st_top;
+    top_pos_next = st_top_pos;
+    second_next = st_second;
+    if (st_top_pos == st_period) begin
+      top_next = hist_new;
+    end else if (hist_new > st_top) begin
+      top_next = hist_new;
+      top_pos_next = st_period;
+      second_next = st_top;
+    end else if (hist_new > st_second) begin
+      second_next = hist_new;
+    end
+    if (age) begin
+      for (hp = 0; hp < 20; hp = hp + 1) begin
+        hist_next[6*hp+:6] = {1'b0, hist_next[6*hp+1+:5]};
+      end
+      top_next = {1'b0, top_next[5:1]};
+      second_next = {1'b0, second_next[5:1]};
+    end
+  end
+
+  // Drop bit sync when another boundary leads the declared edge by the lead
+  wire [5:0] edge_count = st_reg[F_HIST+6*st_edge+:6];
+  wire bit_lost = st_locked && !sec_mode && (cfg_lead != 6'd0) && (st_top_pos != st_edge) &&
+      ({1'b0, st_top} >= {1'b0, edge_count} + {1'b0, cfg_lead});
 
   // Secondary code mode and matching
   wire [SEC-1:0] len_mask = ({SEC{1'b1}} >> (7'd100 - sec_len_reg));
@@ -317,8 +361,12 @@ module itz_sync (
   reg [6:0] match_index_reg;
   reg match_full_reg;
   wire [6:0] mismatches = popcount100(match_hist_reg ^ match_ref_reg);
-  wire sec_match = match_full_reg && ((mismatches <= cfg_sec_mismatch) ||
-                                      (mismatches >= sec_len_reg - cfg_sec_mismatch));
+  wire sec_agree = (mismatches <= cfg_sec_mismatch) || (mismatches >= sec_len_reg - cfg_sec_mismatch);
+  wire sec_match = match_full_reg && sec_agree;
+
+  // Drop secondary lock after the configured number of symbols in a row that disagree
+  wire [2:0] sec_bad_next = sec_agree ? 3'd0 : (st_sec_bad == 3'd7) ? 3'd7 : st_sec_bad + 3'd1;
+  wire sec_lost = check_reg && !sec_agree && (cfg_sec_loss != 3'd0) && (sec_bad_next >= cfg_sec_loss);
   wire sec_chip = sec_mask_reg[index_step1];
 
   // Soft symbol of a completed bit
@@ -332,6 +380,8 @@ module itz_sync (
   wire [2:0] ch_part = part_reg[3*ch_reg+:3];
   wire [1:0] ch_wr_slot = wr_slot_reg[2*ch_reg+:2];
   wire fifo_full = (ch_groups == 3'd4);
+  wire push_ok = push_reg && !fifo_full;
+  wire [3:0] part_count = {1'b0, ch_part} + {3'd0, push_ok};
 
   // Stop requests
   reg stop_found;
@@ -339,6 +389,7 @@ module itz_sync (
   integer cs;
   integer cr;
   integer cm;
+  integer cg;
 
   always @(*) begin
     stop_found = 1'b0;
@@ -352,21 +403,26 @@ module itz_sync (
   end
 
   // Group write decode
+  // A loss closes the partial group like a stop, because symbols after the new edge do not
+  // follow on from the group's start sample.
+  wire full_seal = (state_reg == S_WRITE) && push_ok && (ch_part == 3'd7);
+  wire loss_seal = (state_reg == S_WRITE) && lost_reg && (part_count != 4'd0);
+  wire [3:0] seal_count = (state_reg == S_FLUSH) ? {1'b0, ch_part} : part_count;
+
   always @(*) begin
-    grp_wr_en   = 1'b0;
+    grp_wr_en = 1'b0;
     grp_wr_addr = {ch_reg, ch_wr_slot};
-    grp_wr_syms = 128'd0;
-    grp_wr_hdr  = {HDR_W{1'b0}};
-    if (state_reg == S_WRITE && push_reg && !fifo_full && ch_part == 3'd7) begin
-      grp_wr_en   = 1'b1;
-      grp_wr_syms = {push_value_reg, st_reg[F_PART+:112]};
-      grp_wr_hdr  = {4'd8, st_reg[F_GRP_FINE], st_reg[F_GRP_START+:SW], st_reg[F_GRP_NUMBER+:32]};
-    end else if (state_reg == S_FLUSH && ch_part != 3'd0) begin
+    grp_wr_syms = {push_value_reg, st_reg[F_PART+:112]};
+    grp_wr_hdr = {
+      seal_count, st_reg[F_GRP_FINE], st_reg[F_GRP_START+:SW], st_reg[F_GRP_NUMBER+:32]
+    };
+    if (full_seal || loss_seal || (state_reg == S_FLUSH && ch_part != 3'd0)) begin
       grp_wr_en = 1'b1;
-      grp_wr_syms = {16'd0, st_reg[F_PART+:112]};
-      grp_wr_hdr = {
-        1'b0, ch_part, st_reg[F_GRP_FINE], st_reg[F_GRP_START+:SW], st_reg[F_GRP_NUMBER+:32]
-      };
+    end
+    for (cg = 0; cg < 8; cg = cg + 1) begin
+      if (cg >= seal_count) begin
+        grp_wr_syms[16*cg+:16] = 16'd0;
+      end
     end
   end
 
@@ -378,10 +434,14 @@ module itz_sync (
       stop_job_reg  <= 1'b0;
       push_reg      <= 1'b0;
       sec_valid_reg <= 1'b0;
+      check_reg     <= 1'b0;
+      lost_reg      <= 1'b0;
     end else begin
       case (state_reg)
         S_IDLE: begin
-          push_reg <= 1'b0;
+          push_reg  <= 1'b0;
+          check_reg <= 1'b0;
+          lost_reg  <= 1'b0;
           if (ev_valid) begin
             ch_reg       <= ev_ch;
             stop_job_reg <= 1'b0;
@@ -400,10 +460,11 @@ module itz_sync (
         end
 
         S_LOAD: begin
-          st_reg       <= written_reg[ch_reg] ? st_rd_data : {STATE_W{1'b0}};
-          sec_mask_reg <= mask_rd_data[SEC-1:0];
-          sec_len_reg  <= (mask_rd_data[SEC+:7] > 7'd100) ? 7'd100 : mask_rd_data[SEC+:7];
-          state_reg    <= stop_job_reg ? S_FLUSH : S_SYMBOL;
+          st_reg <= written_reg[ch_reg] ? st_rd_data : {STATE_W{1'b0}};
+          sec_mask_reg <= sec_valid_reg ? mask_rd_data[SEC-1:0] : {SEC{1'b0}};
+          sec_len_reg  <= !sec_valid_reg ? 7'd0 :
+              (mask_rd_data[SEC+:7] > 7'd100) ? 7'd100 : mask_rd_data[SEC+:7];
+          state_reg <= stop_job_reg ? S_FLUSH : S_SYMBOL;
         end
 
         // Advance sync state and accumulate the bit
@@ -423,17 +484,12 @@ module itz_sync (
             st_reg[F_SEC_SEEN+:7] <= 7'd0;
             st_reg[F_SEC_LOCKED]  <= 1'b0;
           end
+          check_reg <= sec_mode && st_sec_locked && (index_step1 == sec_len_reg - 7'd1);
           if (count_change) begin
-            st_reg[F_HIST+6*st_period+:6] <= hist_new;
-            if (st_top_pos == st_period) begin
-              st_reg[F_TOP+:6] <= hist_new;
-            end else if (hist_new > st_top) begin
-              st_reg[F_TOP+:6]     <= hist_new;
-              st_reg[F_TOP_POS+:5] <= st_period;
-              st_reg[F_SECOND+:6]  <= st_top;
-            end else if (hist_new > st_second) begin
-              st_reg[F_SECOND+:6] <= hist_new;
-            end
+            st_reg[F_HIST+:120]  <= hist_next;
+            st_reg[F_TOP+:6]     <= top_next;
+            st_reg[F_TOP_POS+:5] <= top_pos_next;
+            st_reg[F_SECOND+:6]  <= second_next;
           end
           push_reg <= 1'b0;
           if (ev_bitsync && !sec_mode) begin
@@ -473,6 +529,21 @@ module itz_sync (
             st_reg[F_ACCUM]   <= (st_top_pos == pos_reg);
             st_reg[F_SUM+:34] <= 34'sd0;
             st_reg[F_BIT_START+:SW] <= ev_sample;
+          end
+          if (bit_lost) begin
+            st_reg[F_LOCKED]  <= 1'b0;
+            st_reg[F_ACCUM]   <= 1'b0;
+            st_reg[F_SUM+:34] <= 34'sd0;
+            lost_reg          <= 1'b1;
+          end
+          if (check_reg) begin
+            st_reg[F_SEC_BAD+:3] <= sec_lost ? 3'd0 : sec_bad_next;
+          end
+          if (sec_lost) begin
+            st_reg[F_SEC_LOCKED] <= 1'b0;
+            st_reg[F_ACCUM]      <= 1'b0;
+            st_reg[F_SUM+:34]    <= 34'sd0;
+            lost_reg             <= 1'b1;
           end
           if (sec_mode && !st_sec_locked) begin
             if (sec_match) begin
@@ -598,7 +669,7 @@ module itz_sync (
   wire rec_take = rec_valid && rec_ready;
 
   // Group counts, slots, partial counts, drops and stop requests
-  wire seal = (state_reg == S_WRITE) && push_reg && !fifo_full && (ch_part == 3'd7);
+  wire seal = full_seal || loss_seal;
   wire flush_seal = (state_reg == S_FLUSH) && (ch_part != 3'd0);
   wire drop = (state_reg == S_WRITE) && push_reg && fifo_full;
 
@@ -620,7 +691,7 @@ module itz_sync (
         groups_next[3*ch_reg+:3] = groups_next[3*ch_reg+:3] + 3'd1;
         wr_slot_reg[2*ch_reg+:2] <= ch_wr_slot + 2'd1;
         part_reg[3*ch_reg+:3]    <= 3'd0;
-      end else if ((state_reg == S_WRITE) && push_reg && !fifo_full) begin
+      end else if ((state_reg == S_WRITE) && push_ok) begin
         part_reg[3*ch_reg+:3] <= ch_part + 3'd1;
       end
       if (drop && drop_reg[8*ch_reg+:8] != 8'hFF) begin
@@ -642,6 +713,43 @@ module itz_sync (
       end
     end
   end
+
+  // Sync status of each channel, cleared when the channel stops
+  reg [NCH-1:0] bit_held_reg;
+  reg [NCH-1:0] sec_held_reg;
+  reg [NCH-1:0] lost_seen_reg;
+  reg lost_pulse_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bit_held_reg   <= {NCH{1'b0}};
+      sec_held_reg   <= {NCH{1'b0}};
+      lost_seen_reg  <= {NCH{1'b0}};
+      lost_pulse_reg <= 1'b0;
+    end else begin
+      lost_pulse_reg <= (state_reg == S_WRITE) && lost_reg;
+      if (state_reg == S_WRITE) begin
+        bit_held_reg[ch_reg] <= st_locked && !sec_mode;
+        sec_held_reg[ch_reg] <= st_sec_locked && sec_mode;
+        if (lost_reg) begin
+          lost_seen_reg[ch_reg] <= 1'b1;
+        end
+      end else if (state_reg == S_FLUSH) begin
+        bit_held_reg[ch_reg]  <= 1'b0;
+        sec_held_reg[ch_reg]  <= 1'b0;
+        lost_seen_reg[ch_reg] <= 1'b0;
+      end
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < NCH; gs = gs + 1) begin : g_status
+      assign sync_status[3*gs+:3] = {lost_seen_reg[gs], sec_held_reg[gs], bit_held_reg[gs]};
+    end
+  endgenerate
+
+  assign sync_lost = lost_pulse_reg;
 
   // Lowest channel waiting for its secondary code
   always @(*) begin
@@ -715,6 +823,6 @@ module itz_sync (
   assign drop_count = drop_reg;
   assign dropped    = dropped_reg;
 
-  wire unused_inputs = ^{chan_status, ev_level, ev_in_ready, unused_q, ev_data[0], cfg_sync[31:26], cfg_sync[17:12], cfg_sync[7]};
+  wire unused_inputs = ^{chan_status, ev_level, ev_in_ready, unused_q, ev_data[0], cfg_sync[31:29], cfg_sync[17:12], cfg_sync[7]};
 
 endmodule

@@ -40,6 +40,8 @@ module tb_itz_sync;
   logic [255:0] rec_data;
   logic [48*8-1:0] drop_count;
   logic dropped;
+  logic [48*3-1:0] sync_status;
+  logic sync_lost;
 
   itz_sync dut (.*);
 
@@ -59,6 +61,10 @@ module tb_itz_sync;
   int span[int];
   int gaps[int];
   int dropped_pulses = 0;
+  int lost_pulses = 0;
+  int resync[int];
+  bit new_grid[int][longint];
+  int new_grid_symbols[int];
   int shift = 2;
 
   function automatic int sat16(input longint v);
@@ -70,6 +76,7 @@ module tb_itz_sync;
   // Check every record against the expected symbols
   always @(posedge clk) begin
     if (rst_n && dropped) dropped_pulses++;
+    if (rst_n && sync_lost) lost_pulses++;
     if (rst_n && rec_valid && rec_ready) begin
       int ch, n, fine;
       longint start;
@@ -91,7 +98,15 @@ module tb_itz_sync;
         if (value != expected[ch][s])
           $fatal(1, "channel %0d symbol at %0d is %0d expected %0d", ch, s, value, expected[ch][s]);
       end
-      if (next_start.exists(ch)) begin
+      for (int k = 0; k < n; k++) begin
+        if (new_grid[ch].exists(start + longint'(k) * span[ch] * PERIOD)) new_grid_symbols[ch]++;
+      end
+      if (next_start.exists(ch) && resync.exists(ch)) begin
+        // Numbering goes on across a resynchronization, whatever the sample gap
+        if (start < next_start[ch]) $fatal(1, "channel %0d record out of order", ch);
+        if (number != next_number[ch])
+          $fatal(1, "channel %0d symbol number %0d after %0d", ch, number, next_number[ch] - 1);
+      end else if (next_start.exists(ch)) begin
         if (start < next_start[ch]) $fatal(1, "channel %0d record out of order", ch);
         if (number - next_number[ch] != (start - next_start[ch]) / (span[ch] * PERIOD))
           $fatal(1, "channel %0d symbol number %0d does not follow the sample gap", ch, number);
@@ -185,11 +200,48 @@ module tb_itz_sync;
     end
   endtask
 
+  // Bit edge that moves while tracking: the prompts up to period move_at follow edge first_edge
+  // and later ones follow edge second_edge. Symbols of both grids are expected, because the
+  // old edge goes on until the loss is found.
+  task automatic run_moved_edge(input int ch, input int first_edge, input int second_edge, input int move_at,
+                                input int last);
+    int value[int];
+    span[ch] = 20;
+    resync[ch] = 1;
+    for (int p = 1; p <= last; p++) begin
+      int q;
+      int b;
+      int edge_at;
+      q = p - 1;
+      edge_at = (q < move_at) ? first_edge : second_edge;
+      b = (q - edge_at + 2000) / 20 - 100 + ((q < move_at) ? 0 : 100000);
+      if (!data_bits[ch].exists(b)) data_bits[ch][b] = (noise(1000) >= 0) ? 1 : -1;
+      value[p] = data_bits[ch][b] * AMP + noise(AMP / 3);
+    end
+    for (int s = 0; s + 20 <= last; s++) begin
+      longint sum;
+      bit old_grid;
+      bit moved_grid;
+      old_grid = ((s - first_edge) % 20 + 20) % 20 == 0;
+      moved_grid = (((s - second_edge) % 20 + 20) % 20 == 0) && s >= move_at;
+      if (!old_grid && !moved_grid) continue;
+      sum = 0;
+      for (int p = s + 1; p <= s + 20; p++) sum += value[p];
+      expected[ch][longint'(s) * PERIOD] = sat16(sum >>> shift);
+      if (moved_grid) new_grid[ch][longint'(s) * PERIOD] = 1;
+    end
+    for (int p = 1; p <= last; p++) send_prompt(ch, longint'(p) * PERIOD, value[p], 1, 1'b0, 0);
+  endtask
+
   // Secondary-coded channel: one symbol per secondary period
   longint sec_sum[int];
   int sec_index[int];
   int sec_prompts[int];
   longint sec_start[int];
+  int shadow_index[int];
+  longint shadow_sum[int];
+  longint shadow_start[int];
+  longint jump_sample[int];
 
   task automatic start_secondary(input int ch, input int slot, input int first_index);
     chan_slot[ch] = slot;
@@ -197,6 +249,9 @@ module tb_itz_sync;
     sec_index[ch] = first_index;
     sec_prompts[ch] = 0;
     sec_start[ch] = 0;
+    shadow_index[ch] = first_index;
+    shadow_sum[ch] = 0;
+    shadow_start[ch] = 0;
     span[ch] = code_len(slot);
     fine_flag[ch] = 0;
   endtask
@@ -212,13 +267,36 @@ module tb_itz_sync;
       sec_sum[ch] = 0;
       sec_start[ch] = longint'(sec_prompts[ch]) * PERIOD;
     end
+    // Follow the index held before a jump as well, since the unit keeps it until it finds the loss
+    if (shadow_index[ch] == 0) begin
+      shadow_sum[ch] = 0;
+      shadow_start[ch] = longint'(sec_prompts[ch]) * PERIOD;
+    end
+    shadow_sum[ch] += code_chip(chan_slot[ch], shadow_index[ch]) * value;
     sec_prompts[ch]++;
     sec_sum[ch] += chip * value;
-    if (sec_index[ch] == len - 1 && sec_prompts[ch] >= len)
+    if (sec_index[ch] == len - 1 && sec_prompts[ch] >= len && sec_start[ch] >= 0) begin
       expected[ch][sec_start[ch]] = sat16(sec_sum[ch] >>> shift);
+      if (jump_sample.exists(ch) && sec_start[ch] >= jump_sample[ch]) new_grid[ch][sec_start[ch]] = 1;
+    end
+    if (shadow_index[ch] == len - 1 && sec_prompts[ch] >= len)
+      expected[ch][shadow_start[ch]] = sat16(shadow_sum[ch] >>> shift);
     send_prompt(ch, longint'(sec_prompts[ch]) * PERIOD, value, 1, 1'b0, 0);
     sec_index[ch] = (sec_index[ch] + 1) % len;
+    shadow_index[ch] = (shadow_index[ch] + 1) % len;
   endtask
+
+  // Slip the secondary code of the signal by a number of chips
+  task automatic jump_secondary(input int ch, input int chips);
+    sec_index[ch] = (sec_index[ch] + chips) % code_len(chan_slot[ch]);
+    jump_sample[ch] = longint'(sec_prompts[ch]) * PERIOD;
+    sec_start[ch] = -1;
+    resync[ch] = 1;
+  endtask
+
+  function automatic bit [2:0] status_of(input int ch);
+    return sync_status[3*ch+:3];
+  endfunction
 
   task automatic pulse_stop(input int ch);
     @(negedge clk);
@@ -234,7 +312,7 @@ module tb_itz_sync;
   endtask
 
   initial begin
-    cfg_sync = (7'd3 << 19) | (6'd12 << 12) | (4'(shift) << 8) | 6'd6;
+    cfg_sync = (3'd2 << 26) | (7'd3 << 19) | (6'd12 << 12) | (4'(shift) << 8) | 6'd6;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -268,6 +346,22 @@ module tb_itz_sync;
     if (symbols[4] != 18 || records[4] != 3) $fatal(1, "flush of channel 4: %0d symbols", symbols[4]);
     if (symbols[3] != next_number[3]) $fatal(1, "channel 3 flush incomplete");
     $display("[tb] flush: channel 4 partial record of 2 symbols, channel 3 ends at symbol %0d", symbols[3]);
+
+    $display("[tb] moved edge: channel 13 locks on edge 7, the edge moves to period 16 at period 416");
+    fine_flag[13] = 0;
+    lost_pulses = 0;
+    run_moved_edge(13, 7, 16, 416, 2000);
+    drain();
+    $display("[tb] moved edge: %0d loss pulses, status %b, %0d symbols, %0d on the new edge", lost_pulses,
+             status_of(13), symbols[13], new_grid_symbols[13]);
+    if (new_grid_symbols[13] < 25)
+      $fatal(1, "channel 13 delivered %0d symbols on the moved edge, expected at least 25", new_grid_symbols[13]);
+    if (lost_pulses != 1) $fatal(1, "%0d sync loss pulses, expected 1", lost_pulses);
+    if (status_of(13) != 3'b101) $fatal(1, "channel 13 status %b, expected bit sync held and loss seen", status_of(13));
+    pulse_stop(13);
+    drain();
+    if (status_of(13) != 3'b000) $fatal(1, "channel 13 status %b after the stop", status_of(13));
+    if (gaps[13] != 0) $fatal(1, "symbols missing on channel 13");
 
     $display("[tb] ring full: channel 5 with rec_ready low");
     fine_flag[5] = 1;
@@ -312,6 +406,25 @@ module tb_itz_sync;
     if (symbols[11] < 22 || gaps[11] != 0) $fatal(1, "channel 11 symbols %0d gaps %0d", symbols[11], gaps[11]);
     if (symbols[12] < 30 || gaps[12] != 0) $fatal(1, "channel 12 symbols %0d gaps %0d", symbols[12], gaps[12]);
     if (fetches[21] == 0) $fatal(1, "slot 21 code never read");
+    if (lost_pulses != 1) $fatal(1, "%0d sync loss pulses on clean secondary channels", lost_pulses - 1);
+
+    $display("[tb] secondary slip: channel 14 on slot 12 locks, then its code slips by 7 chips");
+    start_secondary(14, 12, 20);
+    repeat (300) step_secondary(14);
+    if (status_of(14) != 3'b010) $fatal(1, "channel 14 status %b before the slip", status_of(14));
+    jump_secondary(14, 7);
+    repeat (700) step_secondary(14);
+    drain();
+    $display("[tb] secondary slip: %0d loss pulses, status %b, %0d symbols, %0d after the slip", lost_pulses - 1,
+             status_of(14), symbols[14], new_grid_symbols[14]);
+    if (new_grid_symbols[14] < 18)
+      $fatal(1, "channel 14 delivered %0d symbols after the slip, expected at least 18", new_grid_symbols[14]);
+    if (lost_pulses != 2) $fatal(1, "%0d sync loss pulses in total, expected 2", lost_pulses);
+    if (status_of(14) != 3'b110) $fatal(1, "channel 14 status %b, expected secondary sync held and loss seen",
+                                         status_of(14));
+    pulse_stop(14);
+    drain();
+    if (status_of(14) != 3'b000) $fatal(1, "channel 14 status %b after the stop", status_of(14));
 
     $display("[tb] reset: in the middle of channel 9 traffic");
     cfg_sync = cfg_sync & ~(32'd1 << 18);
