@@ -23,12 +23,38 @@ Storage
    * - Secondary code chips
      - ``itz_ram_1r1w`` 64 x 100
      - One row per slot, chip ``k`` in bit ``k``.
-   * - Length, subcarrier flag, secondary length
-     - Flops, 64 x 21 bits
+   * - Length, subcarrier flag, secondary length, secondary row written
+     - Flops, 64 x 22 bits
      - Reset to zero.
 
 The RAMs are not reset. After a reset every slot has length zero and must be
 loaded again before it is read, although the chips stay in the RAM.
+
+Reads that can meet never-written RAM contents are guarded as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Guard or reason
+   * - Window of a slot of length zero
+     - The window is answered as zero chips, so a slot that was never loaded
+       since reset gives a defined answer.
+   * - Secondary row
+     - A flag per slot, reset to zero, is set by the row's first write. Until
+       then the read service answers zeros and a write merges its piece into
+       zeros, so pieces that are never written read as zero.
+   * - Words past the chips of a window
+     - The third word and word 0 of a request are read whether they are
+       needed or not. The window assembly discards every bit at or above the
+       slot length, so their contents never reach the answer.
+   * - Other half of a chip word in a data write
+     - Written back unchanged. It is either loaded by its own write or lies
+       at or above the slot length.
+
+Chips below the length that were never written are answered as the RAM
+holds them. You must load every chip of a slot before a channel or a search
+uses it.
 
 Loading
 -------
@@ -143,8 +169,8 @@ addresses wrap inside the slot. The window is correct for every length from
 
 The response (``rd_window``, ``rd_len``, ``rd_boc``, ``rd_sec_len``,
 ``rd_sec_mask``) is valid in the ``rd_ack`` cycle and held until the next
-answer. Bits of ``rd_sec_mask`` at and above the secondary length are
-undefined.
+answer. Bits of ``rd_sec_mask`` at and above the secondary length hold
+what was written there, or zero.
 
 The worst-case latency from the first cycle of ``rd_req`` to ``rd_ack`` is
 ``5 N + 6`` cycles for ``N`` clients, that is 56 cycles for 10 clients. A
@@ -174,7 +200,9 @@ testbench computes every expected window bit by bit as chip
    * - Data loading
      - Lengths 128, 129, 256, 300, 1,000, 1,023, 2,047 and 4,092 (three
        with the subcarrier flag), data written over a generated code, secondary
-       codes of 4, 20, 25 and 100 chips.
+       codes of 4, 20, 25 and 100 chips, a 25-chip code with only its first
+       piece written and a secondary length without any mask write. All 100
+       mask bits are compared, unwritten bits against zero.
    * - Random reads
      - 10 clients, 400 reads each with random gaps, start chips biased to
        the wrap region, while slot 63 is loaded and refused writes arrive.
@@ -188,6 +216,9 @@ testbench computes every expected window bit by bit as chip
    * - Reset
      - Reset with all clients requesting, a write in the first cycle after
        it, and reads of a slot loaded before the reset.
+   * - Empty slots
+     - Reads of slot 62 before any load and of slot 5 after the reset (its
+       length is zero again) give zero chips, length and mask.
 
 The result of the last run was ``PASS code``. The measured worst read
 latency was 56 cycles (bound 56), the worst write acknowledge outside

@@ -297,8 +297,12 @@ module itz_code #(
   wire mask_write = (wstate_reg == WS_MASK_WRITE);
   reg [SEC_W-1:0] b_mask_reg;
 
+  // Merge into zeros until the row's first write, so unwritten pieces read as zero
+  reg [NUM_SLOTS-1:0] mask_written_reg;
+  reg mask_rd_valid_reg;
+
   always @(*) begin
-    mask_merge = mask_rd_data;
+    mask_merge = mask_written_reg[wslot_reg] ? mask_rd_data : {SEC_W{1'b0}};
     case (wpiece_reg)
       2'd0: mask_merge[31:0] = wdata_reg;
       2'd1: mask_merge[63:32] = wdata_reg;
@@ -322,8 +326,20 @@ module itz_code #(
   );
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      mask_written_reg <= {NUM_SLOTS{1'b0}};
+    end else if (mask_write) begin
+      mask_written_reg[wslot_reg] <= 1'b1;
+    end
+  end
+
+  // Take the row's flag in the cycle of its read, so a write in that cycle is not half seen
+  always @(posedge clk) begin
+    if (phase_reg == PH_READ0) begin
+      mask_rd_valid_reg <= mask_written_reg[g_slot_reg];
+    end
     if (phase_reg == PH_READ1) begin
-      b_mask_reg <= mask_rd_data;
+      b_mask_reg <= mask_rd_valid_reg ? mask_rd_data : {SEC_W{1'b0}};
     end
   end
 
@@ -359,9 +375,12 @@ module itz_code #(
     end
   end
 
+  // Answer a slot of length zero with zero chips, because its words may never have been written
+  wire slot_empty = (b_len_reg == {LEN_W{1'b0}});
+
   always @(posedge clk) begin
     if ((phase_reg == PH_READ0) && b_valid_reg) begin
-      out_window_reg  <= window;
+      out_window_reg  <= slot_empty ? {WINDOW_W{1'b0}} : window;
       out_len_reg     <= b_len_reg;
       out_boc_reg     <= b_boc_reg;
       out_sec_len_reg <= b_sec_len_reg;

@@ -143,6 +143,11 @@ def main():
         for piece in range(4):
             command(KIND_SEC_MASK, slot, piece, rng.getrandbits(32))
 
+    # Secondary rows never or partly written read as zero beyond the written pieces
+    command(KIND_SEC_LEN, 3, 0, 25)
+    command(KIND_SEC_MASK, 3, 0, rng.getrandbits(32))
+    command(KIND_SEC_LEN, 4, 0, 13)
+
     # Refused writes leave the slot unchanged
     command(KIND_DATA, 0, 3, 0xFFFFFFFF, err=1, trk=0)
     command(KIND_LEN, 1, 0, 2000, err=1, search=1, search_slot=1)

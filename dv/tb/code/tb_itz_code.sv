@@ -123,14 +123,24 @@ module tb_itz_code;
     return {info_mem[slot*7+6][3:0], info_mem[slot*7+5], info_mem[slot*7+4], info_mem[slot*7+3]};
   endfunction
 
-  // Mask bits at and above the secondary length are not defined
+  // Every mask bit is defined, pieces never written read as zero
   function automatic bit mask_matches(int slot, logic [99:0] mask);
-    int length = int'(info_mem[slot*7+2]);
-    for (int k = 0; k < length && k < 100; k++) begin
-      if (mask[k] !== expected_mask(slot) [k]) return 1'b0;
-    end
-    return 1'b1;
+    return mask === expected_mask(slot);
   endfunction
+
+  // A slot of length zero answers with zero chips and attributes
+  task automatic check_empty_slot(int slot, int chip, string when);
+    rd_slot[5:0] = slot[5:0];
+    rd_chip[11:0] = chip[11:0];
+    rd_req[0] = 1'b1;
+    do tick(); while (!rd_ack[0]);
+    if (rd_window !== '0 || rd_len !== '0 || rd_sec_len !== '0 || rd_sec_mask !== '0)
+      $fatal(1, "%s: slot %0d chip %0d of length zero gives window %h mask %h", when, slot, chip, rd_window,
+             rd_sec_mask);
+    tick();
+    rd_req[0] = 1'b0;
+    tick();
+  endtask
 
   // Issue one load command and check its answer
   task automatic run_command(int n);
@@ -282,6 +292,8 @@ module tb_itz_code;
     // Reset, with a write in the first cycle after it
     repeat (4) tick();
     rst_n = 1'b1;
+    for (int chip = 0; chip < 300; chip += 97) check_empty_slot(62, chip, "before loading");
+    $display("[code] slot 62, never loaded, reads as zero chips");
     $display("[code] loading %0d commands", phase_a);
     for (int n = 0; n < phase_a; n++) run_command(n);
     wait (!gen_busy);
@@ -375,6 +387,9 @@ module tb_itz_code;
       rd_req[0] = 1'b0;
     end
     $display("[code] reset in mid-traffic and first write after it pass");
+    check_empty_slot(5, 0, "after the reset");
+    check_empty_slot(5, 700, "after the reset");
+    $display("[code] slot 5, loaded before the reset, reads as zero chips after it");
 
     $display("MEASURE code write acknowledge worst %0d cycles outside generation",
              max_write_latency);
