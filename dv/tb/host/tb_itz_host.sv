@@ -187,6 +187,7 @@ module tb_itz_host;
   logic [47:0] chan_active = 0;
   logic [767:0] chan_status = 0;
   logic [383:0] nav_drop_count = 0;
+  logic [143:0] sync_status = 0;
   logic [31:0] lane_busy_count = 0;
   logic [7:0] meas_status = 0;
   logic [31:0] epoch_count = 0;
@@ -338,6 +339,7 @@ module tb_itz_host;
       .chan_active          (chan_active),
       .chan_status          (chan_status),
       .nav_drop_count       (nav_drop_count),
+      .sync_status          (sync_status),
       .lane_busy_count      (lane_busy_count),
       .meas_status          (meas_status),
       .epoch_count          (epoch_count),
@@ -1279,6 +1281,11 @@ module tb_itz_host;
     chan_status[c5*16+:16] = 16'h2A3E;
     nav_drop_count[c5*8+:8] = 8'h11;
     rd_expect(ch_addr(c5, 'h38), 32'h112A_07A2, "CH_STATUS from the loop engine");
+    sync_status[c5*3+:3] = 3'b101;
+    rd_expect(ch_addr(c5, 'h38), 32'h112A_2FA2, "CH_STATUS with bit sync held and a sync loss");
+    sync_status[c5*3+:3] = 3'b010;
+    rd_expect(ch_addr(c5, 'h38), 32'h112A_17A2, "CH_STATUS with secondary sync held");
+    sync_status = 0;
     wr32(ch_addr(c5, 'h00), 32'h0, 4'h0);
     check(commits.size() == 0, "CH_CTRL without its byte strobe sent a command");
 
