@@ -755,7 +755,8 @@ Handover record (type 0x05)
 ==== ========== ===================================================
 Word Bits       Field
 ==== ========== ===================================================
-0    [10:8]     status: 0 pass, 1 fail, 2 late, 3 aborted, 4 coarse only
+0    [10:8]     status: 0 pass, 1 fail, 2 late, 3 aborted, 4 coarse only,
+                5 not handed over
 0    [15:11]    bit edge b0
 0    [21:16]    channel
 0    [27:22]    code slot
@@ -778,8 +779,10 @@ no channel was held. A coarse-only record (status 4) is written when fine
 acquisition is disabled. It carries the identity fields, the fine start sample
 of the search as reference sample, the candidate's code phase propagated to
 that sample (as for a fine start), and the coarse Doppler with a zero rate,
-with zero statistics and bit edge. Late and aborted records have the same
-layout with their own status.
+with zero statistics and bit edge. Late, aborted and not-handed-over records
+have the same layout with their own status. Fine acquisition writes a
+not-handed-over record (status 5) for a candidate whose signal it cannot
+place in fine mode. The unit document of ``itz_facq`` lists these cases.
 
 Rings and DMA
 -------------
@@ -966,12 +969,17 @@ an equal aligned peak and a lower index. Aligned peaks are ``v1 >> (e_max -
 e_a)`` where ``e_max`` is the larger of the two plane exponents. Survivors
 enter the candidate queue in hypothesis order.
 
-Candidate record (``cand_data``, 320 bits): [15:0] search id, [22:16]
+Candidate record (``cand_data``, 384 bits): [15:0] search id, [22:16]
 hypothesis, [29:24] slot, [47:32] code offset ``n1`` (resampled samples),
 [79:48] ``d_h`` (2^-16 bin), [111:80] Doppler in 2^-8 Hz
 (``SRCH_DOP_START_HZ + h * SRCH_DOP_STEP_HZ``), [143:112] ``v1``, [175:144]
 ``v2``, [183:176] ``e_a``, [231:184] snapshot tag sample, [239:232] log2 N,
-[287:240] fine start sample of the search, [319:288] snapshot tag phase.
+[287:240] fine start sample of the search, [319:288] snapshot tag phase,
+[351:320] ``SRCH_CODE_INC`` of the search, [364:352] code length of the slot
+in chips, [365] BOC flag of the slot, [367:366] sideband mode, [381:368]
+``SB_ROT``. Bits [383:382] are zero. The code length and BOC flag are the
+values the search read from the slot, so a later ``CODE_LEN`` write does not
+change the candidates already queued.
 
 Unit documents
 --------------

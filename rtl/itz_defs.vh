@@ -93,6 +93,7 @@
 `define ITZ_HYP_W           7
 `define ITZ_NUM_MASKS       4
 `define ITZ_CAND_DEPTH_LOG2 4
+`define ITZ_CAND_W          384
 `define ITZ_SEARCH_ID_W     16
 
 // Fine acquisition
@@ -117,6 +118,7 @@
 `define ITZ_HO_LATE         3'd2
 `define ITZ_HO_ABORTED      3'd3
 `define ITZ_HO_COARSE       3'd4
+`define ITZ_HO_UNSUPPORTED  3'd5
 
 // Interrupt sources
 `define ITZ_IRQ_EPOCH       0

@@ -212,7 +212,7 @@ module itz_gnss #(
   // ------------------------------------------------------------------
   wire                      cand_valid;
   wire                      cand_ready;
-  wire [             319:0] cand_data;
+  wire [   `ITZ_CAND_W-1:0] cand_data;
 
   // ------------------------------------------------------------------
   // Channel ownership
@@ -792,6 +792,7 @@ module itz_gnss #(
       .fdump_acc      (fdump_acc),
       .stop_valid     (stop_valid),
       .stop_ch        (stop_ch),
+      .chan_active    (chan_active),
       .ho_valid       (ho_valid),
       .ho_ready       (ho_ready),
       .ho_ch          (ho_ch),

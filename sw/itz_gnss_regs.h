@@ -338,6 +338,7 @@
 #define ITZ_HO_LATE                 2u
 #define ITZ_HO_ABORTED              3u
 #define ITZ_HO_COARSE               4u
+#define ITZ_HO_UNSUPPORTED          5u
 #define ITZ_HO_W0_B0_SHIFT          11u
 #define ITZ_HO_W0_B0_MASK           (0x1Full << 11)
 #define ITZ_HO_W0_CH_SHIFT          16u

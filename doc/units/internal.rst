@@ -68,7 +68,7 @@ while a fine job waits.
 Candidates (``itz_cacq`` to ``itz_facq``)
 -----------------------------------------
 
-``cand_valid``/``cand_ready`` with the 320-bit candidate record of the
+``cand_valid``/``cand_ready`` with the 384-bit candidate record of the
 interface specification. Each candidate is presented exactly once.
 
 Channel ownership (``itz_host`` and ``itz_facq``)

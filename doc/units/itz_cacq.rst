@@ -58,7 +58,7 @@ The port list is fixed by the top level.
      - Client ``a`` of the FFT engine. ``fft_job_batch`` is always 1.
    * - ``cand_*``
      - both
-     - Candidate queue output, valid/ready with the 320-bit record.
+     - Candidate queue output, valid/ready with the 384-bit record.
 
 Status
 ------
@@ -167,7 +167,7 @@ Memories
      - ``itz_ram_1r1w`` 128 x 87
      - one entry per hypothesis
    * - Candidate queue
-     - ``itz_ram_1r1w`` 16 x 320 and a head register
+     - ``itz_ram_1r1w`` 16 x 384 and a head register
      - in order
 
 Output beat ``m`` holds positions ``4m`` to ``4m+3``. The last radix-4 digit
@@ -218,8 +218,12 @@ bit-accurate model follows the same rules where it covers the case.
 - The second peak is 0 when no cell lies outside the dedup window.
 - The plane sum wraps at 48 bits.
 - ``d_h`` and the Doppler in Hz wrap at 32 bits.
-- Candidate record bits 23, 30, 31 and the upper two bits of the code
-  offset field are zero.
+- Candidate record bits 23, 30, 31, 383 and 382 and the upper two bits of
+  the code offset field are zero.
+- The code length and BOC flag of the candidate record are the values the
+  code feeder read with the first code window of the search. The code
+  increment, sideband mode and ``SB_ROT`` are the register values sampled
+  with the command.
 
 Abort and reset
 ---------------
@@ -235,6 +239,24 @@ read service requires.
 
 A reset clears the search, the staging state and the candidate queue. A
 command in the first cycle after reset is accepted.
+
+The RAMs are not cleared, and after power-up they hold random values. Three
+reads can return a value that was never written, and none of them reaches a
+decision or a record:
+
+- The accumulator reads the cells of a beat on every job, also on the first
+  job of a plane. That job stores ``P`` and takes its own exponent, so the
+  cell read is replaced by zero before the add, and the stored plane
+  exponent flop is not used either.
+- The staging read of hypothesis ``h + 1`` runs also for the last
+  hypothesis, where ``h + 1`` equals the count. That entry is marked absent,
+  so it is never a contender, and the window stops before it could become
+  the entry under test.
+- The peak scan reads the plane after its last job. Every job writes all N
+  cells of its plane, so the scan reads only cells of the current search.
+
+The unit tests run with random initial RAM contents, which exercises the
+first two cases.
 
 Cycle budget
 ------------
@@ -318,6 +340,12 @@ difference. Run it with ``make unit U=cacq``.
    * - boc
      - N = 256, K = 2, BOC slot in sideband mode 0
      - Subcarrier sign in the code spectrum
+   * - ca_4096
+     - N = 4,096, K = 1, 1,023-chip C/A code at 4.096 Msps
+     - Candidate record with the 4.096 Msps code increment
+   * - boc_4096
+     - N = 4,096, K = 1, 1,023-chip BOC code at 4.096 Msps, sideband mode 0
+     - Candidate record with the BOC flag and the code increment
 
 The bound checkers (``dv/sva/itz_cacq_sva.sv``) check the valid/ready and
 request/ack holds, the FFT input bound ``|I|, |Q| < 2^14``, that no input

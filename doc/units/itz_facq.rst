@@ -50,6 +50,9 @@ meaning of the fields that this unit defines.
    * - ``stop_*``
      - in
      - A channel stopped in the tracking unit.
+   * - ``chan_active``
+     - in
+     - A bit per running channel, from the tracking unit (see Aborts).
    * - ``ho_*``
      - out
      - Handover to the loop engine (see Handover).
@@ -113,6 +116,15 @@ R(n) buffer
 A slot keeps ``D = T + 2 NB - 1`` dumps (at most 539 of the 540 entries per
 tap), so every bit-edge hypothesis has ``T`` differential products. Each
 entry holds three taps of 16-bit I and Q.
+
+One dump covers one code period. ``T`` and ``NB`` above are counted in
+periods of a 1,023-chip code (1 ms). A code of ``P x 1,023`` chips has a
+period of ``P`` ms, and its record is ``T' = floor(T / P)`` periods with
+``NB' = 1``, because such a code (a BOC memory code of 4,092 chips, 4 ms)
+carries one symbol per period. The slot then keeps ``D = T' + 1`` dumps, and
+the rate and residual stages work with ``Ts = P`` ms. The stages below are
+written for ``P = 1``. Until they take the period, candidates of other code
+lengths are retired at the dispatch (see Dispatch).
 
 Requantization. The first kept dump of a slot sets the shift
 ``s = max(0, bitlen(M) - 11)``, where ``M`` is the largest of the six
@@ -314,15 +326,45 @@ snapshot tag sample ``Ssnap`` and fine start sample ``Sf``):
   are kept,
 - ``cfreq = NOM_CODE_FREQ + ((carr * 713968589) >>> 40) mod 2^64`` (the
   carrier-aided code rate, ``713968589 = round(2^40 / 1540)``),
-- ``phi = ((Sf - Ssnap) * cfreq) >>> 32 - n1 * 1023 * 2^21`` in 2^-32 chip,
-  with ``Sf - Ssnap`` taken modulo 2^48,
-- ``fst_code_chip = floor(phi / 2^32) mod 1023`` and ``fst_code_frac = phi mod
-  2^32``.
+- ``phi = ((Sf - Ssnap) * cfreq) >>> 32 - n1 * I`` in 2^-32 chip, with
+  ``Sf - Ssnap`` taken modulo 2^48 and ``I`` the ``SRCH_CODE_INC`` of the
+  candidate,
+- ``fst_code_chip = floor(phi / 2^32) mod len`` and ``fst_code_frac = phi mod
+  2^32``, with ``len`` the code length of the candidate.
 
-The code offset counts samples of the 2.048 Msps C/A resampled stream, so
-one sample is ``1023/2048`` chip, and code phases are taken modulo 1,023
-chips. The channel is started at ``fst_start = Sf`` with ``fst_carr_freq =
-carr``. Its first dump boundary is then the first code epoch at or after
+The code offset counts samples of the resampled stream, and one sample is
+``I / 2^32`` chip (``1023 * 2^21`` at 2.048 Msps, ``1023 * 2^20`` at 4.096
+Msps). The whole chips of ``phi`` are reduced modulo ``len`` after a bias of
+``len * 2^16`` chips, which keeps them positive, by a restoring division of
+one bit a cycle (50 cycles). The channel is started at ``fst_start = Sf``
+with ``fst_carr_freq = carr``. The loop engine derives the code rate from the
+carrier in the same way as ``cfreq``, so the code rate does not depend on
+the rate of the snapshot, and the BOC subcarrier follows from the slot.
+
+A candidate is handed over when all of the following hold. Otherwise it is
+retired with a not-handed-over record (status 5) that carries the
+propagated code phase, and no channel is claimed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Reason
+   * - The code length is 1,023 chips
+     - The rate and residual stages take a 1 ms dump (see R(n) buffer).
+   * - A BOC candidate was searched with ``I <= 2^30``, four or more samples
+       per chip
+     - The coarse code phase is known to half a sample. At two samples per
+       chip that is a quarter chip, where the BOC(1,1) correlation is no
+       larger than at the -1/2 or +1/2 chip tap, so the fine taps cannot tell
+       the main peak from a side peak.
+   * - A sideband mode (1 to 3) is used only with a BOC slot
+     - On a slot without a subcarrier the sideband offset moves the carrier,
+       which the Doppler of the candidate does not include.
+
+In sideband modes 1 to 3 the code phase and Doppler of a BOC candidate are
+those of the signal itself, because the offset ``SB_ROT`` moves one sideband
+onto the carrier without moving it in time. Its first dump boundary is then the first code epoch at or after
 ``Sf``. That first dump is partial and is discarded, unless ``phi`` is a
 whole number of periods (chip and fraction zero), in which case ``Sf`` is
 itself an epoch and the first dump is kept. R(0) is the first kept dump.
@@ -333,7 +375,9 @@ free, and repeats the claim every 64 cycles when none is granted.
 reaches ``Sf`` first, the candidate is retired with a late record, a claimed
 channel is returned, and ``fine_error`` pulses. When ``cfg_enable`` is low at
 the pop, the candidate goes straight to the queue as a coarse-only record,
-without a slot or a channel.
+without a slot or a channel. Revokes are checked in the cycle after the grant,
+so a channel that the host releases between its grant and its fine start is
+not started, and the candidate ends with an aborted record.
 
 Processing
 ----------
@@ -352,9 +396,11 @@ Handover
 
 On pass, ``ho_*`` is sent with ``ho_pass = 1`` and the fields below. The
 channel stays with fine acquisition in the track mode. On fail, ``ho_*`` is
-sent with ``ho_pass = 0`` and the other fields zero, and the channel is
-returned after its ``stop_valid`` has been seen, so a reused channel never
-meets the stop of its previous candidate.
+sent with ``ho_pass = 0`` and the other fields zero, the record is queued,
+and the channel is returned with the tag of its claim. The return does not
+wait for the loop engine to stop the channel. The owner tag makes a return
+after a host release harmless, and a later stop of the failed use is dropped
+as described in Aborts.
 
 .. list-table::
    :header-rows: 1
@@ -407,11 +453,14 @@ is lost.
    * - 4 coarse only
      - ``cfg_enable`` low at the pop
      - identity, ``Sf``, propagated code phase, coarse Doppler
+   * - 5 not handed over
+     - a condition of Dispatch fails
+     - identity, ``Sf``, propagated code phase, coarse Doppler
 
 The identity fields are the search id, hypothesis, code slot and the
 sequence number, which counts the candidates of one search id from zero.
 The channel field is 63 when no channel was held. The reference sample is
-``Sf`` for late, aborted and coarse-only records.
+``Sf`` for late, aborted, coarse-only and not-handed-over records.
 
 Aborts
 ------
@@ -419,7 +468,16 @@ Aborts
 A ``revoke_valid`` or a ``stop_valid`` naming the channel of a slot after
 its start ends the candidate with an aborted record. A revoked channel is
 not returned (the host has freed it), and a stopped one is. A stop of a
-channel that has been handed over as a pass is ignored. When the slot is
+channel that has been handed over as a pass is ignored.
+
+A channel can still be running its previous use when it is claimed again,
+and the stop of that use can arrive after the fine start. The tracking unit
+starts a channel only after its previous use has stopped, so the slot takes
+stops and dumps of its channel only once ``chan_active`` of the channel has
+been low and then high again since the slot opened. Stops and dumps before
+that belong to the previous use and are dropped. The same rule keeps the
+stop of a failed candidate from aborting a later candidate on the same
+channel. When the slot is
 being processed, the engine stops at its next step. An FFT job in flight is
 ended with ``fft_job_abort``, and the engine waits for ``fft_done`` before it
 takes the next slot.
@@ -427,11 +485,12 @@ takes the next slot.
 Known limits
 ------------
 
-- The code phase arithmetic assumes the 2.048 Msps C/A resampled stream and
-  a 1,023-chip code. The candidate record carries neither the sample rate
-  nor the code length.
-- A ``stop_valid`` of a channel that the host released and fine acquisition
-  claimed again before that stop arrived aborts the new candidate.
+- Codes longer than 1,023 chips (4,092-chip BOC memory codes) are retired
+  with status 5 until the rate and residual stages take a dump period other
+  than 1 ms. The record length rule for them is given in R(n) buffer.
+- BOC candidates searched at two samples per chip are retired with status 5.
+- A channel whose fine start never reaches the tracking unit sends no dump,
+  and its slot waits for a revoke.
 
 Verification
 ------------
@@ -439,9 +498,12 @@ Verification
 The unit testbench (``dv/tb/facq``) drives the unit with dumps from the signal
 model above (``dv/tb/facq/gen_vectors.py``, fixed seed) and the FFT engine of
 the project (client ``f``). It models the channel owner, the loop engine
-(fine starts, stops after a failed handover, host release after a pass) and
-the acquisition ring with random backpressure. Expected values are the truth
-values of the model and, for the dispatch arithmetic, an independent Python
+(fine starts, stops after a failed handover, host release after a pass), the
+tracking unit's ``chan_active`` bits (a channel starts only after its
+previous use has stopped, and a host release stops the channel 20 cycles
+later) and the acquisition ring with random backpressure. Expected values are the truth
+values of the model and, for the dispatch arithmetic, the model's
+``dispatch``, which the generator checks against an independent Python
 evaluation of the formulas in Dispatch. Both builds are instantiated, and the
 terrestrial case runs on the build with ``HIGH_DYNAMIC = 0``. The bound
 assertions of ``dv/sva/itz_facq_sva.sv`` are active in every run.
@@ -519,6 +581,27 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
      - 8.184 Msps (``HZ_TO_NCO`` above 2^48), 35 dB-Hz, two candidates
      - fine start values against the Dispatch formulas, records and
        handovers against the model
+   * - ``ca_4096``
+     - C/A candidates of a 4.096 Msps search, 35 dB-Hz
+     - fine start values, records and handovers against the model
+   * - ``boc_4096``
+     - BOC candidates of a 4.096 Msps search, sideband modes 0 and 3
+     - as ``ca_4096``
+   * - ``not_handed_over``
+     - BOC at 2.048 Msps, a 4,092-chip code, a sideband mode on a C/A slot
+     - status 5, channel 63, propagated code phase against the model
+   * - ``stale_stop``
+     - pass, host release whose stop arrives 3,000 cycles later, a second
+       candidate on the same channel before that stop
+     - the second candidate passes on the released channel
+   * - ``fail_loop_busy``
+     - two failing candidates, the loop engine stops a failed channel only
+       20,000 cycles after its handover
+     - fail records, each channel returned within 5,000 cycles of its
+       record, the second candidate on the returned channel
+   * - ``revoke_at_grant``
+     - host release in the cycle after the grant, then a normal candidate
+     - aborted record, no fine start on the released channel, then a pass
 
 Every compared candidate passes in these runs, so no fail record is compared
 with the model. Late and aborted records and the rate-stage cells other than

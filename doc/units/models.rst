@@ -118,7 +118,7 @@ writes a C/A scenario with one or two PRNs at 45 dB-Hz and a Doppler within
    * - ``snapshot.hex``
      - Expected snapshot words, word 0 first
    * - ``candidates.hex``
-     - Expected 320-bit candidate records in queue order
+     - Expected 384-bit candidate records in queue order
    * - ``acq_records.hex``
      - Expected coarse-only handover records in ring order
    * - ``truth.json``

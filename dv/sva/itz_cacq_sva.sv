@@ -25,7 +25,7 @@ module itz_cacq_sva (
     input logic [ 11:0] code_rd_chip,
     input logic         cand_valid,
     input logic         cand_ready,
-    input logic [319:0] cand_data,
+    input logic [383:0] cand_data,
     input logic         in_push,
     input logic         in_fifo_space,
     input logic         job_take,
@@ -108,7 +108,7 @@ endmodule
 
 // Candidate queue order, the simulation form of the queue proof
 module itz_cacq_queue_sva #(
-    parameter int WIDTH = 320,
+    parameter int WIDTH = 384,
     parameter int DEPTH_LOG2 = 4
 ) (
     input logic                clk,

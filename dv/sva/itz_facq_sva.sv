@@ -71,7 +71,7 @@ module itz_facq_sva (
 
   // Handover records only
   record_type :
-  assert property (rec_valid |-> rec_data[7:0] == 8'h05 && rec_data[10:8] <= 3'd4);
+  assert property (rec_valid |-> rec_data[7:0] == 8'h05 && rec_data[10:8] <= 3'd5);
 
   // Handover fields
   ho_fail_zero :

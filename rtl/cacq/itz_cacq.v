@@ -67,19 +67,21 @@ module itz_cacq (
     input wire fft_done,
     output wire cand_valid,
     input wire cand_ready,
-    output wire [319:0] cand_data
+    output wire [`ITZ_CAND_W-1:0] cand_data
 );
 
   localparam integer BEAT_W = 144;
   localparam integer DESC_W = `ITZ_CACQ_DESC_W;
   localparam integer IN_DEPTH_LOG2 = `ITZ_CACQ_IN_DEPTH_LOG2;
   localparam integer IN_SLACK = `ITZ_CACQ_IN_SLACK;
-  localparam integer REC_W = 320;
+  localparam integer REC_W = `ITZ_CAND_W;
+  localparam integer STAGE_W = 320;
 
   // Command fields held for the search
   reg [5:0] slot_reg;
   reg [3:0] log2n_reg;
   reg [1:0] sideband_reg;
+  reg [13:0] sb_rot_reg;
   reg [31:0] code_inc_reg;
   reg [3:0] dedup_reg;
   reg [15:0] threshold_reg;
@@ -98,6 +100,8 @@ module itz_cacq (
   wire [2:0] jobs_open;
   wire code_start;
   wire code_busy;
+  wire [12:0] slot_len;
+  wire slot_boc;
   wire snap_start;
   wire [5:0] snap_block;
   wire [15:0] snap_sub_bin;
@@ -118,6 +122,7 @@ module itz_cacq (
       slot_reg         <= cmd_slot;
       log2n_reg        <= cmd_log2n;
       sideband_reg     <= cmd_sideband;
+      sb_rot_reg       <= cmd_sb_rot;
       code_inc_reg     <= cmd_code_inc;
       dedup_reg        <= cmd_dedup;
       threshold_reg    <= cmd_threshold;
@@ -220,7 +225,9 @@ module itz_cacq (
       .code_rd_boc   (code_rd_boc),
       .beat_valid    (code_beat_valid),
       .beat_data     (code_beat_data),
-      .busy          (code_busy)
+      .busy          (code_busy),
+      .slot_len      (slot_len),
+      .slot_boc      (slot_boc)
   );
 
   itz_cacq_snap_feed u_snap_feed (
@@ -466,7 +473,8 @@ module itz_cacq (
   // Stage, deduplicate and queue
   wire stage_cand_valid;
   wire stage_cand_ready;
-  wire [REC_W-1:0] stage_cand_data;
+  wire [STAGE_W-1:0] stage_cand_data;
+  wire [REC_W-1:0] queue_in_data;
 
   itz_cacq_stage u_stage (
       .clk         (clk),
@@ -502,7 +510,7 @@ module itz_cacq (
       .rst_n    (rst_n),
       .in_valid (stage_cand_valid),
       .in_ready (stage_cand_ready),
-      .in_data  (stage_cand_data),
+      .in_data  (queue_in_data),
       .out_valid(cand_valid),
       .out_ready(cand_ready),
       .out_data (cand_data),
@@ -510,5 +518,10 @@ module itz_cacq (
   );
 
   assign cand_push = stage_cand_valid && stage_cand_ready;
+
+  // Append the settings that place code phase in fine acquisition
+  assign queue_in_data = {
+    2'd0, sb_rot_reg, sideband_reg, slot_boc, slot_len, code_inc_reg, stage_cand_data
+  };
 
 endmodule

@@ -19,7 +19,9 @@ module itz_cacq_code_feed (
     input  wire         code_rd_boc,
     output wire         beat_valid,
     output wire [143:0] beat_data,
-    output wire         busy
+    output wire         busy,
+    output wire [ 12:0] slot_len,
+    output wire         slot_boc
 );
 
   localparam integer LANES = 4;
@@ -240,5 +242,7 @@ module itz_cacq_code_feed (
   assign beat_valid = out_valid_reg;
   assign beat_data = out_data_reg;
   assign busy = (state_reg != ST_IDLE) || out_valid_reg;
+  assign slot_len = len_reg;
+  assign slot_boc = boc_reg;
 
 endmodule

@@ -19,10 +19,7 @@ module itz_facq #(
     input  wire [   `ITZ_SIDX_W-1:0] smp_count,
     input  wire                      cand_valid,
     output wire                      cand_ready,
-    // Ranking, snapshot phase and FFT size fields of the candidate are not needed here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [             319:0] cand_data,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [   `ITZ_CAND_W-1:0] cand_data,
     output wire                      claim_req,
     input  wire                      claim_grant,
     input  wire [     `ITZ_CH_W-1:0] claim_ch,
@@ -50,6 +47,7 @@ module itz_facq #(
     input  wire [3*2*`ITZ_ACC_W-1:0] fdump_acc,
     input  wire                      stop_valid,
     input  wire [     `ITZ_CH_W-1:0] stop_ch,
+    input  wire [   `ITZ_NUM_CH-1:0] chan_active,
     output wire                      ho_valid,
     input  wire                      ho_ready,
     output wire [     `ITZ_CH_W-1:0] ho_ch,
@@ -89,30 +87,13 @@ module itz_facq #(
   localparam integer ENTRY_W = 96;
   localparam [CH_W-1:0] NO_CHANNEL = {CH_W{1'b1}};
 
-  localparam [3:0] IN_IDLE = 4'd0;
-  localparam [3:0] IN_CARRIER = 4'd1;
-  localparam [3:0] IN_CODE_RATE = 4'd2;
-  localparam [3:0] IN_PHASE = 4'd3;
-  localparam [3:0] IN_MODULO = 4'd4;
-  localparam [3:0] IN_REDUCE = 4'd5;
-  localparam [3:0] IN_SLOT = 4'd6;
-  localparam [3:0] IN_GRANT = 4'd7;
-  localparam [3:0] IN_RETRY = 4'd8;
-  localparam [3:0] IN_CHECK = 4'd9;
-  localparam [3:0] IN_START = 4'd10;
-  localparam [3:0] IN_RECORD = 4'd11;
-  localparam [3:0] IN_QUOTIENT = 4'd12;
-  localparam [3:0] IN_CHIP = 4'd13;
-  localparam [3:0] IN_CODE_SUM = 4'd14;
-
   localparam [2:0] SL_FREE = 3'd0;
   localparam [2:0] SL_COLLECT = 3'd1;
   localparam [2:0] SL_READY = 3'd2;
   localparam [2:0] SL_PROC = 3'd3;
   localparam [2:0] SL_DONE = 3'd4;
   localparam [2:0] SL_FINAL = 3'd5;
-  localparam [2:0] SL_WAIT_STOP = 3'd6;
-  localparam [2:0] SL_RETURN = 3'd7;
+  localparam [2:0] SL_RETURN = 3'd6;
 
   localparam [2:0] FN_IDLE = 3'd0;
   localparam [2:0] FN_HANDOVER = 3'd1;
@@ -120,48 +101,13 @@ module itz_facq #(
   localparam [2:0] FN_RETURN = 3'd3;
   localparam [2:0] FN_RETURN_WAIT = 3'd4;
 
-  localparam [64:0] CARRIER_TO_CODE = 65'd713968589;
-  localparam [64:0] CODE_MODULUS_INV = 65'd70437530828864;
-  localparam [48:0] CODE_BIAS = 49'd67043328;
-
-  // Intake
-  reg [3:0] in_state_reg;
-  reg [63:0] in_code_freq_reg;
-  reg [63:0] in_nom_reg;
-  reg in_enable_reg;
-  reg [15:0] in_id_reg;
-  reg [6:0] in_hyp_reg;
-  reg [5:0] in_code_reg;
-  reg [15:0] in_offset_reg;
-  reg [31:0] in_doppler_reg;
-  reg [SIDX_W-1:0] in_snap_reg;
-  reg [SIDX_W-1:0] in_start_reg;
-  reg [7:0] in_seq_reg;
-  reg [15:0] last_id_reg;
-  reg have_id_reg;
-  reg [63:0] in_carrier_reg;
-  reg [80:0] in_phase_reg;
-  reg [49:0] in_unit_reg;
-  reg [49:0] in_rem_reg;
-  reg [11:0] in_chip_reg;
-  reg [2:0] in_slot_reg;
-  reg [5:0] in_retry_reg;
-  reg in_have_ch_reg;
-  reg [CH_W-1:0] in_ch_reg;
-  reg [7:0] in_tag_reg;
-  reg in_revoked_reg;
-  reg [2:0] in_status_reg;
-  reg in_record_req_reg;
-  reg in_claim_reg;
-  reg mul_start_reg;
-  reg [64:0] mul_a_reg;
-  reg [64:0] mul_b_reg;
-
   // Slots
   reg [2:0] slot_state_reg[0:SLOTS-1];
   reg [CH_W-1:0] slot_ch_reg[0:SLOTS-1];
   reg [7:0] slot_tag_reg[0:SLOTS-1];
   reg slot_abort_reg[0:SLOTS-1];
+  reg slot_idle_seen_reg[0:SLOTS-1];
+  reg slot_live_reg[0:SLOTS-1];
   reg slot_stopped_reg[0:SLOTS-1];
   reg slot_released_reg[0:SLOTS-1];
   reg slot_skip_reg[0:SLOTS-1];
@@ -216,18 +162,14 @@ module itz_facq #(
   reg fn_late_reg;
   reg fn_need_return_reg;
   reg [2:0] hold_slot_reg;
-  reg [255:0] intake_record;
+  wire [255:0] intake_record;
   reg [3*2*ACC_W-1:0] wr_acc3_reg;
   reg [ACC_W-1:0] wr_magnitude1_reg;
   reg [CH_W-1:0] fn_return_ch_reg;
   reg [7:0] fn_return_tag_reg;
 
-  // The product is sliced per step, and the queue level is read by the assertions
+  // The queue level is read by the assertions
   /* verilator lint_off UNUSEDSIGNAL */
-  wire mul_busy;
-  wire mul_done;
-  wire [129:0] mul_product;
-
   wire eng_busy;
   wire eng_done;
   wire eng_aborted;
@@ -261,12 +203,17 @@ module itz_facq #(
   reg [2:0] return_index;
   reg [2:0] dump_index;
 
-  wire [47:0] start_gap = in_start_reg - in_snap_reg;
-  wire [80:0] offset_phase = {34'd0, in_offset_reg, 31'd0} - {44'd0, in_offset_reg, 21'd0};
-  wire [49:0] quotient = mul_product[105:56];
-  wire [49:0] remainder_first = in_unit_reg - ({quotient[39:0], 10'd0} - quotient);
-  wire start_passed = (smp_count >= in_start_reg);
-  wire in_channel_hit = in_have_ch_reg && revoke_valid && (revoke_ch == in_ch_reg);
+  wire start_fire = fst_valid && fst_ready;
+  wire start_revoked;
+  wire [2:0] start_slot;
+  wire [7:0] start_tag;
+  wire [15:0] start_id;
+  wire [6:0] start_hyp;
+  wire [7:0] start_seq;
+  wire [31:0] start_doppler;
+  wire intake_req;
+  wire intake_late;
+  wire intake_return;
 
   wire [ACC_W-1:0] dump_magnitude = magnitude_or(fdump_acc);
   wire [4:0] first_shift = shift_for(wr_magnitude1_reg);
@@ -277,15 +224,6 @@ module itz_facq #(
 
   integer i;
 
-  assign cand_ready = (in_state_reg == IN_IDLE) && !in_record_req_reg;
-  assign claim_req = in_claim_reg;
-  assign fst_valid = (in_state_reg == IN_START);
-  assign fst_ch = in_ch_reg;
-  assign fst_slot = in_code_reg;
-  assign fst_start = in_start_reg;
-  assign fst_code_chip = in_chip_reg;
-  assign fst_code_frac = in_phase_reg[31:0];
-  assign fst_carr_freq = in_carrier_reg;
   assign return_valid = (fn_state_reg == FN_RETURN);
   assign return_ch = fn_return_ch_reg;
   assign return_tag = fn_return_tag_reg;
@@ -301,15 +239,44 @@ module itz_facq #(
   assign ho_bit_edge = hold_pass_reg ? hold_edge_reg : 5'd0;
   assign fine_error = fn_error_reg;
 
-  itz_facq_mul u_mul (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (mul_start_reg),
-      .a      (mul_a_reg),
-      .b      (mul_b_reg),
-      .busy   (mul_busy),
-      .done   (mul_done),
-      .product(mul_product)
+  itz_facq_dispatch u_dispatch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable       (cfg_enable),
+      .cfg_hz_to_nco    (cfg_hz_to_nco),
+      .cfg_nom_code_freq(cfg_nom_code_freq),
+      .smp_count        (smp_count),
+      .cand_valid       (cand_valid),
+      .cand_ready       (cand_ready),
+      .cand_data        (cand_data),
+      .claim_req        (claim_req),
+      .claim_grant      (claim_grant),
+      .claim_ch         (claim_ch),
+      .claim_tag        (claim_tag),
+      .revoke_valid     (revoke_valid),
+      .revoke_ch        (revoke_ch),
+      .slot_free        (|free_mask),
+      .free_index       (free_index),
+      .fst_valid        (fst_valid),
+      .fst_ready        (fst_ready),
+      .fst_ch           (fst_ch),
+      .fst_slot         (fst_slot),
+      .fst_start        (fst_start),
+      .fst_code_chip    (fst_code_chip),
+      .fst_code_frac    (fst_code_frac),
+      .fst_carr_freq    (fst_carr_freq),
+      .start_slot       (start_slot),
+      .start_tag        (start_tag),
+      .start_revoked    (start_revoked),
+      .start_id         (start_id),
+      .start_hyp        (start_hyp),
+      .start_seq        (start_seq),
+      .start_doppler    (start_doppler),
+      .record_req       (intake_req),
+      .record_data      (intake_record),
+      .record_late      (intake_late),
+      .record_return    (intake_return),
+      .record_taken     (fn_intake_finish)
   );
 
   itz_facq_engine #(
@@ -425,7 +392,7 @@ module itz_facq #(
       done_mask[i] = (slot_state_reg[i] == SL_DONE);
       return_mask[i] = (slot_state_reg[i] == SL_RETURN);
       dump_hit[i] = fdump_valid && (slot_state_reg[i] == SL_COLLECT) && !slot_abort_reg[i] &&
-          (slot_ch_reg[i] == fdump_ch);
+          slot_live_reg[i] && (slot_ch_reg[i] == fdump_ch);
       if (free_mask[i]) begin
         free_index = i[2:0];
       end
@@ -444,209 +411,6 @@ module itz_facq #(
     end
   end
 
-  // Pop, propagate and dispatch candidates
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_state_reg <= IN_IDLE;
-      in_enable_reg <= 1'b0;
-      in_id_reg <= 16'd0;
-      in_hyp_reg <= 7'd0;
-      in_code_reg <= 6'd0;
-      in_offset_reg <= 16'd0;
-      in_doppler_reg <= 32'd0;
-      in_snap_reg <= {SIDX_W{1'b0}};
-      in_start_reg <= {SIDX_W{1'b0}};
-      in_seq_reg <= 8'd0;
-      last_id_reg <= 16'd0;
-      have_id_reg <= 1'b0;
-      in_carrier_reg <= 64'd0;
-      in_code_freq_reg <= 64'd0;
-      in_nom_reg <= 64'd0;
-      in_phase_reg <= 81'd0;
-      in_unit_reg <= 50'd0;
-      in_rem_reg <= 50'd0;
-      in_chip_reg <= 12'd0;
-      in_slot_reg <= 3'd0;
-      in_retry_reg <= 6'd0;
-      in_have_ch_reg <= 1'b0;
-      in_ch_reg <= NO_CHANNEL;
-      in_tag_reg <= 8'd0;
-      in_revoked_reg <= 1'b0;
-      in_status_reg <= 3'd0;
-      in_record_req_reg <= 1'b0;
-      in_claim_reg <= 1'b0;
-      mul_start_reg <= 1'b0;
-      mul_a_reg <= 65'd0;
-      mul_b_reg <= 65'd0;
-    end else begin
-      in_claim_reg  <= 1'b0;
-      mul_start_reg <= 1'b0;
-      if (in_channel_hit) begin
-        in_revoked_reg <= 1'b1;
-      end
-
-      case (in_state_reg)
-        IN_IDLE: begin
-          if (cand_valid && cand_ready) begin
-            in_enable_reg <= cfg_enable;
-            in_id_reg <= cand_data[15:0];
-            in_hyp_reg <= cand_data[22:16];
-            in_code_reg <= cand_data[29:24];
-            in_offset_reg <= cand_data[47:32];
-            in_doppler_reg <= cand_data[111:80];
-            in_snap_reg <= cand_data[231:184];
-            in_start_reg <= cand_data[287:240];
-            in_seq_reg <= (have_id_reg && (cand_data[15:0] == last_id_reg)) ? in_seq_reg + 8'd1 :
-                8'd0;
-            last_id_reg <= cand_data[15:0];
-            have_id_reg <= 1'b1;
-            in_have_ch_reg <= 1'b0;
-            in_ch_reg <= NO_CHANNEL;
-            in_revoked_reg <= 1'b0;
-            in_nom_reg <= cfg_nom_code_freq;
-            mul_a_reg <= {{33{cand_data[111]}}, cand_data[111:80]};
-            mul_b_reg <= {1'b0, cfg_hz_to_nco};
-            mul_start_reg <= 1'b1;
-            in_state_reg <= IN_CARRIER;
-          end
-        end
-
-        // Coarse Doppler in carrier NCO units
-        IN_CARRIER: begin
-          if (mul_done) begin
-            in_carrier_reg <= mul_product[79:16];
-            mul_a_reg <= {mul_product[79], mul_product[79:16]};
-            mul_b_reg <= CARRIER_TO_CODE;
-            mul_start_reg <= 1'b1;
-            in_state_reg <= IN_CODE_RATE;
-          end
-        end
-
-        // Carrier-aided code rate
-        IN_CODE_RATE: begin
-          if (mul_done) begin
-            in_code_freq_reg <= in_nom_reg + mul_product[103:40];
-            in_state_reg <= IN_CODE_SUM;
-          end
-        end
-
-        // Code rate times the time to the start sample
-        IN_CODE_SUM: begin
-          mul_a_reg <= {17'd0, start_gap};
-          mul_b_reg <= {1'b0, in_code_freq_reg};
-          mul_start_reg <= 1'b1;
-          in_state_reg <= IN_PHASE;
-        end
-
-        // Subtract the snapshot code offset and reduce modulo the code length
-        IN_PHASE: begin
-          if (mul_done) begin
-            in_phase_reg <= {1'b0, mul_product[111:32]} - offset_phase;
-            in_state_reg <= IN_MODULO;
-          end
-        end
-
-        IN_MODULO: begin
-          in_unit_reg  <= {in_phase_reg[80], in_phase_reg[80:32]} + {1'b0, CODE_BIAS};
-          in_state_reg <= IN_REDUCE;
-        end
-
-        IN_REDUCE: begin
-          mul_a_reg <= {15'd0, in_unit_reg};
-          mul_b_reg <= CODE_MODULUS_INV;
-          mul_start_reg <= 1'b1;
-          in_state_reg <= IN_QUOTIENT;
-        end
-
-        IN_QUOTIENT: begin
-          if (mul_done) begin
-            in_rem_reg   <= remainder_first;
-            in_state_reg <= IN_CHIP;
-          end
-        end
-
-        // One correction step completes the remainder
-        IN_CHIP: begin
-          in_chip_reg <= (in_rem_reg >= 50'd1023) ? in_rem_reg[11:0] - 12'd1023 : in_rem_reg[11:0];
-          if (!in_enable_reg) begin
-            in_status_reg <= `ITZ_HO_COARSE;
-            in_record_req_reg <= 1'b1;
-            in_state_reg <= IN_RECORD;
-          end else begin
-            in_state_reg <= IN_SLOT;
-          end
-        end
-
-        // Wait for a slot and claim a channel
-        IN_SLOT: begin
-          if (start_passed) begin
-            in_status_reg <= `ITZ_HO_LATE;
-            in_record_req_reg <= 1'b1;
-            in_state_reg <= IN_RECORD;
-          end else if (|free_mask) begin
-            in_slot_reg  <= free_index;
-            in_claim_reg <= 1'b1;
-            in_state_reg <= IN_GRANT;
-          end
-        end
-
-        IN_GRANT: begin
-          if (claim_grant) begin
-            if (claim_ch == NO_CHANNEL) begin
-              in_retry_reg <= 6'd0;
-              in_state_reg <= IN_RETRY;
-            end else begin
-              in_have_ch_reg <= 1'b1;
-              in_ch_reg <= claim_ch;
-              in_tag_reg <= claim_tag;
-              in_state_reg <= IN_CHECK;
-            end
-          end
-        end
-
-        IN_RETRY: begin
-          in_retry_reg <= in_retry_reg + 6'd1;
-          if (in_retry_reg == 6'd63) begin
-            in_state_reg <= IN_SLOT;
-          end
-        end
-
-        IN_CHECK: begin
-          if (in_revoked_reg || in_channel_hit) begin
-            in_status_reg <= `ITZ_HO_ABORTED;
-            in_record_req_reg <= 1'b1;
-            in_state_reg <= IN_RECORD;
-          end else if (start_passed) begin
-            in_status_reg <= `ITZ_HO_LATE;
-            in_record_req_reg <= 1'b1;
-            in_state_reg <= IN_RECORD;
-          end else begin
-            in_state_reg <= IN_START;
-          end
-        end
-
-        // Start the channel and hand the candidate to its slot
-        IN_START: begin
-          if (fst_ready) begin
-            in_state_reg <= IN_IDLE;
-          end
-        end
-
-        IN_RECORD: begin
-          if (!in_record_req_reg) begin
-            in_state_reg <= IN_IDLE;
-          end
-        end
-
-        default: in_state_reg <= IN_IDLE;
-      endcase
-
-      if (fn_intake_finish) begin
-        in_record_req_reg <= 1'b0;
-      end
-    end
-  end
-
   // Slot states, dumps and the engine
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -655,6 +419,8 @@ module itz_facq #(
         slot_ch_reg[i] <= NO_CHANNEL;
         slot_tag_reg[i] <= 8'd0;
         slot_abort_reg[i] <= 1'b0;
+        slot_idle_seen_reg[i] <= 1'b0;
+        slot_live_reg[i] <= 1'b0;
         slot_stopped_reg[i] <= 1'b0;
         slot_released_reg[i] <= 1'b0;
         slot_skip_reg[i] <= 1'b0;
@@ -717,27 +483,29 @@ module itz_facq #(
       fn_error_reg  <= 1'b0;
 
       // Open a slot when its channel starts
-      if (in_state_reg == IN_START && fst_ready) begin
-        slot_state_reg[in_slot_reg] <= SL_COLLECT;
-        slot_ch_reg[in_slot_reg] <= in_ch_reg;
-        slot_tag_reg[in_slot_reg] <= in_tag_reg;
-        slot_abort_reg[in_slot_reg] <= in_revoked_reg || in_channel_hit;
-        slot_stopped_reg[in_slot_reg] <= 1'b0;
-        slot_released_reg[in_slot_reg] <= in_revoked_reg || in_channel_hit;
-        slot_skip_reg[in_slot_reg] <= (in_chip_reg != 12'd0) || (in_phase_reg[31:0] != 32'd0);
-        slot_count_reg[in_slot_reg] <= 10'd0;
-        slot_dumps_reg[in_slot_reg] <= cfg_t_ms + {4'd0, cfg_nb, 1'b0} - 10'd1;
-        slot_ref_reg[in_slot_reg] <= in_start_reg;
-        slot_start_reg[in_slot_reg] <= in_start_reg;
-        slot_id_reg[in_slot_reg] <= in_id_reg;
-        slot_hyp_reg[in_slot_reg] <= in_hyp_reg;
-        slot_code_reg[in_slot_reg] <= in_code_reg;
-        slot_seq_reg[in_slot_reg] <= in_seq_reg;
-        slot_chip_reg[in_slot_reg] <= in_chip_reg;
-        slot_frac_reg[in_slot_reg] <= in_phase_reg[31:0];
-        slot_doppler_reg[in_slot_reg] <= in_doppler_reg;
-        if (in_revoked_reg || in_channel_hit) begin
-          slot_state_reg[in_slot_reg] <= SL_DONE;
+      if (start_fire) begin
+        slot_state_reg[start_slot] <= SL_COLLECT;
+        slot_ch_reg[start_slot] <= fst_ch;
+        slot_tag_reg[start_slot] <= start_tag;
+        slot_abort_reg[start_slot] <= start_revoked;
+        slot_idle_seen_reg[start_slot] <= !chan_active[fst_ch];
+        slot_live_reg[start_slot] <= 1'b0;
+        slot_stopped_reg[start_slot] <= 1'b0;
+        slot_released_reg[start_slot] <= start_revoked;
+        slot_skip_reg[start_slot] <= (fst_code_chip != 12'd0) || (fst_code_frac != 32'd0);
+        slot_count_reg[start_slot] <= 10'd0;
+        slot_dumps_reg[start_slot] <= cfg_t_ms + {4'd0, cfg_nb, 1'b0} - 10'd1;
+        slot_ref_reg[start_slot] <= fst_start;
+        slot_start_reg[start_slot] <= fst_start;
+        slot_id_reg[start_slot] <= start_id;
+        slot_hyp_reg[start_slot] <= start_hyp;
+        slot_code_reg[start_slot] <= fst_slot;
+        slot_seq_reg[start_slot] <= start_seq;
+        slot_chip_reg[start_slot] <= fst_code_chip;
+        slot_frac_reg[start_slot] <= fst_code_frac;
+        slot_doppler_reg[start_slot] <= start_doppler;
+        if (start_revoked) begin
+          slot_state_reg[start_slot] <= SL_DONE;
         end
       end
 
@@ -813,6 +581,19 @@ module itz_facq #(
         end
       end
 
+      // Watch the channel go idle and start again
+      // A stop or dump that comes before the channel has started after the claim belongs to its
+      // previous use, so the slot takes neither until then.
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (slot_state_reg[i] != SL_FREE && !(start_fire && start_slot == i[2:0])) begin
+          if (!chan_active[slot_ch_reg[i]]) begin
+            slot_idle_seen_reg[i] <= 1'b1;
+          end else if (slot_idle_seen_reg[i]) begin
+            slot_live_reg[i] <= 1'b1;
+          end
+        end
+      end
+
       // Revokes and stops of slot channels
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (revoke_valid && (slot_ch_reg[i] == revoke_ch) && (slot_state_reg[i] != SL_FREE)) begin
@@ -823,11 +604,11 @@ module itz_facq #(
               slot_state_reg[i] <= SL_DONE;
             end
             SL_PROC, SL_DONE: slot_abort_reg[i] <= 1'b1;
-            SL_WAIT_STOP: slot_state_reg[i] <= SL_FREE;
             default: ;
           endcase
         end
-        if (stop_valid && (slot_ch_reg[i] == stop_ch) && (slot_state_reg[i] != SL_FREE)) begin
+        if (stop_valid && (slot_ch_reg[i] == stop_ch) && (slot_state_reg[i] != SL_FREE) &&
+            slot_live_reg[i]) begin
           slot_stopped_reg[i] <= 1'b1;
           case (slot_state_reg[i])
             SL_COLLECT, SL_READY: begin
@@ -835,7 +616,6 @@ module itz_facq #(
               slot_state_reg[i] <= SL_DONE;
             end
             SL_PROC, SL_DONE: slot_abort_reg[i] <= 1'b1;
-            SL_WAIT_STOP: slot_state_reg[i] <= SL_RETURN;
             default: ;
           endcase
         end
@@ -856,13 +636,13 @@ module itz_facq #(
             fn_return_ch_reg <= slot_ch_reg[return_index];
             fn_return_tag_reg <= slot_tag_reg[return_index];
             fn_state_reg <= FN_RETURN;
-          end else if (in_record_req_reg) begin
+          end else if (intake_req) begin
             fn_intake_reg <= 1'b1;
             fn_record_reg <= intake_record;
-            fn_late_reg <= (in_status_reg == `ITZ_HO_LATE);
-            fn_need_return_reg <= in_have_ch_reg && !in_revoked_reg;
-            fn_return_ch_reg <= in_ch_reg;
-            fn_return_tag_reg <= in_tag_reg;
+            fn_late_reg <= intake_late;
+            fn_need_return_reg <= intake_return;
+            fn_return_ch_reg <= fst_ch;
+            fn_return_tag_reg <= start_tag;
             fn_state_reg <= FN_RECORD;
           end
         end
@@ -887,10 +667,8 @@ module itz_facq #(
                 slot_state_reg[fn_slot_reg] <= SL_FREE;
               end else if (!slot_abort_reg[fn_slot_reg] && hold_pass_reg) begin
                 slot_state_reg[fn_slot_reg] <= SL_FREE;
-              end else if (slot_stopped_reg[fn_slot_reg]) begin
+              end else if (slot_stopped_reg[fn_slot_reg] || !slot_abort_reg[fn_slot_reg]) begin
                 slot_state_reg[fn_slot_reg] <= SL_RETURN;
-              end else if (!slot_abort_reg[fn_slot_reg]) begin
-                slot_state_reg[fn_slot_reg] <= SL_WAIT_STOP;
               end else begin
                 slot_state_reg[fn_slot_reg] <= SL_FREE;
               end
@@ -947,22 +725,6 @@ module itz_facq #(
       slot_record = record;
     end
   endfunction
-
-  // Handover record of a candidate retired by the intake
-  always @(*) begin
-    intake_record = 256'd0;
-    intake_record[7:0] = `ITZ_REC_HANDOVER;
-    intake_record[10:8] = in_status_reg;
-    intake_record[21:16] = in_have_ch_reg ? in_ch_reg : NO_CHANNEL;
-    intake_record[27:22] = in_code_reg;
-    intake_record[47:32] = in_id_reg;
-    intake_record[54:48] = in_hyp_reg;
-    intake_record[63:56] = in_seq_reg;
-    intake_record[111:64] = in_start_reg;
-    intake_record[159:128] = in_phase_reg[31:0];
-    intake_record[171:160] = in_chip_reg;
-    intake_record[223:192] = in_doppler_reg;
-  end
 
   // OR of the tap magnitudes, whose bit length equals that of the largest
   function automatic [ACC_W-1:0] magnitude_or;

@@ -27,7 +27,13 @@ CANDIDATE_FIELDS = [
     ("log2n", 232, 8),
     ("fine_start", 240, 48),
     ("tag_phase", 288, 32),
+    ("code_inc", 320, 32),
+    ("code_len", 352, 13),
+    ("boc", 365, 1),
+    ("sideband", 366, 2),
+    ("sb_rot", 368, 14),
 ]
+CANDIDATE_BITS = 384
 
 
 def signed32(value):
@@ -275,6 +281,11 @@ def coarse_search(snapshot_iq, code_chips, code_len, boc, cfg, keep_cells=False)
             "log2n": log2n,
             "fine_start": cfg["fine_start"],
             "tag_phase": cfg["tag_phase"],
+            "code_inc": cfg["code_inc"],
+            "code_len": code_len,
+            "boc": int(bool(boc)),
+            "sideband": cfg["sideband"] & 3,
+            "sb_rot": cfg["sb_rot"],
             "sequence": sequence,
         }
         record["packed"] = pack_candidate(record)

@@ -8,12 +8,15 @@ from .fft import round_half_away
 MASK64 = (1 << 64) - 1
 MASK48 = (1 << 48) - 1
 CA_CHIPS = 1023
+CA_CODE_INC = 1023 << 21
+BOC_INC_LIMIT = 1 << 30
 
 STATUS_PASS = 0
 STATUS_FAIL = 1
 STATUS_LATE = 2
 STATUS_ABORTED = 3
 STATUS_COARSE = 4
+STATUS_UNSUPPORTED = 5
 NO_CHANNEL = 63
 
 
@@ -249,21 +252,35 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
     return result
 
 
+def handover_supported(candidate):
+    """A candidate is handed over for a 1,023-chip code, for BOC at four samples per chip or more,
+    and in a sideband mode only for a BOC slot."""
+    length = candidate.get("code_len", CA_CHIPS)
+    increment = candidate.get("code_inc", CA_CODE_INC)
+    boc = candidate.get("boc", 0)
+    sideband = candidate.get("sideband", 0)
+    return length == CA_CHIPS and not (boc and increment > BOC_INC_LIMIT) and not (sideband and not boc)
+
+
 def dispatch(candidate, hz_to_nco, nom_code_freq):
-    """Fine start of a candidate: carrier word, code rate and code phase at the fine start sample."""
+    """Fine start of a candidate: carrier word, code rate and code phase at the fine start sample.
+    Candidates without the rate and code fields are taken as 2.048 Msps C/A candidates."""
     # take the field as a 32-bit two's complement word, whether signed or not
     doppler = ((candidate["doppler_hz"] + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+    length = candidate.get("code_len", CA_CHIPS)
+    increment = candidate.get("code_inc", CA_CODE_INC) & 0xFFFFFFFF
     carr = (doppler * (hz_to_nco & MASK64)) >> 16
     cfreq = ((nom_code_freq & MASK64) + ((carr * 713968589) >> 40)) & MASK64
     age = (candidate["fine_start"] - candidate["tag_sample"]) & MASK48
-    phi = ((age * cfreq) >> 32) - candidate["code_offset"] * CA_CHIPS * (1 << 21)
+    phi = ((age * cfreq) >> 32) - candidate["code_offset"] * increment
     return {
         "carr": carr & MASK64,
         "cfreq": cfreq,
         "phi": phi,
-        "code_chip": (phi >> 32) % CA_CHIPS,
+        "code_chip": (phi >> 32) % length,
         "code_frac": phi & 0xFFFFFFFF,
-        "epoch_start": (phi >> 32) % CA_CHIPS == 0 and phi & 0xFFFFFFFF == 0,
+        "epoch_start": (phi >> 32) % length == 0 and phi & 0xFFFFFFFF == 0,
+        "supported": handover_supported(candidate),
     }
 
 
@@ -280,10 +297,11 @@ def handover_record(status, candidate, sequence, channel=NO_CHANNEL, bit_edge=0,
     return word0 | word1 << 64 | word2 << 128 | word3 << 192
 
 
-def coarse_only_record(candidate, sequence, hz_to_nco, nom_code_freq):
-    """Record of a candidate popped while fine acquisition is disabled."""
+def coarse_only_record(candidate, sequence, hz_to_nco, nom_code_freq, status=STATUS_COARSE):
+    """Record of a candidate popped while fine acquisition is disabled, or of one retired at the
+    dispatch (late or not handed over)."""
     start = dispatch(candidate, hz_to_nco, nom_code_freq)
-    return handover_record(STATUS_COARSE, candidate, sequence, code_frac=start["code_frac"],
+    return handover_record(status, candidate, sequence, code_frac=start["code_frac"],
                            code_chip=start["code_chip"], doppler=candidate["doppler_hz"])
 
 
@@ -344,6 +362,17 @@ def self_test(verbose=True):
         raise AssertionError(f"propagated code phase {got} != {expected}")
     if verbose:
         print(f"facq self-test: propagated code phase {got:.5f} chips, floating point {expected:.5f}")
+
+    # 4,092-chip BOC code of a 4.096 Msps search
+    candidate.update(code_inc=1023 << 20, code_len=4092, boc=1, code_offset=13000)
+    start = dispatch(candidate, round(2.0 ** 72 / rate), round(1.023e6 / rate * 2.0 ** 64))
+    chips = (5_000_000 - 17) * 1.023e6 / rate * (1.0 - 3250.5 / 1575.42e6) - 13000 * 1023 / 4096
+    expected = chips % 4092
+    got = start["code_chip"] + start["code_frac"] / 2.0 ** 32
+    if abs(got - expected) > 1e-3 or start["supported"]:
+        raise AssertionError(f"propagated 4,092-chip code phase {got} != {expected}")
+    if verbose:
+        print(f"facq self-test: 4,092-chip code phase {got:.5f} chips, floating point {expected:.5f}")
 
 
 if __name__ == "__main__":

@@ -120,6 +120,21 @@ def cases(rng):
     cfg = base_cfg(8, 2, 4, -1 << 15, 0x8000, inc, 4 * 256, 2, 4)
     snap = snapshot(rng, chips, 127, True, inc, 512, 58, 0.0, 8, 2.0, 1.5)
     out.append(("boc", cfg, snap, chips, True, MODE_NORMAL))
+
+    # C/A code at 4.096 Msps, four samples per chip
+    chips = rng.integers(0, 2, size=1023)
+    inc = 1023 << 20
+    cfg = base_cfg(12, 1, 5, -2 << 16, 0x8000, inc, 16 * 256, 3, 5)
+    cfg.update(dop_start_hz=(-1000 * 256) & 0xFFFFFFFF, dop_step_hz=500 * 256)
+    snap = snapshot(rng, chips, 1023, False, inc, 4096, 1333, -1.0, 12, 0.6, 2.0)
+    out.append(("ca_4096", cfg, snap, chips, False, MODE_NORMAL))
+
+    # BOC(1,1) code of 1,023 chips at 4.096 Msps, subcarrier in the code spectrum
+    chips = rng.integers(0, 2, size=1023)
+    cfg = base_cfg(12, 1, 5, -2 << 16, 0x8000, inc, 16 * 256, 3, 6)
+    cfg.update(dop_start_hz=(-1000 * 256) & 0xFFFFFFFF, dop_step_hz=500 * 256)
+    snap = snapshot(rng, chips, 1023, True, inc, 4096, 2222, -0.5, 12, 0.8, 2.0)
+    out.append(("boc_4096", cfg, snap, chips, True, MODE_NORMAL))
     return out
 
 
@@ -158,7 +173,7 @@ def write_case(out_dir, index, name, cfg, snap, chips, boc, mode):
     words[32] = len(snap) // 8
     words[33] = int(name == "target")
     words[34] = int(name == "abort_early")
-    words[35] = int(name in ("small", "odd", "dedup", "full", "large", "ties", "boc"))
+    words[35] = int(name in ("small", "odd", "dedup", "full", "large", "ties", "boc", "ca_4096", "boc_4096"))
     with open(os.path.join(out_dir, f"cfg_{index}.hex"), "w") as handle:
         handle.writelines(f"{w & 0xFFFFFFFF:08x}\n" for w in words)
 
@@ -173,9 +188,9 @@ def write_case(out_dir, index, name, cfg, snap, chips, boc, mode):
     with open(os.path.join(out_dir, f"code_{index}.hex"), "w") as handle:
         handle.writelines(f"{int(c)}\n" for c in chips)
     with open(os.path.join(out_dir, f"cand_{index}.hex"), "w") as handle:
-        handle.writelines(f"{c['packed']:080x}\n" for c in candidates)
+        handle.writelines(f"{c['packed']:096x}\n" for c in candidates)
         if not candidates:
-            handle.write(f"{0:080x}\n")
+            handle.write(f"{0:096x}\n")
     with open(os.path.join(out_dir, f"plane_{index}.hex"), "w") as handle:
         for p in result["planes"]:
             handle.write(f"{int(p['detected']):x} {p['v1']:08x} {p['n1']:04x} {p['v2']:08x} {p['e_a']:02x} "

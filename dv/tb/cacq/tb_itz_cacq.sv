@@ -69,7 +69,7 @@ module tb_itz_cacq;
   wire [4:0] fa_out_exp;
   wire cand_valid;
   logic cand_ready = 1'b0;
-  wire [319:0] cand_data;
+  wire [383:0] cand_data;
 
   itz_cacq u_dut (
       .clk             (clk),
@@ -208,7 +208,7 @@ module tb_itz_cacq;
   // Vectors of the current case
   string vec_dir;
   logic [31:0] cfg_words[0:CFG_WORDS-1];
-  logic [319:0] expected[0:MAX_CAND-1];
+  logic [383:0] expected[0:MAX_CAND-1];
   logic [47:0] plane_words[0:6*MAX_CAND-1];
   int expected_count;
   int received;

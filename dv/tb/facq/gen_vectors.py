@@ -20,6 +20,9 @@ LOW_SAMPLE_RATE = 8.184e6
 MASK64 = 2**64 - 1
 DUMP_SCALE = 4096.0
 ACC_MAX = 2**27 - 1
+CA_INC_2048 = 1023 << 21
+CA_INC_4096 = 1023 << 20
+MODEL_ACTIONS = (0, 4, 5, 9)
 
 # Tap offsets in chips and the noise correlation between the taps
 TAP_OFFSETS = (-0.5, 0.0, 0.5)
@@ -32,13 +35,14 @@ def rate_constants(sample_rate):
             round(sample_rate / 1000))
 
 
-def fine_start_phase(offset, doppler_q8, snap_sample, start_sample, hz_to_nco, nom_code_freq):
+def fine_start_phase(offset, doppler_q8, snap_sample, start_sample, hz_to_nco, nom_code_freq, increment,
+                     length):
     """Code phase at the fine start sample, chip and 2^-32 fraction."""
     carrier = (doppler_q8 * hz_to_nco) >> 16
     code_freq = (nom_code_freq + ((carrier * 713968589) >> 40)) % 2**64
     gap = (start_sample - snap_sample) % 2**48
-    phase = ((gap * code_freq) >> 32) - offset * 1023 * 2**21
-    chip = (phase >> 32) % 1023
+    phase = ((gap * code_freq) >> 32) - offset * increment
+    chip = (phase >> 32) % length
     frac = phase % 2**32
     return chip, frac, carrier % 2**64
 
@@ -116,27 +120,33 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
             data[:] = 1
         code_error = cand.get("code_error", 0.0)
         coarse_q8 = int(cand.get("coarse", 256 * 500 * int(rng.integers(-10, 11))))
-        offset = int(rng.integers(0, 2048))
+        increment = cand.get("inc", CA_INC_2048)
+        length = cand.get("len", 1023)
+        boc = cand.get("boc", 0)
+        sideband = cand.get("sideband", 0)
+        sb_rot = cand.get("sb_rot", 0)
+        offset = int(rng.integers(0, 2048 if increment == CA_INC_2048 else 4096))
         snap = int(rng.integers(1000, 100000))
         start = snap + int(rng.integers(10000, 200000))
-        chip, frac, carrier = fine_start_phase(offset, coarse_q8, snap, start, hz_to_nco, nom_code_freq)
-        if hz_to_nco >= 2**48:
-            # The model masks HZ_TO_NCO to 48 bits, so show where its dispatch differs
-            start_model = facq.dispatch({"doppler_hz": coarse_q8 & 0xFFFFFFFF, "fine_start": start,
-                                         "tag_sample": snap, "code_offset": offset, "slot": 0,
-                                         "search_id": 0, "hypothesis": 0}, hz_to_nco, nom_code_freq)
-            if (start_model["carr"], start_model["code_chip"], start_model["code_frac"]) != (
-                    carrier % 2**64, chip, frac):
-                print("KNOWN facq_model_match: %s cand %d model dispatch carrier %d chip %d frac %d, "
-                      "document %d %d %d (the model masks HZ_TO_NCO to 48 bits)" % (
-                          name, index, start_model["carr"], start_model["code_chip"],
-                          start_model["code_frac"], carrier % 2**64, chip, frac), flush=True)
-        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+        start_model = facq.dispatch({"doppler_hz": coarse_q8 & 0xFFFFFFFF, "fine_start": start,
+                                     "tag_sample": snap, "code_offset": offset, "code_inc": increment,
+                                     "code_len": length, "boc": boc, "sideband": sideband, "slot": 0,
+                                     "search_id": 0, "hypothesis": 0}, hz_to_nco, nom_code_freq)
+        chip, frac, carrier = start_model["code_chip"], start_model["code_frac"], start_model["carr"]
+        if start_model["supported"] != (cand.get("action", 0) != 10):
+            raise SystemExit("%s cand %d: the model and the case disagree on the handover" % (name, index))
+
+        # Check the model's dispatch against the formulas of the unit document
+        document = fine_start_phase(offset, coarse_q8, snap, start, hz_to_nco, nom_code_freq, increment, length)
+        if (chip, frac, carrier) != document:
+            raise SystemExit("%s cand %d: model dispatch %s differs from the document %s" % (
+                name, index, (chip, frac, carrier), document))
+        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
             index, cand.get("action", 0), offset, coarse_q8 & 0xFFFFFFFF, snap, start - snap,
             chip, frac, carrier & 0xFFFFFFFF, carrier >> 32, edge,
-            round(rate * 65536), round(residual * 65536))]
+            round(rate * 65536), round(residual * 65536), increment, length, boc, sideband, sb_rot)]
         blocks.append(text)
-        if cand.get("action", 0) == 2:
+        if cand.get("action", 0) in (2, 10, 11):
             continue
         taps = dumps(rng, count, nb, edge, rate, residual, data, cn0, code_error)
         words = np.zeros((3, count, 2), dtype=np.int64)
@@ -144,7 +154,7 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
             for n in range(count):
                 words[k, n, 0] = quantize(tap[n].real)
                 words[k, n, 1] = quantize(tap[n].imag)
-        if index in modelled and cand.get("action", 0) in (0, 4, 5):
+        if index in modelled and cand.get("action", 0) in MODEL_ACTIONS:
             jobs.append((len(blocks) - 1, (words, config, coarse_q8, name != "terrestrial", hz_to_nco,
                                            nom_code_freq)))
         text.append(None)
@@ -168,6 +178,7 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
 
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
+    only = sys.argv[2] if len(sys.argv) > 2 else None
     rng = np.random.default_rng(SEED)
     subset = sorted(int(k) for k in np.random.default_rng(SUBSET_SEED).choice(
         np.arange(DEFAULT_TRIALS, 200), SUBSET_SIZE, replace=False))
@@ -194,8 +205,23 @@ def main():
                   [{"action": 2}, {"action": 2}]))
     cases.append(("abort_processing", base, [{"action": 6}, {"action": 7}, {}]))
     cases.append(("rate_8184", base, [{"cn0": 35.0}, {"cn0": 35.0, "coarse": -256 * 4500}]))
+    cases.append(("ca_4096", base, [{"inc": CA_INC_4096, "cn0": 35.0},
+                                    {"inc": CA_INC_4096, "cn0": 35.0, "coarse": -256 * 3500}]))
+    cases.append(("boc_4096", base, [{"inc": CA_INC_4096, "boc": 1, "cn0": 35.0},
+                                     {"inc": CA_INC_4096, "boc": 1, "sideband": 3, "sb_rot": 1023,
+                                      "cn0": 35.0}]))
+    cases.append(("not_handed_over", base, [
+        {"inc": CA_INC_2048, "boc": 1, "action": 10},
+        {"inc": CA_INC_4096, "boc": 1, "len": 4092, "action": 10},
+        {"inc": CA_INC_4096, "sideband": 1, "sb_rot": 1023, "action": 10}]))
+    cases.append(("stale_stop", base, [{"action": 9, "cn0": 35.0}, {"cn0": 35.0}]))
+    cases.append(("fail_loop_busy", (500, 20, 64, 10, 0xFFFF, 0xFFFF, 1),
+                  [{"action": 8, "cn0": 0.0}, {"action": 8, "cn0": 0.0}]))
+    cases.append(("revoke_at_grant", base, [{"action": 11}, {"cn0": 35.0}]))
     with open(path, "w") as handle, multiprocessing.Pool(2) as pool:
         for name, config, candidates in cases:
+            if only is not None and name != only:
+                continue
             print("writing case %s (%d candidates)" % (name, len(candidates)), flush=True)
             modelled = set(range(DEFAULT_TRIALS)) | set(subset) if name == "target_200" \
                 else set(range(len(candidates)))

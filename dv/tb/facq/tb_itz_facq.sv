@@ -27,7 +27,7 @@ module tb_itz_facq;
   // Candidate and ownership ports
   logic         cand_valid;
   logic         cand_ready;
-  logic [319:0] cand_data;
+  logic [383:0] cand_data;
   logic         claim_req;
   logic         claim_grant;
   logic [  5:0] claim_ch;
@@ -38,6 +38,11 @@ module tb_itz_facq;
   logic         return_ok;
   logic         revoke_valid;
   logic [  5:0] revoke_ch;
+  logic         revoke_drv_valid;
+  logic [  5:0] revoke_drv_ch;
+  logic         grant_revoke_valid;
+  logic [  5:0] grant_revoke_ch;
+  logic [ 47:0] chan_active;
   logic         fst_valid;
   logic         fst_ready;
   logic [  5:0] fst_ch;
@@ -136,6 +141,7 @@ module tb_itz_facq;
       .fdump_acc        (fdump_acc),
       .stop_valid       (stop_valid),
       .stop_ch          (stop_ch),
+      .chan_active      (chan_active),
       .ho_valid         (ho_valid),
       .ho_ready         (ho_ready),
       .ho_ch            (ho_ch),
@@ -209,51 +215,68 @@ module tb_itz_facq;
   string  case_name;
   int     case_count;
   int     cand_count;
-  int     action           [MAX_CAND];
-  int     offset           [MAX_CAND];
-  longint coarse_q8        [MAX_CAND];
-  longint snap_gap         [MAX_CAND];
-  longint snap_sample      [MAX_CAND];
-  longint start_sample     [MAX_CAND];
-  longint exp_chip         [MAX_CAND];
-  longint exp_frac         [MAX_CAND];
-  longint exp_carrier      [MAX_CAND];
-  int     truth_edge       [MAX_CAND];
-  real    truth_rate       [MAX_CAND];
-  real    truth_resid      [MAX_CAND];
-  int     dump_base        [MAX_CAND];
-  bit     model_valid      [MAX_CAND];
-  longint model_field      [MAX_CAND] [14];
-  int     records          [MAX_CAND];
-  int     status_seen      [MAX_CAND];
-  longint first_sample     [MAX_CAND];
+  int     action             [MAX_CAND];
+  longint code_inc           [MAX_CAND];
+  int     code_len           [MAX_CAND];
+  int     code_boc           [MAX_CAND];
+  int     code_sideband      [MAX_CAND];
+  int     code_sb_rot        [MAX_CAND];
+  int     record_ch          [MAX_CAND];
+  longint record_cycle       [MAX_CAND];
+  longint return_cycle       [MAX_CAND];
+  int     offset             [MAX_CAND];
+  longint coarse_q8          [MAX_CAND];
+  longint snap_gap           [MAX_CAND];
+  longint snap_sample        [MAX_CAND];
+  longint start_sample       [MAX_CAND];
+  longint exp_chip           [MAX_CAND];
+  longint exp_frac           [MAX_CAND];
+  longint exp_carrier        [MAX_CAND];
+  int     truth_edge         [MAX_CAND];
+  real    truth_rate         [MAX_CAND];
+  real    truth_resid        [MAX_CAND];
+  int     dump_base          [MAX_CAND];
+  bit     model_valid        [MAX_CAND];
+  longint model_field        [MAX_CAND] [14];
+  int     records            [MAX_CAND];
+  int     status_seen        [MAX_CAND];
+  longint first_sample       [MAX_CAND];
   int     cand_id_base;
   int     dumps_per_cand;
   int     period_samples;
   int     model_matches;
   int     model_mismatches;
   int     known_count;
-  int     dump_words       [       $];
+  int     dump_words         [       $];
   int     correct;
   int     misses;
   int     late_count;
   int     errors;
   int     trials_limit;
-  bit     selected         [MAX_CAND];
+  bit     selected           [MAX_CAND];
 
   // Channel pool and dump streams
-  bit     ch_free          [CHANNELS];
-  byte    ch_tag           [CHANNELS];
-  int     ch_cand          [CHANNELS];
-  int     ch_pos           [CHANNELS];
-  int     ch_stop_at       [CHANNELS];
-  int     ch_release       [CHANNELS];
-  int     ch_halt          [CHANNELS];
-  int     ch_abort_at      [CHANNELS];
+  bit     ch_free            [CHANNELS];
+  byte    ch_tag             [CHANNELS];
+  int     ch_cand            [CHANNELS];
+  int     ch_pos             [CHANNELS];
+  int     ch_stop_at         [CHANNELS];
+  int     ch_release         [CHANNELS];
+  int     ch_halt            [CHANNELS];
+  int     ch_abort_at        [CHANNELS];
+  bit     ch_on              [CHANNELS];
+  longint ch_first_dump      [CHANNELS];
+  int     ch_next            [CHANNELS];
+  int     ch_owner           [CHANNELS];
+  int     ch_stop_delay      [CHANNELS];
+  bit     ch_grant_revoked   [CHANNELS];
+  int     release_stop_delay;
+  bit     revoke_next_grant;
   bit     job_seen;
   int     job_aborts;
   int     rr_next;
   longint cycle_count;
+  bit     trace;
 
   int     fd;
   int     rc;
@@ -281,11 +304,32 @@ module tb_itz_facq;
   logic [5:0] return_seen_ch;
   logic [7:0] return_seen_tag;
 
+  assign revoke_valid = revoke_drv_valid || grant_revoke_valid;
+  assign revoke_ch = grant_revoke_valid ? grant_revoke_ch : revoke_drv_ch;
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      chan_active[c] = ch_on[c];
+    end
+  end
+
   always @(posedge clk) begin
     claim_d1 <= rst_n && claim_req;
     claim_d2 <= claim_d1;
     claim_grant <= 1'b0;
     return_ok <= 1'b0;
+    grant_revoke_valid <= 1'b0;
+
+    // Release a channel in the cycle after its grant, while the claim is checked
+    if (claim_grant && claim_ch != 6'd63 && revoke_next_grant) begin
+      $display("[%0d] %s revoke channel %0d right after its grant", cycle_count, case_name,
+               claim_ch);
+      grant_revoke_valid <= 1'b1;
+      grant_revoke_ch <= claim_ch;
+      ch_free[claim_ch] = 1'b1;
+      ch_tag[claim_ch] = ch_tag[claim_ch] + 1;
+      ch_grant_revoked[claim_ch] = 1'b1;
+      revoke_next_grant = 1'b0;
+    end
     if (claim_d1) begin
       int pick;
       pick = -1;
@@ -310,6 +354,9 @@ module tb_itz_facq;
         ch_free[return_ch] = 1'b1;
         ch_tag[return_ch]  = ch_tag[return_ch] + 1;
         return_ok <= 1'b1;
+        if (ch_owner[return_ch] >= 0) begin
+          return_cycle[ch_owner[return_ch]] = cycle_count;
+        end
       end
     end
   end
@@ -335,38 +382,84 @@ module tb_itz_facq;
                  exp_carrier[k][63:0]);
         errors++;
       end
-      ch_cand[fst_ch] = k;
-      ch_pos[fst_ch] = (exp_chip[k] == 0 && exp_frac[k] == 0) ? 0 : -1;
-      ch_stop_at[fst_ch] = (action[k] == 1) ? 150 : -1;
-      ch_abort_at[fst_ch] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 : 0;
-      ch_halt[fst_ch] = 0;
-      first_sample[k] = (ch_pos[fst_ch] == 0) ? start_sample[k] : start_sample[k] + 777;
+      if (ch_grant_revoked[fst_ch]) begin
+        $display("ERROR %s cand %0d fine start on channel %0d, released after its grant",
+                 case_name, k, fst_ch);
+        errors++;
+      end
+      if (ch_next[fst_ch] >= 0) begin
+        $display("ERROR %s cand %0d fine start on channel %0d with a start pending", case_name, k,
+                 fst_ch);
+        errors++;
+      end
+      if (trace) $display("[%0d] fine start cand %0d channel %0d", cycle_count, k, fst_ch);
+      ch_next[fst_ch]  = k;
+      ch_owner[fst_ch] = k;
     end
   end
 
+  // Start a channel once its previous use has stopped
+  task automatic start_channel(input int c);
+    int k;
+    k = ch_next[c];
+    if (trace) $display("[%0d] start channel %0d for cand %0d", cycle_count, c, k);
+    ch_next[c] = -1;
+    ch_on[c] = 1'b1;
+    ch_cand[c] = k;
+    // The first dump of a channel ends a code period after its start, far beyond this gap
+    ch_first_dump[c] = cycle_count + 16;
+    ch_pos[c] = (exp_chip[k] == 0 && exp_frac[k] == 0) ? 0 : -1;
+    ch_stop_at[c] = (action[k] == 1) ? 150 : -1;
+    ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 : 0;
+    ch_halt[c] = 0;
+    ch_release[c] = 0;
+    first_sample[k] = (ch_pos[c] == 0) ? start_sample[k] : start_sample[k] + 777;
+  endtask
+
   // Dump driver: one dump a cycle, channels in turn
   always @(posedge clk) begin
-    fdump_valid  <= 1'b0;
-    revoke_valid <= 1'b0;
-    stop_valid   <= 1'b0;
+    fdump_valid <= 1'b0;
+    revoke_drv_valid <= 1'b0;
+    stop_valid <= 1'b0;
     if (rst_n) begin
       int sent;
       int c;
       sent = 0;
+
+      // Start channels whose previous use stopped in an earlier cycle
+      for (c = 0; c < CHANNELS; c++) begin
+        if (ch_next[c] >= 0 && !ch_on[c]) begin
+          start_channel(c);
+        end
+      end
+
+      // Stop a channel whose stop is in flight, or the previous use of a channel to be started
+      for (c = 0; c < CHANNELS && sent == 0; c++) begin
+        if (ch_stop_delay[c] > 0) begin
+          ch_stop_delay[c] = ch_stop_delay[c] - 1;
+          if (ch_stop_delay[c] == 0) begin
+            send_stop(c);
+            sent = 1;
+          end
+        end else if (ch_next[c] >= 0 && ch_on[c] && ch_release[c] >= 0) begin
+          $display("[%0d] %s stop channel %0d ahead of its next start", cycle_count, case_name, c);
+          send_stop(c);
+          sent = 1;
+        end
+      end
+
       c = rr_next;
       for (int step = 0; step < CHANNELS && sent == 0; step++) begin
         c = (c == CHANNELS - 1) ? 0 : c + 1;
-        if (ch_cand[c] >= 0 && !ch_halt[c] && ch_pos[c] < dumps_per_cand && $urandom_range(
+        if (ch_cand[c] >= 0 && !ch_halt[c] && ch_pos[c] < dumps_per_cand &&
+            cycle_count >= ch_first_dump[c] && $urandom_range(
                 0, 1
             ) == 0) begin
           int k;
           k = ch_cand[c];
           if (ch_stop_at[c] >= 0 && ch_pos[c] == ch_stop_at[c]) begin
-            revoke_valid <= 1'b1;
-            revoke_ch <= c[5:0];
+            release_channel(c, 20);
             ch_halt[c] = 1;
-            ch_free[c] = 1'b1;
-            ch_tag[c]  = ch_tag[c] + 1;
           end else begin
             fdump_valid <= 1'b1;
             fdump_ch <= c[5:0];
@@ -399,15 +492,10 @@ module tb_itz_facq;
             if (action[ch_cand[c]] == 6) begin
               $display("[%0d] %s revoke channel %0d during the rate stage", cycle_count, case_name,
                        c);
-              revoke_valid <= 1'b1;
-              revoke_ch <= c[5:0];
-              ch_free[c] = 1'b1;
-              ch_tag[c]  = ch_tag[c] + 1;
-              ch_cand[c] = -1;
+              release_channel(c, 20);
             end else begin
               $display("[%0d] %s stop channel %0d during an FFT job", cycle_count, case_name, c);
-              stop_valid <= 1'b1;
-              stop_ch <= c[5:0];
+              send_stop(c);
             end
           end
         end
@@ -418,25 +506,40 @@ module tb_itz_facq;
         if (ch_release[c] > 0) begin
           ch_release[c] = ch_release[c] - 1;
           if (ch_release[c] == 0) begin
-            revoke_valid <= 1'b1;
-            revoke_ch <= c[5:0];
-            ch_free[c] = 1'b1;
-            ch_tag[c] = ch_tag[c] + 1;
-            ch_cand[c] = -1;
+            release_channel(c, release_stop_delay);
             sent = 1;
           end
         end else if (ch_release[c] < 0) begin
           ch_release[c] = ch_release[c] + 1;
           if (ch_release[c] == 0) begin
-            stop_valid <= 1'b1;
-            stop_ch <= c[5:0];
-            ch_cand[c] = -1;
+            send_stop(c);
             sent = 1;
           end
         end
       end
     end
   end
+
+  // Host release: revoke now, the channel stops some cycles later
+  task automatic release_channel(input int c, input int stop_delay);
+    revoke_drv_valid <= 1'b1;
+    revoke_drv_ch <= c[5:0];
+    ch_free[c] = 1'b1;
+    ch_tag[c] = ch_tag[c] + 1;
+    ch_cand[c] = -1;
+    ch_stop_delay[c] = stop_delay;
+  endtask
+
+  // Channel stop from the tracking unit
+  task automatic send_stop(input int c);
+    if (trace) $display("[%0d] stop channel %0d", cycle_count, c);
+    stop_valid <= 1'b1;
+    stop_ch <= c[5:0];
+    ch_on[c] = 1'b0;
+    ch_cand[c] = -1;
+    ch_release[c] = 0;
+    ch_stop_delay[c] = 0;
+  endtask
 
   // Watch the FFT client for jobs and aborts
   always @(posedge clk) begin
@@ -454,7 +557,8 @@ module tb_itz_facq;
     ho_ready <= rst_n && ($urandom_range(0, 2) != 0);
     if (rst_n && ho_valid && ho_ready) begin
       check_handover(ch_cand[ho_ch]);
-      ch_release[ho_ch] = ho_pass ? 40 : -30;
+      // The loop engine of the fail_loop_busy case stops a failed channel only much later
+      ch_release[ho_ch] = ho_pass ? 40 : (action[ch_cand[ho_ch]] == 8) ? -20000 : -30;
     end
   end
 
@@ -551,6 +655,8 @@ module tb_itz_facq;
     end
     records[k]++;
     status_seen[k] = status;
+    record_ch[k] = int'(record[21:16]);
+    record_cycle[k] = cycle_count;
     if (model_valid[k]) begin
       check_model(k, record);
     end
@@ -558,7 +664,7 @@ module tb_itz_facq;
       late_count++;
     end
     case (action[k])
-      0, 4, 5: begin
+      0, 4, 5, 9: begin
         half_rate = 500.0 / real'(cfg_nb0);
         half_res = 500.0 / real'(1 << cfg_nf_log2);
         rate_hz = real'(rate) / 256.0;
@@ -589,10 +695,28 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7: begin
+      1, 6, 7, 11: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
+        end
+      end
+      8: begin
+        if (status != 1) begin
+          $display("ERROR %s cand %0d status %0d, fail expected", case_name, k, status);
+          errors++;
+        end
+      end
+      10: begin
+        if (status != 5 || record[21:16] != 6'd63 || record[171:160] != exp_chip[k][11:0] ||
+            record[159:128] != exp_frac[k][31:0] || record[223:192] != coarse_q8[k][31:0] ||
+            record[111:64] != start_sample[k][47:0]) begin
+          $display("ERROR %s cand %0d not-handed-over record wrong (status %0d chip %0d/%0d)",
+                   case_name, k, status, record[171:160], exp_chip[k]);
+          errors++;
+        end else begin
+          $display("[%0d] %s cand %0d retired with status 5, chip %0d frac %h", cycle_count,
+                   case_name, k, record[171:160], record[159:128]);
         end
       end
       2: begin
@@ -616,7 +740,8 @@ module tb_itz_facq;
   task automatic read_case(output bit more);
     string tag;
     int t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, count, period;
-    int index, act, off, edge_value, chip, have_model;
+    int index, act, off, edge_value, chip, have_model, len_value, boc_value, sb_value, rot_value;
+    longint inc_value;
     longint coarse, snap, gap, frac, carr_lo, carr_hi, rate_q16, resid_q16, hz, nom_lo, nom_hi;
     longint field[14];
     int w0, w1, w2, w3, w4, w5;
@@ -664,7 +789,7 @@ module tb_itz_facq;
     for (int c = 0; c < count; c++) begin
       rc = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           tag,
           index,
           act,
@@ -678,12 +803,25 @@ module tb_itz_facq;
           carr_hi,
           edge_value,
           rate_q16,
-          resid_q16
+          resid_q16,
+          inc_value,
+          len_value,
+          boc_value,
+          sb_value,
+          rot_value
       );
-      if (rc != 14 || tag != "CAND") begin
+      if (rc != 19 || tag != "CAND") begin
         $fatal(1, "vector file: bad CAND line in %s", case_name);
       end
       action[c] = act;
+      code_inc[c] = inc_value;
+      code_len[c] = len_value;
+      code_boc[c] = boc_value;
+      code_sideband[c] = sb_value;
+      code_sb_rot[c] = rot_value;
+      record_ch[c] = -1;
+      record_cycle[c] = -1;
+      return_cycle[c] = -1;
       offset[c] = off;
       coarse_q8[c] = longint'($signed(coarse[31:0]));
       snap_gap[c] = gap;
@@ -727,7 +865,7 @@ module tb_itz_facq;
       records[c] = 0;
       status_seen[c] = -1;
       dump_base[c] = dump_words.size();
-      if (act != 2) begin
+      if (act != 2 && act != 10 && act != 11) begin
         for (int n = 0; n < dumps_per_cand; n++) begin
           rc = $fscanf(fd, "%h %h %h %h %h %h", w0, w1, w2, w3, w4, w5);
           if (rc != 6) begin
@@ -747,7 +885,7 @@ module tb_itz_facq;
 
   // Present one candidate with its snapshot and start placed around the sample count
   task automatic push_candidate(input int k, input longint lead);
-    logic [319:0] data;
+    logic [383:0] data;
     start_sample[k] = longint'(smp_count) + lead + 7 * k;
     snap_sample[k] = start_sample[k] - snap_gap[k];
     data = '0;
@@ -759,6 +897,11 @@ module tb_itz_facq;
     data[231:184] = snap_sample[k][47:0];
     data[239:232] = 8'd11;
     data[287:240] = start_sample[k][47:0];
+    data[351:320] = code_inc[k][31:0];
+    data[364:352] = 13'(code_len[k]);
+    data[365] = code_boc[k][0];
+    data[367:366] = 2'(code_sideband[k]);
+    data[381:368] = 14'(code_sb_rot[k]);
     // Drive and sample at the falling edge to stay clear of the DUT's own updates
     @(negedge clk);
     cand_data  = data;
@@ -770,6 +913,58 @@ module tb_itz_facq;
     cand_valid = 1'b0;
   endtask
 
+  // Set up the directed ownership cases
+  task automatic before_push(input int k);
+    if (action[k] == 11) begin
+      revoke_next_grant = 1'b1;
+    end
+
+    // Let the host release the previous channel so that the claim takes it again
+    if (case_name == "stale_stop" && k > 0 && record_ch[k-1] >= 0) begin
+      while (!ch_free[record_ch[k-1]]) begin
+        @(posedge clk);
+      end
+      $display("[%0d] %s channel %0d released, its stop is %0d cycles away", cycle_count,
+               case_name, record_ch[k-1], ch_stop_delay[record_ch[k-1]]);
+    end
+  endtask
+
+  task automatic after_record(input int k);
+    for (int c = 0; c < CHANNELS; c++) begin
+      ch_grant_revoked[c] = 1'b0;
+    end
+    if (case_name == "stale_stop" && k > 0) begin
+      if (record_ch[k] != record_ch[k-1]) begin
+        $display("ERROR stale_stop: cand %0d on channel %0d, not the released channel %0d", k,
+                 record_ch[k], record_ch[k-1]);
+        errors++;
+      end
+    end
+
+    // A failed candidate returns its channel while the loop engine has not stopped it
+    if (action[k] == 8) begin
+      repeat (5000) begin
+        if (return_cycle[k] >= 0) begin
+          break;
+        end
+        @(posedge clk);
+      end
+      if (return_cycle[k] < 0) begin
+        $display("ERROR %s cand %0d: channel %0d not returned within 5000 cycles of its record",
+                 case_name, k, record_ch[k]);
+        errors++;
+      end else begin
+        $display("[%0d] %s cand %0d returned channel %0d %0d cycles after its record", cycle_count,
+                 case_name, k, record_ch[k], return_cycle[k] - record_cycle[k]);
+      end
+      if (k > 0 && record_ch[k] != record_ch[k-1]) begin
+        $display("ERROR %s cand %0d on channel %0d, not the returned channel %0d", case_name, k,
+                 record_ch[k], record_ch[k-1]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic wait_records(input int first, input int last);
     bit all;
     longint since;
@@ -778,6 +973,23 @@ module tb_itz_facq;
       @(posedge clk);
       if (cycle_count - since >= 1_000_000) begin
         since = cycle_count;
+        if (trace) begin
+          for (int c = 0; c < CHANNELS; c++) begin
+            if (ch_cand[c] >= 0 || ch_next[c] >= 0 || ch_on[c]) begin
+              $display("  channel %0d cand %0d next %0d on %0d pos %0d halt %0d release %0d", c,
+                       ch_cand[c], ch_next[c], ch_on[c], ch_pos[c], ch_halt[c], ch_release[c]);
+            end
+          end
+          for (int sl = 0; sl < 8; sl++) begin
+            $display("  slot %0d state %0d ch %0d live %0d idle %0d count %0d", sl,
+                     dut.u_high_dynamic.slot_state_reg[sl], dut.u_high_dynamic.slot_ch_reg[sl],
+                     dut.u_high_dynamic.slot_live_reg[sl],
+                     dut.u_high_dynamic.slot_idle_seen_reg[sl],
+                     dut.u_high_dynamic.slot_count_reg[sl]);
+          end
+          $display("  intake %0d fn %0d", dut.u_high_dynamic.u_dispatch.in_state_reg,
+                   dut.u_high_dynamic.fn_state_reg);
+        end
         $display("[%0d] %s waiting for records %0d to %0d", cycle_count, case_name, first, last);
         $fflush();
       end
@@ -798,6 +1010,7 @@ module tb_itz_facq;
     if (!$value$plusargs("vec_dir=%s", vec_dir)) begin
       vec_dir = ".";
     end
+    trace = $test$plusargs("trace");
     if (!$value$plusargs("trials=%d", trials_limit)) begin
       trials_limit = 6;
     end
@@ -813,7 +1026,15 @@ module tb_itz_facq;
       ch_release[c] = 0;
       ch_halt[c] = 0;
       ch_abort_at[c] = 0;
+      ch_on[c] = 1'b0;
+      ch_first_dump[c] = 0;
+      ch_next[c] = -1;
+      ch_owner[c] = -1;
+      ch_stop_delay[c] = 0;
+      ch_grant_revoked[c] = 1'b0;
     end
+    release_stop_delay = 20;
+    revoke_next_grant = 1'b0;
     cycle_count = 0;
     rr_next = 0;
     cand_valid = 1'b0;
@@ -842,6 +1063,7 @@ module tb_itz_facq;
       misses = 0;
       late_count = 0;
       terrestrial = (case_name == "terrestrial");
+      release_stop_delay = (case_name == "stale_stop") ? 3000 : 20;
 
       // Run the first trials and the trials that carry model values
       run_count = 0;
@@ -863,8 +1085,10 @@ module tb_itz_facq;
           if (!selected[k]) begin
             continue;
           end
+          before_push(k);
           push_candidate(k, 1_000_000);
           wait_records(k, k);
+          after_record(k);
           if (k % 20 == 19) begin
             $display("[%0d] %s: %0d of %0d done, %0d correct", cycle_count, case_name, k + 1,
                      run_count, correct);
