@@ -6,4 +6,5 @@ rtl/facq/itz_facq_mul.v
 rtl/facq/itz_facq_resid.v
 rtl/facq/itz_facq_engine.v
 rtl/facq/itz_facq_dispatch.v
+rtl/facq/itz_facq_buffer.v
 rtl/facq/itz_facq.v

@@ -83,7 +83,6 @@ module itz_facq #(
   localparam integer SLOTS = `ITZ_FA_SLOTS;
   localparam integer SIDX_W = `ITZ_SIDX_W;
   localparam integer CH_W = `ITZ_CH_W;
-  localparam integer ACC_W = `ITZ_ACC_W;
   localparam integer ENTRY_W = 96;
   localparam [CH_W-1:0] NO_CHANNEL = {CH_W{1'b1}};
 
@@ -110,11 +109,6 @@ module itz_facq #(
   reg slot_live_reg[0:SLOTS-1];
   reg slot_stopped_reg[0:SLOTS-1];
   reg slot_released_reg[0:SLOTS-1];
-  reg slot_skip_reg[0:SLOTS-1];
-  reg [9:0] slot_count_reg[0:SLOTS-1];
-  reg [9:0] slot_dumps_reg[0:SLOTS-1];
-  reg [4:0] slot_shift_reg[0:SLOTS-1];
-  reg [SIDX_W-1:0] slot_ref_reg[0:SLOTS-1];
   reg [SIDX_W-1:0] slot_start_reg[0:SLOTS-1];
   reg [15:0] slot_id_reg[0:SLOTS-1];
   reg [6:0] slot_hyp_reg[0:SLOTS-1];
@@ -123,20 +117,6 @@ module itz_facq #(
   reg [11:0] slot_chip_reg[0:SLOTS-1];
   reg [31:0] slot_frac_reg[0:SLOTS-1];
   reg [31:0] slot_doppler_reg[0:SLOTS-1];
-
-  // Dump write pipeline
-  reg wr_valid_reg[0:4];
-  reg [2:0] wr_slot_reg[0:4];
-  reg [3*2*ACC_W-1:0] wr_acc_reg;
-  reg [3*2*ACC_W-1:0] wr_acc2_reg;
-  reg [SIDX_W-1:0] wr_sample_reg;
-  reg [9:0] wr_addr_reg[1:4];
-  reg wr_first_reg;
-  reg [ACC_W-1:0] wr_magnitude_reg;
-  reg [4:0] wr_shift_reg;
-  reg [4:0] wr_shift2_reg;
-  reg [6*(ACC_W+1)-1:0] wr_rounded_reg;
-  reg [ENTRY_W-1:0] wr_entry_reg;
 
   // Engine control
   reg eng_start_reg;
@@ -163,8 +143,6 @@ module itz_facq #(
   reg fn_need_return_reg;
   reg [2:0] hold_slot_reg;
   wire [255:0] intake_record;
-  reg [3*2*ACC_W-1:0] wr_acc3_reg;
-  reg [ACC_W-1:0] wr_magnitude1_reg;
   reg [CH_W-1:0] fn_return_ch_reg;
   reg [7:0] fn_return_tag_reg;
 
@@ -183,10 +161,8 @@ module itz_facq #(
   wire [63:0] eng_carr_freq;
   wire [31:0] eng_carr_rate;
   wire eng_rd_en;
-  reg buf_rd_en_reg[0:SLOTS-1];
-  reg [9:0] buf_rd_addr_reg[0:SLOTS-1];
   wire [9:0] eng_rd_addr;
-  wire [ENTRY_W-1:0] ram_rd_data[0:SLOTS-1];
+  wire [ENTRY_W-1:0] buf_rd_data;
 
   wire fifo_in_ready;
   wire [3:0] fifo_level;
@@ -215,12 +191,13 @@ module itz_facq #(
   wire intake_late;
   wire intake_return;
 
-  wire [ACC_W-1:0] dump_magnitude = magnitude_or(fdump_acc);
-  wire [4:0] first_shift = shift_for(wr_magnitude1_reg);
+  wire full_valid;
+  wire [2:0] full_slot;
+  wire [SLOTS*SIDX_W-1:0] ref_samples;
+  reg [SLOTS-1:0] collecting;
   wire                 fn_intake_finish = fn_intake_reg &&
       (((fn_state_reg == FN_RECORD) && fifo_in_ready && !fn_need_return_reg) ||
        (fn_state_reg == FN_RETURN_WAIT));
-  wire [4:0] use_shift = wr_first_reg ? first_shift : slot_shift_reg[wr_slot_reg[1]];
 
   integer i;
 
@@ -230,7 +207,7 @@ module itz_facq #(
   assign ho_valid = (fn_state_reg == FN_HANDOVER);
   assign ho_ch = slot_ch_reg[fn_slot_reg];
   assign ho_pass = hold_pass_reg;
-  assign ho_ref_sample = hold_pass_reg ? slot_ref_reg[fn_slot_reg] : {SIDX_W{1'b0}};
+  assign ho_ref_sample = hold_pass_reg ? ref_samples[SIDX_W*fn_slot_reg+:SIDX_W] : {SIDX_W{1'b0}};
   assign ho_carr_freq = hold_pass_reg ? hold_carr_freq_reg : 64'd0;
   assign ho_carr_rate = hold_pass_reg ? hold_carr_rate_reg : 32'd0;
   assign ho_carr_phase = 32'd0;
@@ -297,7 +274,7 @@ module itz_facq #(
       .coarse_doppler   (slot_doppler_reg[eng_slot_reg]),
       .rd_en            (eng_rd_en),
       .rd_addr          (eng_rd_addr),
-      .rd_data          (ram_rd_data[eng_slot_reg]),
+      .rd_data          (buf_rd_data),
       .fft_job_valid    (fft_job_valid),
       .fft_job_ready    (fft_job_ready),
       .fft_job_log2n    (fft_job_log2n),
@@ -328,41 +305,27 @@ module itz_facq #(
       .result_carr_rate (eng_carr_rate)
   );
 
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_buffer
-      itz_ram_1r1w #(
-          .WIDTH (ENTRY_W),
-          .DEPTH (`ITZ_FA_DEPTH),
-          .ADDR_W(10)
-      ) u_buffer (
-          .clk    (clk),
-          .wr_en  (wr_valid_reg[4] && (wr_slot_reg[4] == slot)),
-          .wr_addr(wr_addr_reg[4]),
-          .wr_data(wr_entry_reg),
-          .rd_en  (buf_rd_en_reg[slot]),
-          .rd_addr(buf_rd_addr_reg[slot]),
-          .rd_data(ram_rd_data[slot])
-      );
-    end
-  endgenerate
-
-  // Register the read port once per slot
-  // The engine address fans out to 80 RAM macros, so each slot gets its own copy. Read data
-  // returns two cycles after the engine issues the address.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        buf_rd_en_reg[i]   <= 1'b0;
-        buf_rd_addr_reg[i] <= 10'd0;
-      end
-    end else begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        buf_rd_en_reg[i]   <= eng_rd_en && (eng_slot_reg == i[2:0]);
-        buf_rd_addr_reg[i] <= eng_rd_addr;
-      end
-    end
-  end
+  itz_facq_buffer u_buffer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .open_valid (start_fire),
+      .open_slot  (start_slot),
+      .open_skip  ((fst_code_chip != 12'd0) || (fst_code_frac != 32'd0)),
+      .open_start (fst_start),
+      .open_dumps (cfg_t_ms + {4'd0, cfg_nb, 1'b0} - 10'd1),
+      .collecting (collecting),
+      .dump_valid (|dump_hit),
+      .dump_slot  (dump_index),
+      .dump_sample(fdump_sample),
+      .dump_acc   (fdump_acc),
+      .full_valid (full_valid),
+      .full_slot  (full_slot),
+      .ref_samples(ref_samples),
+      .rd_en      (eng_rd_en),
+      .rd_slot    (eng_slot_reg),
+      .rd_addr    (eng_rd_addr),
+      .rd_data    (buf_rd_data)
+  );
 
   itz_fifo #(
       .WIDTH     (`ITZ_REC_W),
@@ -388,6 +351,7 @@ module itz_facq #(
     dump_index   = 3'd0;
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       free_mask[i] = (slot_state_reg[i] == SL_FREE);
+      collecting[i] = (slot_state_reg[i] == SL_COLLECT);
       ready_mask[i] = (slot_state_reg[i] == SL_READY);
       done_mask[i] = (slot_state_reg[i] == SL_DONE);
       return_mask[i] = (slot_state_reg[i] == SL_RETURN);
@@ -423,11 +387,6 @@ module itz_facq #(
         slot_live_reg[i] <= 1'b0;
         slot_stopped_reg[i] <= 1'b0;
         slot_released_reg[i] <= 1'b0;
-        slot_skip_reg[i] <= 1'b0;
-        slot_count_reg[i] <= 10'd0;
-        slot_dumps_reg[i] <= 10'd0;
-        slot_shift_reg[i] <= 5'd0;
-        slot_ref_reg[i] <= {SIDX_W{1'b0}};
         slot_start_reg[i] <= {SIDX_W{1'b0}};
         slot_id_reg[i] <= 16'd0;
         slot_hyp_reg[i] <= 7'd0;
@@ -437,22 +396,6 @@ module itz_facq #(
         slot_frac_reg[i] <= 32'd0;
         slot_doppler_reg[i] <= 32'd0;
       end
-      for (i = 0; i < 5; i = i + 1) begin
-        wr_valid_reg[i] <= 1'b0;
-        wr_slot_reg[i]  <= 3'd0;
-      end
-      for (i = 1; i < 5; i = i + 1) begin
-        wr_addr_reg[i] <= 10'd0;
-      end
-      wr_acc_reg <= {(3 * 2 * ACC_W) {1'b0}};
-      wr_acc2_reg <= {(3 * 2 * ACC_W) {1'b0}};
-      wr_sample_reg <= {SIDX_W{1'b0}};
-      wr_first_reg <= 1'b0;
-      wr_magnitude_reg <= {ACC_W{1'b0}};
-      wr_shift_reg <= 5'd0;
-      wr_shift2_reg <= 5'd0;
-      wr_rounded_reg <= {(6 * (ACC_W + 1)) {1'b0}};
-      wr_entry_reg <= {ENTRY_W{1'b0}};
       eng_start_reg <= 1'b0;
       eng_slot_reg <= 3'd0;
       eng_active_reg <= 1'b0;
@@ -460,8 +403,6 @@ module itz_facq #(
       hold_slot_reg <= 3'd0;
       fn_late_reg <= 1'b0;
       fn_need_return_reg <= 1'b0;
-      wr_acc3_reg <= {(3 * 2 * ACC_W) {1'b0}};
-      wr_magnitude1_reg <= {ACC_W{1'b0}};
       hold_pass_reg <= 1'b0;
       hold_edge_reg <= 5'd0;
       hold_tap_reg <= 2'd0;
@@ -492,10 +433,6 @@ module itz_facq #(
         slot_live_reg[start_slot] <= 1'b0;
         slot_stopped_reg[start_slot] <= 1'b0;
         slot_released_reg[start_slot] <= start_revoked;
-        slot_skip_reg[start_slot] <= (fst_code_chip != 12'd0) || (fst_code_frac != 32'd0);
-        slot_count_reg[start_slot] <= 10'd0;
-        slot_dumps_reg[start_slot] <= cfg_t_ms + {4'd0, cfg_nb, 1'b0} - 10'd1;
-        slot_ref_reg[start_slot] <= fst_start;
         slot_start_reg[start_slot] <= fst_start;
         slot_id_reg[start_slot] <= start_id;
         slot_hyp_reg[start_slot] <= start_hyp;
@@ -509,51 +446,10 @@ module itz_facq #(
         end
       end
 
-      // Take a dump into the slot of its channel
-      wr_valid_reg[0] <= |dump_hit;
-      wr_slot_reg[0] <= dump_index;
-      wr_acc_reg <= fdump_acc;
-      wr_sample_reg <= fdump_sample;
-      wr_magnitude_reg <= dump_magnitude;
-      wr_valid_reg[1] <= 1'b0;
-      if (wr_valid_reg[0] && (slot_state_reg[wr_slot_reg[0]] == SL_COLLECT)) begin
-        if (slot_skip_reg[wr_slot_reg[0]]) begin
-          slot_skip_reg[wr_slot_reg[0]] <= 1'b0;
-          slot_ref_reg[wr_slot_reg[0]]  <= wr_sample_reg;
-        end else begin
-          wr_valid_reg[1] <= 1'b1;
-          wr_addr_reg[1] <= slot_count_reg[wr_slot_reg[0]];
-          slot_count_reg[wr_slot_reg[0]] <= slot_count_reg[wr_slot_reg[0]] + 10'd1;
-          if (slot_count_reg[wr_slot_reg[0]] + 10'd1 == slot_dumps_reg[wr_slot_reg[0]]) begin
-            slot_state_reg[wr_slot_reg[0]] <= SL_READY;
-          end
-        end
+      // Close a slot on its last dump
+      if (full_valid) begin
+        slot_state_reg[full_slot] <= SL_READY;
       end
-      wr_slot_reg[1] <= wr_slot_reg[0];
-      wr_first_reg <= (slot_count_reg[wr_slot_reg[0]] == 10'd0);
-      wr_acc2_reg <= wr_acc_reg;
-      wr_magnitude1_reg <= wr_magnitude_reg;
-
-      // Requantize with the shift of the slot
-      wr_valid_reg[2] <= wr_valid_reg[1];
-      wr_slot_reg[2] <= wr_slot_reg[1];
-      wr_addr_reg[2] <= wr_addr_reg[1];
-      wr_shift_reg <= use_shift;
-      wr_acc3_reg <= wr_acc2_reg;
-      if (wr_valid_reg[1] && wr_first_reg) begin
-        slot_shift_reg[wr_slot_reg[1]] <= first_shift;
-      end
-      wr_valid_reg[3] <= wr_valid_reg[2];
-      wr_slot_reg[3] <= wr_slot_reg[2];
-      wr_addr_reg[3] <= wr_addr_reg[2];
-      wr_shift2_reg <= wr_shift_reg;
-      wr_rounded_reg <= round_parts(wr_acc3_reg, wr_shift_reg);
-
-      // Shift and clamp in the next stage
-      wr_valid_reg[4] <= wr_valid_reg[3];
-      wr_slot_reg[4] <= wr_slot_reg[3];
-      wr_addr_reg[4] <= wr_addr_reg[3];
-      wr_entry_reg <= shift_clamp(wr_rounded_reg, wr_shift2_reg);
 
       // Start the engine on the first full slot
       if (!eng_active_reg && !hold_valid_reg && (|ready_mask) && !eng_busy) begin
@@ -708,7 +604,7 @@ module itz_facq #(
       record[47:32] = slot_id_reg[index];
       record[54:48] = slot_hyp_reg[index];
       record[63:56] = slot_seq_reg[index];
-      record[111:64] = processed ? slot_ref_reg[index] : slot_start_reg[index];
+      record[111:64] = processed ? ref_samples[SIDX_W*index+:SIDX_W] : slot_start_reg[index];
       record[127:112] = processed ? hold_rate_stat_reg : 16'd0;
       if (!processed) begin
         record[159:128] = slot_frac_reg[index];
@@ -723,81 +619,6 @@ module itz_facq #(
       record[223:192] = processed ? hold_doppler_reg : slot_doppler_reg[index];
       record[255:224] = processed ? hold_rate_reg : 32'd0;
       slot_record = record;
-    end
-  endfunction
-
-  // OR of the tap magnitudes, whose bit length equals that of the largest
-  function automatic [ACC_W-1:0] magnitude_or;
-    input [3*2*ACC_W-1:0] acc;
-    reg [ACC_W-1:0] value;
-    reg [ACC_W-1:0] result;
-    integer part;
-    begin
-      result = {ACC_W{1'b0}};
-      for (part = 0; part < 6; part = part + 1) begin
-        value  = acc[ACC_W*part+:ACC_W];
-        result = result | (value[ACC_W-1] ? (~value + 1'b1) : value);
-      end
-      magnitude_or = result;
-    end
-  endfunction
-
-  function automatic [4:0] shift_for;
-    input [ACC_W-1:0] value;
-    integer bit_index;
-    reg [4:0] length;
-    begin
-      length = 5'd0;
-      for (bit_index = 0; bit_index < ACC_W; bit_index = bit_index + 1) begin
-        if (value[bit_index]) begin
-          length = bit_index[4:0] + 5'd1;
-        end
-      end
-      shift_for = (length > 5'd11) ? length - 5'd11 : 5'd0;
-    end
-  endfunction
-
-  // Add the rounding half to six components
-  function automatic [6*(ACC_W+1)-1:0] round_parts;
-    input [3*2*ACC_W-1:0] acc;
-    input [4:0] shift;
-    reg signed [ACC_W:0] value;
-    integer part;
-    begin
-      for (part = 0; part < 6; part = part + 1) begin
-        value = {acc[ACC_W*part+ACC_W-1], acc[ACC_W*part+:ACC_W]};
-        if (shift != 5'd0) begin
-          value = value + ({{ACC_W{1'b0}}, 1'b1} <<< (shift - 5'd1));
-        end
-        round_parts[(ACC_W+1)*part+:(ACC_W+1)] = value;
-      end
-    end
-  endfunction
-
-  // Shift and clamp six rounded components to 16 bits
-  function automatic [ENTRY_W-1:0] shift_clamp;
-    input [6*(ACC_W+1)-1:0] rounded;
-    input [4:0] shift;
-    reg signed [ACC_W:0] shifted;
-    reg [15:0] part_value[0:5];
-    reg [ENTRY_W-1:0] entry;
-    integer part;
-    integer tap;
-    begin
-      for (part = 0; part < 6; part = part + 1) begin
-        shifted = $signed(rounded[(ACC_W+1)*part+:(ACC_W+1)]) >>> shift;
-        if (shifted > 29'sd32767) begin
-          part_value[part] = 16'sd32767;
-        end else if (shifted < -29'sd32767) begin
-          part_value[part] = -16'sd32767;
-        end else begin
-          part_value[part] = shifted[15:0];
-        end
-      end
-      for (tap = 0; tap < 3; tap = tap + 1) begin
-        entry[32*tap+:32] = {part_value[2*tap], part_value[2*tap+1]};
-      end
-      shift_clamp = entry;
     end
   endfunction
 

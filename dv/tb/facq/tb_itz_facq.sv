@@ -985,7 +985,7 @@ module tb_itz_facq;
                      dut.u_high_dynamic.slot_state_reg[sl], dut.u_high_dynamic.slot_ch_reg[sl],
                      dut.u_high_dynamic.slot_live_reg[sl],
                      dut.u_high_dynamic.slot_idle_seen_reg[sl],
-                     dut.u_high_dynamic.slot_count_reg[sl]);
+                     dut.u_high_dynamic.u_buffer.slot_count_reg[sl]);
           end
           $display("  intake %0d fn %0d", dut.u_high_dynamic.u_dispatch.in_state_reg,
                    dut.u_high_dynamic.fn_state_reg);
