@@ -278,7 +278,7 @@ deduplication about 300 cycles.
      - Measured by
    * - Cycles from command to last candidate, C/A target
      - 2,000,000
-     - 1,476,620
+     - 1,476,604
      - ``make unit U=cacq`` (``MEASURE search_cycles``)
 
 The search holds its priority on the engine, so fine acquisition jobs add at

@@ -119,12 +119,13 @@ entry holds three taps of 16-bit I and Q.
 
 One dump covers one code period. ``T`` and ``NB`` above are counted in
 periods of a 1,023-chip code (1 ms). A code of ``P x 1,023`` chips has a
-period of ``P`` ms, and its record is ``T' = floor(T / P)`` periods with
-``NB' = 1``, because such a code (a BOC memory code of 4,092 chips, 4 ms)
-carries one symbol per period. The slot then keeps ``D = T' + 1`` dumps, and
-the rate and residual stages work with ``Ts = P`` ms. The stages below are
-written for ``P = 1``. Until they take the period, candidates of other code
-lengths are retired at the dispatch (see Dispatch).
+period of ``P`` ms (a BOC memory code of 4,092 chips has 4 ms). Its record is
+``T' = floor(T / P)`` periods, and ``NB' = 1`` because such a code carries
+one symbol per period. The slot then keeps ``D = T' + 1`` dumps and hands the
+engine ``T'`` and ``NB'`` in place of ``T`` and ``NB``, and the rate and
+residual stages work with ``Ts = P`` ms. The stages below are written for
+``P = 1``. Until they take the period, candidates of other code lengths are
+retired at the dispatch (see Dispatch).
 
 Requantization. The first kept dump of a slot sets the shift
 ``s = max(0, bitlen(M) - 11)``, where ``M`` is the largest of the six
@@ -337,9 +338,15 @@ The code offset counts samples of the resampled stream, and one sample is
 Msps). The whole chips of ``phi`` are reduced modulo ``len`` after a bias of
 ``len * 2^16`` chips, which keeps them positive, by a restoring division of
 one bit a cycle (50 cycles). The channel is started at ``fst_start = Sf``
-with ``fst_carr_freq = carr``. The loop engine derives the code rate from the
-carrier in the same way as ``cfreq``, so the code rate does not depend on
-the rate of the snapshot, and the BOC subcarrier follows from the slot.
+with ``fst_carr_freq = carr``. Its first dump boundary is then the first code
+epoch at or after ``Sf``. That first dump is partial and is discarded, unless
+``phi`` is a whole number of periods (chip and fraction zero), in which case
+``Sf`` is itself an epoch and the first dump is kept. R(0) is the first kept
+dump.
+
+The fine start carries no code rate. The loop engine adds the carrier-aided
+code rate itself, so the rate of the snapshot does not enter it, and the
+tracking unit takes the code length and the BOC subcarrier from the slot.
 
 A candidate is handed over when all of the following hold. Otherwise it is
 retired with a not-handed-over record (status 5) that carries the
@@ -364,10 +371,7 @@ propagated code phase, and no channel is claimed.
 
 In sideband modes 1 to 3 the code phase and Doppler of a BOC candidate are
 those of the signal itself, because the offset ``SB_ROT`` moves one sideband
-onto the carrier without moving it in time. Its first dump boundary is then the first code epoch at or after
-``Sf``. That first dump is partial and is discarded, unless ``phi`` is a
-whole number of periods (chip and fraction zero), in which case ``Sf`` is
-itself an epoch and the first dump is kept. R(0) is the first kept dump.
+onto the carrier without moving it in time.
 
 A slot and a channel are needed. The unit claims a channel when a slot is
 free, and repeats the claim every 64 cycles when none is granted.
