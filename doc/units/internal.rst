@@ -133,7 +133,10 @@ Stops (``itz_trk``)
 
 ``stop_valid`` pulses once when a channel stops for any reason (``stop_reason``
 0 command, 1 overrun). ``chan_active`` has a bit per running channel and
-``slot_busy`` a bit per slot named by a running channel.
+``slot_busy`` a bit per slot named by a running channel. A start is taken
+only after the previous use of the channel has stopped, so ``chan_active`` is
+low for at least one cycle between two uses. Fine acquisition relies on this
+to drop the stop of a channel's previous use.
 
 Fine starts, fine dumps and handover (``itz_facq`` and ``itz_loop``)
 ---------------------------------------------------------------------
