@@ -289,11 +289,7 @@ module itz_gnss #(
   wire [               1:0] dump_mode;
   wire [        SIDX_W-1:0] dump_sample;
   wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc;
-  wire [              11:0] dump_code_chip;
-  wire [              31:0] dump_code_frac;
-  wire [              31:0] dump_carr_phase;
-  wire [              31:0] dump_carr_cycles;
-  wire [               6:0] dump_sec_index;
+  wire [              63:0] dump_code_frac;
 
   // Channel stop events from lanes
   wire                      stop_valid;
@@ -875,11 +871,7 @@ module itz_gnss #(
       .dump_mode        (dump_mode),
       .dump_sample      (dump_sample),
       .dump_acc         (dump_acc),
-      .dump_code_chip   (dump_code_chip),
       .dump_code_frac   (dump_code_frac),
-      .dump_carr_phase  (dump_carr_phase),
-      .dump_carr_cycles (dump_carr_cycles),
-      .dump_sec_index   (dump_sec_index),
       .stop_valid       (stop_valid),
       .stop_ch          (stop_ch),
       .stop_reason      (stop_reason),
@@ -955,6 +947,7 @@ module itz_gnss #(
       .dump_mode            (dump_mode),
       .dump_sample          (dump_sample),
       .dump_acc             (dump_acc),
+      .dump_code_frac       (dump_code_frac),
       .stop_valid           (stop_valid),
       .stop_ch              (stop_ch),
       .cmd_valid            (lcmd_valid),

@@ -54,7 +54,7 @@ module itz_trk_atomic_sva #(
   localparam bit JERK_ON = (HIGH_DYNAMIC != 0);
   localparam int STATE_W = 96 + 64 + 64 + 32 + 64 + 64 + 64 + 32 + 12 + 7 + 5 + 5;
   localparam int SET_W = 2 + 6 + 16;
-  localparam int BOUNDARY_W = 12 + 32 + 32 + 32 + 7 + `ITZ_SIDX_W;
+  localparam int BOUNDARY_W = 64 + `ITZ_SIDX_W;
 
   // Reference channel state
   logic [95:0] ref_p;
@@ -302,11 +302,7 @@ module itz_trk_atomic_sva #(
         ref_dump_pending <= 1'b1;
         ref_boundary_word <= {
           {ref_block, 9'd0} + {{(`ITZ_SIDX_W - 10) {1'b0}}, ref_offset} + `ITZ_SIDX_W'd1,
-          new_sec,
-          new_p[95:64],
-          new_p[63:32],
-          new_q[63:32],
-          new_k
+          new_q
         };
       end else if (dump_req && dump_grant) begin
         ref_dump_pending <= 1'b0;
@@ -355,11 +351,7 @@ module itz_trk_atomic_sva #(
   };
   wire [BOUNDARY_W-1:0] dump_boundary = {
     dump_data[`ITZ_TRK_DUMP_SAMPLE_LSB+:`ITZ_SIDX_W],
-    dump_data[`ITZ_TRK_DUMP_SEC_LSB+:7],
-    dump_data[`ITZ_TRK_DUMP_CYCLES_LSB+:32],
-    dump_data[`ITZ_TRK_DUMP_PHASE_LSB+:32],
-    dump_data[`ITZ_TRK_DUMP_FRAC_LSB+:32],
-    dump_data[`ITZ_TRK_DUMP_CHIP_LSB+:12]
+    dump_data[`ITZ_TRK_DUMP_FRAC_LSB+:64]
   };
 
 `ifdef FORMAL

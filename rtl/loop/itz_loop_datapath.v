@@ -36,8 +36,8 @@ module itz_loop_datapath (
     input  wire [          29:0] coef_dll,
     input  wire [          39:0] amp_window,
     input  wire [          31:0] rate,
+    input  wire [          31:0] jerk,
     input  wire [          31:0] span,
-    input  wire [          63:0] jerk_num,
     input  wire [          11:0] cn0_log,
     input  wire [          47:0] ho_elapsed,
     input  wire [          47:0] ho_dfreq_high,
@@ -58,6 +58,7 @@ module itz_loop_datapath (
 
   localparam integer AW = `ITZ_ACC_W;
   localparam [3:0] R_AUX = 4'd12;
+  localparam [3:0] R_JERK = 4'd13;
   localparam [5:0] S_CODE_MUL = `ITZ_LOOP_S_CODE_MUL;
   localparam [5:0] S_H_MUL0 = `ITZ_LOOP_S_H_MUL0;
   localparam [5:0] S_H_MUL1 = `ITZ_LOOP_S_H_MUL1;
@@ -67,7 +68,6 @@ module itz_loop_datapath (
   localparam [5:0] S_T_COEF = `ITZ_LOOP_S_T_COEF;
   localparam [5:0] S_T_DLL = `ITZ_LOOP_S_T_DLL;
   localparam [5:0] S_T_FLL = `ITZ_LOOP_S_T_FLL;
-  localparam [5:0] S_T_JERK = `ITZ_LOOP_S_T_JERK;
   localparam [5:0] S_T_MUL = `ITZ_LOOP_S_T_MUL;
   localparam [5:0] S_T_RATE = `ITZ_LOOP_S_T_RATE;
   localparam [5:0] S_T_SCALE = `ITZ_LOOP_S_T_SCALE;
@@ -259,24 +259,23 @@ module itz_loop_datapath (
             mul_b     = {coef_dll[23:0], 8'd0};
             mul_shift = {1'b0, coef_dll[29:24]};
           end
-          default: begin
+          5'd6: begin
             mul_a    = {8'd0, amp_window};
             mul_b    = amp_window[31:0];
             mul_dest = R_AUX;
           end
+          default: begin
+            mul_a    = {{16{jerk[31]}}, jerk};
+            mul_b    = span;
+            mul_dest = R_JERK;
+          end
         endcase
       end
       S_T_RATE: begin
-        mul_valid = (sub == 3'd1);
+        mul_valid = (sub == 3'd2);
         mul_a     = {{16{rate[31]}}, rate};
         mul_b     = span;
         mul_dest  = 4'd7;
-      end
-      S_T_JERK: begin
-        div_start = (sub == 3'd2);
-        div_num   = jerk_num;
-        div_den   = span;
-        div_steps = 6'd32;
       end
       S_T_CN0B: begin
         mul_valid = 1'b1;

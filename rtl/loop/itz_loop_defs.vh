@@ -37,7 +37,12 @@
 `define ITZ_LOOP_ST_JERK        586
 `define ITZ_LOOP_ST_FIRST       618
 `define ITZ_LOOP_ST_SLOT        666
-`define ITZ_LOOP_ST_W           672
+`define ITZ_LOOP_ST_PREV_FRAC   672
+`define ITZ_LOOP_ST_CODE_FREQ   736
+`define ITZ_LOOP_ST_ACC4        800
+`define ITZ_LOOP_ST_BUMP_EARLY  864
+`define ITZ_LOOP_ST_BUMP_LATE   868
+`define ITZ_LOOP_ST_W           872
 
 // Pending commit word fields (LSB)
 `define ITZ_LOOP_CM_MASK        0
@@ -106,6 +111,7 @@
 `define ITZ_LOOP_S_CMD        6'd32
 `define ITZ_LOOP_S_WRITE      6'd33
 `define ITZ_LOOP_S_WAIT       6'd34
+`define ITZ_LOOP_S_H_EDGE     6'd35
 
 // Engine jobs
 `define ITZ_LOOP_JOB_DUMP       2'd0

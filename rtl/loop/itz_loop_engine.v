@@ -40,6 +40,7 @@ module itz_loop_engine #(
     input  wire [                `ITZ_GEN_W-1:0] dump_gen,
     input  wire [               `ITZ_SIDX_W-1:0] dump_sample,
     input  wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc,
+    input  wire [                          63:0] dump_code_frac,
     // channel flags seen at job start
     input  wire                                  chan_active,
     input  wire                                  chan_stopping,
@@ -132,6 +133,7 @@ module itz_loop_engine #(
   localparam [5:0] S_T_CN0B = `ITZ_LOOP_S_T_CN0B;
   localparam [5:0] S_T_CN0C = `ITZ_LOOP_S_T_CN0C;
   localparam [5:0] S_T_OUT = `ITZ_LOOP_S_T_OUT;
+  localparam [5:0] S_H_EDGE = `ITZ_LOOP_S_H_EDGE;
   localparam [5:0] S_H_MUL0 = `ITZ_LOOP_S_H_MUL0;
   localparam [5:0] S_H_MUL1 = `ITZ_LOOP_S_H_MUL1;
   localparam [5:0] S_H_MUL2 = `ITZ_LOOP_S_H_MUL2;
@@ -165,74 +167,73 @@ module itz_loop_engine #(
   reg signed [            AW-1:0] pq_reg;
   reg signed [            AW-1:0] li_reg;
   reg signed [            AW-1:0] lq_reg;
+  reg signed [            AW-1:0] vei_reg;
+  reg signed [            AW-1:0] veq_reg;
+  reg signed [            AW-1:0] vli_reg;
+  reg signed [            AW-1:0] vlq_reg;
+  reg        [              63:0] d_frac_reg;
 
-  // Channel flags and pending requests
-  reg                             f_active_reg;
-  reg        [               1:0] f_cstate_reg;
-  reg                             f_ho_reg;
-  reg        [`ITZ_LOOP_CM_W-1:0] cm_reg;
-  reg        [`ITZ_LOOP_HO_W-1:0] ho_reg;
-
-  // Working copy of the loop state
-  reg        [            SW-1:0] prev_sample_reg;
-  reg        [              63:0] fine_freq_reg;
-  reg        [               4:0] period_reg;
-  reg        [               4:0] int_cur_reg;
-  reg        [               4:0] int_next_reg;
-  reg                             have_prev_reg;
-  reg        [    `ITZ_GEN_W-1:0] gen_reg;
-  reg                             gen_valid_reg;
-  reg        [    `ITZ_GEN_W-1:0] gen_prev_reg;
-  reg                             trans_reg;
-  reg        [               1:0] mode_reg;
-  reg        [               1:0] mode_prev_reg;
-  reg        [               1:0] loop_set_reg;
-  reg        [               5:0] slot_reg;
-  reg        [               5:0] dump_slot_reg;
-  reg        [            SW-1:0] start_reg;
-  reg        [            SW-1:0] first_reg;
-  reg                             bitsync_due_reg;
-  reg        [               4:0] bit_edge_reg;
-
-  // Per-dump results
-  reg                             current_reg;
-  reg                             forward_reg;
-  reg        [               1:0] dump_mode_reg;
-  reg                             mode_changed_reg;
-  reg                             commit_used_reg;
-  reg                             ho_used_reg;
-  reg                             done_due_reg;
-  reg        [            SW-1:0] span_reg;
-  reg signed [              63:0] dll_corr_reg;
+  // Channel context
+  wire                            is_current;
+  wire       [`ITZ_LOOP_CM_W-1:0] cm_reg;
+  wire       [`ITZ_LOOP_HO_W-1:0] ho_reg;
+  wire       [               1:0] f_cstate_reg;
+  wire                            f_ho_reg;
+  wire                            have_prev_reg;
+  wire       [               1:0] mode_reg;
+  wire       [               1:0] loop_set_reg;
+  wire       [            SW-1:0] first_reg;
+  wire       [              63:0] fine_freq_reg;
+  wire       [              63:0] prev_frac_reg;
+  wire       [              63:0] code_freq_reg;
+  wire                            current_reg;
+  wire                            forward_reg;
+  wire       [               1:0] dump_mode_reg;
+  wire                            commit_used_reg;
+  wire                            ho_used_reg;
+  wire                            done_due_reg;
+  wire       [            SW-1:0] span_reg;
+  wire       [               4:0] dump_int_reg;
+  wire       [               5:0] dump_slot_reg;
+  wire                            bitsync_now_reg;
+  wire       [               4:0] bitsync_at_reg;
   reg        [               2:0] sub_reg;
-  reg        [               4:0] dump_int_reg;
-  reg signed [              63:0] drift_reg;
-  reg                             bitsync_now_reg;
-  reg        [               4:0] bitsync_at_reg;
 
   // Command under construction
-  reg        [               1:0] c_kind_reg;
-  reg        [    `ITZ_GEN_W-1:0] c_gen_reg;
-  reg        [    `ITZ_FLD_W-1:0] c_mask_reg;
-  reg        [               1:0] c_mode_reg;
-  reg        [               5:0] c_slot_reg;
-  reg        [               4:0] c_int_len_reg;
-  reg        [              15:0] c_spacing_reg;
-  reg        [              63:0] c_carr_freq_reg;
-  reg        [              31:0] c_carr_rate_reg;
-  reg        [              31:0] c_carr_jerk_reg;
-  reg        [              31:0] c_carr_phase_reg;
-  reg        [              11:0] c_code_chip_reg;
-  reg        [              31:0] c_code_frac_reg;
-  reg        [              63:0] c_code_freq_reg;
-  reg        [              31:0] c_code_rate_reg;
-  reg        [              31:0] c_code_jerk_reg;
-  reg        [               6:0] c_sec_reg;
-  reg        [            SW-1:0] c_start_reg;
+  wire       [               1:0] c_kind_reg;
+  wire       [    `ITZ_GEN_W-1:0] c_gen_reg;
+  wire       [    `ITZ_FLD_W-1:0] c_mask_reg;
+  wire       [               1:0] c_mode_reg;
+  wire       [               5:0] c_slot_reg;
+  wire       [               4:0] c_int_len_reg;
+  wire       [              15:0] c_spacing_reg;
+  wire       [              63:0] c_carr_freq_reg;
+  wire       [              31:0] c_carr_rate_reg;
+  wire       [              31:0] c_carr_jerk_reg;
+  wire       [              31:0] c_carr_phase_reg;
+  wire       [              11:0] c_code_chip_reg;
+  wire       [              31:0] c_code_frac_reg;
+  wire       [              63:0] c_code_freq_reg;
+  wire       [              31:0] c_code_rate_reg;
+  wire       [              31:0] c_code_jerk_reg;
+  wire       [               6:0] c_sec_reg;
+  wire       [            SW-1:0] c_start_reg;
+  wire       [    `ITZ_FLD_W-1:0] cm_mask;
+  wire                            cm_apply;
+  wire       [    `ITZ_FLD_W-1:0] cm_fields;
+  wire       [               1:0] cm_mode;
+  wire       [              63:0] cm_carr_freq;
+  wire       [              31:0] cm_carr_rate;
+  wire       [              31:0] cm_carr_jerk;
+  wire                            need_code;
+  wire       [              31:0] ho_rate;
+  wire       [               4:0] edge_ref;
+  wire       [            SW-1:0] ho_elapsed;
+  wire       [              47:0] ho_dfreq_high;
+  wire       [              47:0] drift;
 
   // Shared units
   wire       [         16*64-1:0] results;
-  wire       [              63:0] res_reg          [0:15];
   wire                            mul_busy;
   wire                            cordic_done;
   wire       [              31:0] cordic_angle;
@@ -240,17 +241,15 @@ module itz_loop_engine #(
   wire       [              31:0] div_quot;
 
   wire       [           STW-1:0] st_rd_data;
-  wire       [           STW-1:0] st_wr_data;
-  wire                            st_en;
-  wire                            st_we;
-
-
-
-
 
   // Loop filter outputs
   wire       [              63:0] acc2;
   wire       [              63:0] acc3;
+  wire       [              63:0] acc4;
+  wire       [               3:0] bump_early;
+  wire       [               3:0] bump_late;
+  wire                            jump_early;
+  wire                            jump_late;
   wire       [              31:0] rate;
   wire       [              31:0] jerk;
   wire       [            AW-1:0] prev_i;
@@ -283,24 +282,10 @@ module itz_loop_engine #(
   wire       [              31:0] freq_err;
   wire       [              16:0] dll_disc;
   wire       [              39:0] amp_window;
-  wire       [              63:0] jerk_num;
   wire       [              11:0] cn0_log;
   wire                            pll_done;
   wire                            fll_done;
   wire                            window_end;
-
-  itz_ram_1rw #(
-      .WIDTH (STW),
-      .DEPTH (64),
-      .ADDR_W(6)
-  ) u_state_ram (
-      .clk  (clk),
-      .en   (st_en),
-      .we   (st_we),
-      .addr (ch_reg),
-      .wdata(st_wr_data),
-      .rdata(st_rd_data)
-  );
 
   // Coefficient access
   function [31:0] coef;
@@ -312,7 +297,7 @@ module itz_loop_engine #(
   endfunction
 
   // Coefficient views
-  wire [1:0] set = loop_set_reg;
+  wire [ 1:0] set = loop_set_reg;
   wire [31:0] coef_pll1 = coef(set, 3'd0);
   wire [31:0] coef_pll2 = coef(set, 3'd1);
   wire [31:0] coef_pll3 = coef(set, 3'd2);
@@ -322,70 +307,6 @@ module itz_loop_engine #(
   wire [31:0] coef_thr = coef(set, 3'd6);
   wire [31:0] coef_win = coef(set, 3'd7);
 
-  // Classification of the captured dump
-  wire gen_match = gen_valid_reg ? (d_gen_reg == gen_reg) : (d_sample_reg > start_reg);
-  wire is_current = f_active_reg && gen_match;
-  wire                  is_trans = f_active_reg && !is_current && trans_reg && gen_valid_reg &&
-      (d_gen_reg == gen_prev_reg);
-  wire [5:0] period_sum = {1'b0, period_reg} + {1'b0, int_cur_reg};
-  wire [4:0] period_next = (period_sum >= 6'd20) ? period_sum[4:0] - 5'd20 : period_sum[4:0];
-  wire signed [5:0] edge_diff = $signed({1'b0, bit_edge_reg}) - $signed({1'b0, period_reg});
-  wire [4:0] edge_next = edge_diff[5] ? edge_diff[4:0] + 5'd20 : edge_diff[4:0];
-
-  // Handover operands
-  wire [SW-1:0] ho_ref = ho_reg[`ITZ_LOOP_HO_REF+:SW];
-  wire [63:0] ho_freq = ho_reg[`ITZ_LOOP_HO_FREQ+:64];
-  wire [31:0] ho_rate = ho_reg[`ITZ_LOOP_HO_RATE+:32];
-  wire [31:0] ho_phase = ho_reg[`ITZ_LOOP_HO_PHASE+:32];
-  wire [31:0] ho_code = ho_reg[`ITZ_LOOP_HO_CODE+:32];
-  wire [4:0] ho_edge = ho_reg[`ITZ_LOOP_HO_EDGE+:5];
-  wire [5:0] edge_sum = {1'b0, ho_edge} + ((first_reg == ho_ref) ? 6'd1 : 6'd0);
-  wire [4:0] edge_ref = (edge_sum >= 6'd20) ? edge_sum[4:0] - 5'd20 : edge_sum[4:0];
-  wire [SW-1:0] ho_elapsed = d_sample_reg + span_reg - ho_ref;
-  wire [63:0] ho_dfreq = ho_freq - fine_freq_reg;
-
-  // Pending commit fields
-  wire [`ITZ_FLD_W-1:0] cm_mask = cm_reg[`ITZ_LOOP_CM_MASK+:`ITZ_FLD_W];
-
-  // State word
-  assign st_wr_data = {
-    slot_reg,
-    first_reg,
-    jerk,
-    rate,
-    cn0,
-    code_lock,
-    pll_lock,
-    bit_edge_reg,
-    bitsync_due_reg,
-    start_reg,
-    loop_set_reg,
-    mode_prev_reg,
-    mode_reg,
-    trans_reg,
-    gen_prev_reg,
-    gen_valid_reg,
-    gen_reg,
-    prev_ok,
-    have_prev_reg,
-    int_next_reg,
-    int_cur_reg,
-    period_reg,
-    fine_freq_reg,
-    cn0_pow,
-    cn0_amp,
-    cn0_count,
-    lock_filt,
-    prev_sample_reg,
-    prev_phase,
-    prev_q,
-    prev_i,
-    acc3,
-    acc2
-  };
-
-  assign st_en = (state_reg == S_READ) || (state_reg == S_WRITE && kind_reg != `ITZ_LOOP_JOB_STOP);
-  assign st_we = (state_reg == S_WRITE);
   assign req_rd_en = (state_reg == S_READ);
   assign req_rd_addr = ch_reg;
   assign idle = (state_reg == S_IDLE);
@@ -393,17 +314,78 @@ module itz_loop_engine #(
   assign busy_ch = ch_reg;
 
 
-  // Commit merge views
-  wire cm_apply = (f_cstate_reg == `ITZ_LOOP_CS_PEND) && current_reg;
-  wire [`ITZ_FLD_W-1:0] cm_fields = cm_apply ? (cm_mask & ~(`ITZ_FLD_W'd1 << `ITZ_FLD_LOOP_SET) &
-      ~((HIGH_DYNAMIC != 0) ? `ITZ_FLD_W'd0 : (`ITZ_FLD_W'd1 << `ITZ_FLD_CARR_JERK))) : `ITZ_FLD_W'd0;
-  wire [`ITZ_FLD_W-1:0] merged_mask = c_mask_reg | cm_fields;
-  wire need_code = merged_mask[`ITZ_FLD_CARR_FREQ] && !cm_fields[`ITZ_FLD_CODE_FREQ];
-  wire [1:0] cm_mode = cm_reg[`ITZ_LOOP_CM_MODE+:2];
-  wire [63:0] cm_carr_freq = cm_reg[`ITZ_LOOP_CM_CARR_FREQ+:64];
-  wire [31:0] cm_carr_rate = cm_reg[`ITZ_LOOP_CM_CARR_RATE+:32];
-  wire [31:0] cm_carr_jerk = cm_reg[`ITZ_LOOP_CM_CARR_JERK+:32];
-  wire signed [43:0] code_step = {{4{ho_code[31]}}, ho_code, 8'd0} + {res_reg[4][43:0]};
+  itz_loop_context u_context (
+      .clk              (clk),
+      .state            (state_reg),
+      .kind             (kind_reg),
+      .ch               (ch_reg),
+      .job_take         (state_reg == S_IDLE && job_valid),
+      .job_kind         (job_kind),
+      .commit_loop_set  (commit_loop_set),
+      .dump_gen         (d_gen_reg),
+      .dump_sample      (d_sample_reg),
+      .dump_frac        (d_frac_reg),
+      .chan_active      (chan_active),
+      .chan_stopping    (chan_stopping),
+      .chan_commit_state(chan_commit_state),
+      .chan_ho_pend     (chan_ho_pend),
+      .cm_rd_data       (cm_rd_data),
+      .ho_rd_data       (ho_rd_data),
+      .cm_mask          (cm_mask),
+      .cm_apply         (cm_apply),
+      .cm_fields        (cm_fields),
+      .cm_mode          (cm_mode),
+      .edge_ref         (edge_ref),
+      .cmd_mask         (c_mask_reg),
+      .cmd_mode         (c_mode_reg),
+      .cmd_slot         (c_slot_reg),
+      .cmd_int_len      (c_int_len_reg),
+      .cmd_carr_freq    (c_carr_freq_reg),
+      .cmd_code_freq    (c_code_freq_reg),
+      .cmd_start        (c_start_reg),
+      .acc2             (acc2),
+      .acc3             (acc3),
+      .acc4             (acc4),
+      .rate             (rate),
+      .jerk             (jerk),
+      .prev_i           (prev_i),
+      .prev_q           (prev_q),
+      .prev_phase       (prev_phase),
+      .lock_filt        (lock_filt),
+      .cn0_count        (cn0_count),
+      .cn0_amp          (cn0_amp),
+      .cn0_pow          (cn0_pow),
+      .prev_ok          (prev_ok),
+      .pll_lock         (pll_lock),
+      .code_lock        (code_lock),
+      .cn0              (cn0),
+      .bump_early       (bump_early),
+      .bump_late        (bump_late),
+      .st_rd_data       (st_rd_data),
+      .is_current       (is_current),
+      .cm_reg           (cm_reg),
+      .ho_reg           (ho_reg),
+      .f_cstate_reg     (f_cstate_reg),
+      .f_ho_reg         (f_ho_reg),
+      .have_prev_reg    (have_prev_reg),
+      .mode_reg         (mode_reg),
+      .loop_set_reg     (loop_set_reg),
+      .first_reg        (first_reg),
+      .fine_freq_reg    (fine_freq_reg),
+      .prev_frac_reg    (prev_frac_reg),
+      .code_freq_reg    (code_freq_reg),
+      .current_reg      (current_reg),
+      .forward_reg      (forward_reg),
+      .dump_mode_reg    (dump_mode_reg),
+      .commit_used_reg  (commit_used_reg),
+      .ho_used_reg      (ho_used_reg),
+      .done_due_reg     (done_due_reg),
+      .span_reg         (span_reg),
+      .dump_int_reg     (dump_int_reg),
+      .dump_slot_reg    (dump_slot_reg),
+      .bitsync_now_reg  (bitsync_now_reg),
+      .bitsync_at_reg   (bitsync_at_reg)
+  );
 
   itz_loop_filter #(
       .HIGH_DYNAMIC(HIGH_DYNAMIC)
@@ -419,6 +401,11 @@ module itz_loop_engine #(
       .eq           (eq_reg),
       .li           (li_reg),
       .lq           (lq_reg),
+      .vei          (vei_reg),
+      .veq          (veq_reg),
+      .vli          (vli_reg),
+      .vlq          (vlq_reg),
+      .track        (mode_reg == MODE_TRACK),
       .st_rd_data   (st_rd_data),
       .results      (results),
       .cordic_done  (cordic_done),
@@ -426,9 +413,8 @@ module itz_loop_engine #(
       .div_done     (div_done),
       .div_quot     (div_quot),
       .coef_thr     (coef_thr),
-      .coef_win     (coef_win[7:0]),
+      .coef_win     (coef_win[15:0]),
       .dump_int     (dump_int_reg),
-      .span_zero    (span_reg == {SW{1'b0}}),
       .cm_set_freq  (cm_fields[`ITZ_FLD_CARR_FREQ]),
       .cm_carr_freq (cm_carr_freq),
       .cm_set_rate  (cm_fields[`ITZ_FLD_CARR_RATE]),
@@ -441,8 +427,13 @@ module itz_loop_engine #(
       .ho_rate      (ho_rate),
       .acc2         (acc2),
       .acc3         (acc3),
+      .acc4         (acc4),
       .rate         (rate),
       .jerk         (jerk),
+      .bump_early   (bump_early),
+      .bump_late    (bump_late),
+      .jump_early   (jump_early),
+      .jump_late    (jump_late),
       .prev_i       (prev_i),
       .prev_q       (prev_q),
       .prev_phase   (prev_phase),
@@ -473,7 +464,6 @@ module itz_loop_engine #(
       .freq_err     (freq_err),
       .dll_disc     (dll_disc),
       .amp_window   (amp_window),
-      .jerk_num     (jerk_num),
       .cn0_log      (cn0_log),
       .pll_done     (pll_done),
       .fll_done     (fll_done),
@@ -513,13 +503,13 @@ module itz_loop_engine #(
       .coef_dll      (coef_dll[29:0]),
       .amp_window    (amp_window),
       .rate          (rate),
+      .jerk          (jerk),
       .span          (span_reg[31:0]),
-      .jerk_num      (jerk_num),
       .cn0_log       (cn0_log),
       .ho_elapsed    (ho_elapsed),
-      .ho_dfreq_high (ho_dfreq[63:16]),
+      .ho_dfreq_high (ho_dfreq_high),
       .ho_rate       (ho_rate),
-      .drift         (drift_reg[47:0]),
+      .drift         (drift),
       .carr_freq_high(c_carr_freq_reg[63:24]),
       .carr_rate     (c_carr_rate_reg),
       .carr_jerk     (c_carr_jerk_reg),
@@ -533,12 +523,86 @@ module itz_loop_engine #(
       .div_quot      (div_quot)
   );
 
-  genvar g;
-  generate
-    for (g = 0; g < 16; g = g + 1) begin : g_results
-      assign res_reg[g] = results[64*g+:64];
-    end
-  endgenerate
+  itz_loop_command #(
+      .HIGH_DYNAMIC(HIGH_DYNAMIC)
+  ) u_command (
+      .clk              (clk),
+      .state            (state_reg),
+      .sub              (sub_reg),
+      .cfg_nom_code_freq(cfg_nom_code_freq),
+      .job_take         (state_reg == S_IDLE && job_valid),
+      .job_kind         (job_kind),
+      .kind             (kind_reg),
+      .commit_mode      (commit_mode),
+      .commit_slot      (commit_slot),
+      .commit_int_len   (commit_int_len),
+      .commit_spacing   (commit_spacing),
+      .commit_carr_freq (commit_carr_freq),
+      .commit_carr_rate (commit_carr_rate),
+      .commit_carr_jerk (commit_carr_jerk),
+      .commit_carr_phase(commit_carr_phase),
+      .commit_code_chip (commit_code_chip),
+      .commit_code_frac (commit_code_frac),
+      .commit_code_freq (commit_code_freq),
+      .commit_sec_index (commit_sec_index),
+      .commit_start     (commit_start),
+      .fst_slot         (fst_slot),
+      .fst_start        (fst_start),
+      .fst_code_chip    (fst_code_chip),
+      .fst_code_frac    (fst_code_frac),
+      .fst_carr_freq    (fst_carr_freq),
+      .dump_gen         (dump_gen),
+      .cm_word          (cm_reg),
+      .ho_word          (ho_reg),
+      .commit_state     (f_cstate_reg),
+      .current          (current_reg),
+      .mode             (mode_reg),
+      .dump_sample      (d_sample_reg),
+      .span             (span_reg),
+      .first_sample     (first_reg),
+      .dump_frac        (d_frac_reg),
+      .prev_frac        (prev_frac_reg),
+      .code_freq        (code_freq_reg),
+      .fine_freq        (fine_freq_reg),
+      .ho_spacing       (coef_win[31:16]),
+      .results          (results),
+      .acc2             (acc2),
+      .rate             (rate),
+      .jerk             (jerk),
+      .jump_early       (jump_early),
+      .jump_late        (jump_late),
+      .cm_mask          (cm_mask),
+      .cm_apply         (cm_apply),
+      .cm_fields        (cm_fields),
+      .cm_mode          (cm_mode),
+      .cm_carr_freq     (cm_carr_freq),
+      .cm_carr_rate     (cm_carr_rate),
+      .cm_carr_jerk     (cm_carr_jerk),
+      .need_code        (need_code),
+      .ho_rate          (ho_rate),
+      .edge_ref         (edge_ref),
+      .ho_elapsed       (ho_elapsed),
+      .ho_dfreq_high    (ho_dfreq_high),
+      .drift            (drift),
+      .c_kind_reg       (c_kind_reg),
+      .c_gen_reg        (c_gen_reg),
+      .c_mask_reg       (c_mask_reg),
+      .c_mode_reg       (c_mode_reg),
+      .c_slot_reg       (c_slot_reg),
+      .c_int_len_reg    (c_int_len_reg),
+      .c_spacing_reg    (c_spacing_reg),
+      .c_carr_freq_reg  (c_carr_freq_reg),
+      .c_carr_rate_reg  (c_carr_rate_reg),
+      .c_carr_jerk_reg  (c_carr_jerk_reg),
+      .c_carr_phase_reg (c_carr_phase_reg),
+      .c_code_chip_reg  (c_code_chip_reg),
+      .c_code_frac_reg  (c_code_frac_reg),
+      .c_code_freq_reg  (c_code_freq_reg),
+      .c_code_rate_reg  (c_code_rate_reg),
+      .c_code_jerk_reg  (c_code_jerk_reg),
+      .c_sec_reg        (c_sec_reg),
+      .c_start_reg      (c_start_reg)
+  );
 
   // Sequencer
   always @(posedge clk) begin
@@ -562,75 +626,30 @@ module itz_loop_engine #(
       case (state_reg)
         S_IDLE: begin
           if (job_valid) begin
-            kind_reg         <= job_kind;
-            ch_reg           <= job_ch;
-            issue_reg        <= 5'd0;
-            sub_reg          <= 3'd0;
-            d_gen_reg        <= dump_gen;
-            d_sample_reg     <= dump_sample;
-            ei_reg           <= dump_acc[1*2*AW+:AW];
-            eq_reg           <= dump_acc[1*2*AW+AW+:AW];
-            pi_reg           <= dump_acc[2*2*AW+:AW];
-            pq_reg           <= dump_acc[2*2*AW+AW+:AW];
-            li_reg           <= dump_acc[3*2*AW+:AW];
-            lq_reg           <= dump_acc[3*2*AW+AW+:AW];
-            fdump_acc        <= dump_acc[1*2*AW+:3*2*AW];
-            c_kind_reg       <= `ITZ_CMD_UPDATE;
-            c_gen_reg        <= dump_gen;
-            c_mask_reg       <= {`ITZ_FLD_W{1'b0}};
-            c_mode_reg       <= 2'd0;
-            c_slot_reg       <= 6'd0;
-            c_int_len_reg    <= 5'd0;
-            c_spacing_reg    <= 16'd0;
-            c_carr_freq_reg  <= 64'd0;
-            c_carr_rate_reg  <= 32'd0;
-            c_carr_jerk_reg  <= 32'd0;
-            c_carr_phase_reg <= 32'd0;
-            c_code_chip_reg  <= 12'd0;
-            c_code_frac_reg  <= 32'd0;
-            c_code_freq_reg  <= 64'd0;
-            c_code_rate_reg  <= 32'd0;
-            c_code_jerk_reg  <= 32'd0;
-            c_sec_reg        <= 7'd0;
-            c_start_reg      <= {SW{1'b0}};
-            dll_corr_reg     <= 64'sd0;
+            kind_reg     <= job_kind;
+            ch_reg       <= job_ch;
+            issue_reg    <= 5'd0;
+            sub_reg      <= 3'd0;
+            d_gen_reg    <= dump_gen;
+            d_sample_reg <= dump_sample;
+            d_frac_reg   <= dump_code_frac;
+            vei_reg      <= dump_acc[0*2*AW+:AW];
+            veq_reg      <= dump_acc[0*2*AW+AW+:AW];
+            ei_reg       <= dump_acc[1*2*AW+:AW];
+            eq_reg       <= dump_acc[1*2*AW+AW+:AW];
+            pi_reg       <= dump_acc[2*2*AW+:AW];
+            pq_reg       <= dump_acc[2*2*AW+AW+:AW];
+            li_reg       <= dump_acc[3*2*AW+:AW];
+            lq_reg       <= dump_acc[3*2*AW+AW+:AW];
+            vli_reg      <= dump_acc[4*2*AW+:AW];
+            vlq_reg      <= dump_acc[4*2*AW+AW+:AW];
+            fdump_acc    <= dump_acc[1*2*AW+:3*2*AW];
             case (job_kind)
-              `ITZ_LOOP_JOB_START: begin
-                c_kind_reg       <= `ITZ_CMD_START;
-                c_mask_reg       <= {`ITZ_FLD_W{1'b1}};
-                c_mode_reg       <= commit_mode;
-                c_slot_reg       <= commit_slot;
-                c_int_len_reg    <= commit_int_len;
-                c_spacing_reg    <= commit_spacing;
-                c_carr_freq_reg  <= commit_carr_freq;
-                c_carr_rate_reg  <= commit_carr_rate;
-                c_carr_jerk_reg  <= (HIGH_DYNAMIC != 0) ? commit_carr_jerk : 32'd0;
-                c_carr_phase_reg <= commit_carr_phase;
-                c_code_chip_reg  <= commit_code_chip;
-                c_code_frac_reg  <= commit_code_frac;
-                c_code_freq_reg  <= commit_code_freq;
-                c_sec_reg        <= commit_sec_index;
-                c_start_reg      <= commit_start;
-                loop_set_reg     <= commit_loop_set;
-                state_reg        <= S_START;
-              end
-              `ITZ_LOOP_JOB_FINE: begin
-                c_kind_reg      <= `ITZ_CMD_START;
-                c_mask_reg      <= {`ITZ_FLD_W{1'b1}};
-                c_mode_reg      <= MODE_FINE;
-                c_slot_reg      <= fst_slot;
-                c_int_len_reg   <= 5'd1;
-                c_spacing_reg   <= `ITZ_LOOP_FINE_SPACING;
-                c_carr_freq_reg <= fst_carr_freq;
-                c_code_chip_reg <= fst_code_chip;
-                c_code_frac_reg <= fst_code_frac;
-                c_start_reg     <= fst_start;
-                loop_set_reg    <= 2'd0;
-                state_reg       <= S_START;
+              `ITZ_LOOP_JOB_START, `ITZ_LOOP_JOB_FINE: begin
+                state_reg <= S_START;
               end
               `ITZ_LOOP_JOB_STOP: begin
-                c_kind_reg <= `ITZ_CMD_STOP;
-                state_reg  <= S_CMD;
+                state_reg <= S_CMD;
               end
               default: begin
                 state_reg <= S_READ;
@@ -643,73 +662,18 @@ module itz_loop_engine #(
           state_reg <= S_LOAD;
         end
 
-        // Load the channel state and the pending requests
+        // Load the channel state, then classify the dump
         S_LOAD: begin
-          prev_sample_reg  <= st_rd_data[`ITZ_LOOP_ST_PREV_SAMPLE+:SW];
-          fine_freq_reg    <= st_rd_data[`ITZ_LOOP_ST_FINE_FREQ+:64];
-          period_reg       <= st_rd_data[`ITZ_LOOP_ST_PERIOD+:5];
-          int_cur_reg      <= st_rd_data[`ITZ_LOOP_ST_INT_CUR+:5];
-          int_next_reg     <= st_rd_data[`ITZ_LOOP_ST_INT_NEXT+:5];
-          have_prev_reg    <= st_rd_data[`ITZ_LOOP_ST_HAVE_PREV];
-          gen_reg          <= st_rd_data[`ITZ_LOOP_ST_GEN+:`ITZ_GEN_W];
-          gen_valid_reg    <= st_rd_data[`ITZ_LOOP_ST_GEN_VALID];
-          gen_prev_reg     <= st_rd_data[`ITZ_LOOP_ST_GEN_PREV+:`ITZ_GEN_W];
-          trans_reg        <= st_rd_data[`ITZ_LOOP_ST_TRANS];
-          mode_reg         <= st_rd_data[`ITZ_LOOP_ST_MODE+:2];
-          mode_prev_reg    <= st_rd_data[`ITZ_LOOP_ST_MODE_PREV+:2];
-          loop_set_reg     <= st_rd_data[`ITZ_LOOP_ST_LOOP_SET+:2];
-          start_reg        <= st_rd_data[`ITZ_LOOP_ST_START+:SW];
-          bitsync_due_reg  <= st_rd_data[`ITZ_LOOP_ST_BITSYNC_DUE];
-          bit_edge_reg     <= st_rd_data[`ITZ_LOOP_ST_BIT_EDGE+:5];
-          first_reg        <= st_rd_data[`ITZ_LOOP_ST_FIRST+:SW];
-          slot_reg         <= st_rd_data[`ITZ_LOOP_ST_SLOT+:6];
-          dump_slot_reg    <= st_rd_data[`ITZ_LOOP_ST_SLOT+:6];
-          cm_reg           <= cm_rd_data;
-          ho_reg           <= ho_rd_data;
-          f_active_reg     <= chan_active && !chan_stopping;
-          f_cstate_reg     <= chan_commit_state;
-          f_ho_reg         <= chan_ho_pend;
-          mode_changed_reg <= 1'b0;
-          commit_used_reg  <= 1'b0;
-          ho_used_reg      <= 1'b0;
-          bitsync_now_reg  <= 1'b0;
-          state_reg        <= S_CLASS;
+          state_reg <= S_CLASS;
         end
 
-        // Classify the dump and advance the boundary count
         S_CLASS: begin
-          done_due_reg <= (f_cstate_reg == `ITZ_LOOP_CS_SENT);
-          // A slot commit takes effect at the boundary that completes it, so this dump still used
-          // the old slot
-          if ((f_cstate_reg == `ITZ_LOOP_CS_SENT) && cm_mask[`ITZ_FLD_SLOT]) begin
-            slot_reg <= cm_reg[`ITZ_LOOP_CM_SLOT+:6];
-          end
-          current_reg   <= is_current;
-          forward_reg   <= is_current || is_trans;
-          dump_mode_reg <= is_current ? mode_reg : mode_prev_reg;
-          dump_int_reg  <= int_cur_reg;
-          span_reg      <= have_prev_reg ? d_sample_reg - prev_sample_reg : {SW{1'b0}};
-          if (is_current || is_trans) begin
-            period_reg      <= period_next;
-            int_cur_reg     <= int_next_reg;
-            prev_sample_reg <= d_sample_reg;
-            have_prev_reg   <= 1'b1;
-            if (!have_prev_reg) begin
-              first_reg <= d_sample_reg;
-            end
-          end
-          if (is_current) begin
-            gen_reg       <= d_gen_reg;
-            gen_valid_reg <= 1'b1;
-            trans_reg     <= 1'b0;
-          end
           if (!is_current) begin
             state_reg <= S_CMD;
           end else if (mode_reg == MODE_FINE) begin
-            state_reg <= (f_ho_reg && have_prev_reg) ? S_H_MUL0 : S_MERGE;
+            state_reg <= (f_ho_reg && have_prev_reg) ? S_H_EDGE : S_MERGE;
           end else if (mode_reg == MODE_TRACK || mode_reg == MODE_HOLD) begin
-            ho_used_reg <= f_ho_reg;
-            state_reg   <= S_T_SCALE;
+            state_reg <= S_T_SCALE;
           end else begin
             state_reg <= S_MERGE;
           end
@@ -763,7 +727,7 @@ module itz_loop_engine #(
 
         S_T_COEF: begin
           issue_reg <= issue_reg + 5'd1;
-          if (issue_reg == 5'd6) begin
+          if (issue_reg == 5'd7) begin
             sub_reg        <= 3'd0;
             after_wait_reg <= (mode_reg == MODE_HOLD) ? S_T_CN0A : S_T_ACC3A;
             state_reg      <= S_WAIT;
@@ -779,9 +743,10 @@ module itz_loop_engine #(
           state_reg <= S_T_RATE;
         end
 
+        // Jerk integrator, rate, then the rate times the span
         S_T_RATE: begin
           sub_reg <= sub_reg + 3'd1;
-          if (sub_reg != 3'd0) begin
+          if (sub_reg == 3'd2) begin
             sub_reg        <= 3'd0;
             after_wait_reg <= S_T_ACC2A;
             state_reg      <= S_WAIT;
@@ -797,33 +762,13 @@ module itz_loop_engine #(
         end
 
         S_T_ACC2C: begin
-          dll_corr_reg <= $signed(res_reg[5]);
-          sub_reg      <= 3'd0;
-          state_reg    <= S_T_JERK;
+          sub_reg   <= 3'd0;
+          state_reg <= S_T_JERK;
         end
 
         S_T_JERK: begin
-          sub_reg <= sub_reg + 3'd1;
-          case (sub_reg)
-            3'd0: begin
-              c_carr_freq_reg <= acc2 + res_reg[0];
-            end
-            3'd1: begin
-              if ((HIGH_DYNAMIC == 0) || (span_reg == {SW{1'b0}})) begin
-                sub_reg   <= 3'd0;
-                state_reg <= S_T_CN0A;
-              end
-            end
-            3'd2: begin
-            end
-            default: begin
-              sub_reg <= 3'd3;
-              if (div_done) begin
-                sub_reg   <= 3'd0;
-                state_reg <= S_T_CN0A;
-              end
-            end
-          endcase
+          sub_reg   <= 3'd0;
+          state_reg <= S_T_CN0A;
         end
 
         S_T_CN0A: begin
@@ -853,20 +798,20 @@ module itz_loop_engine #(
           state_reg <= S_T_OUT;
         end
 
-        // Loop outputs in track mode
         S_T_OUT: begin
-          if (mode_reg == MODE_TRACK) begin
-            c_mask_reg <= (`ITZ_FLD_W'd1 << `ITZ_FLD_CARR_FREQ) | (`ITZ_FLD_W'd1 << `ITZ_FLD_CARR_RATE) |
-                (((HIGH_DYNAMIC != 0) ? `ITZ_FLD_W'd1 : `ITZ_FLD_W'd0) << `ITZ_FLD_CARR_JERK);
-            c_carr_rate_reg <= rate;
-            c_carr_jerk_reg <= jerk;
-          end else begin
-            dll_corr_reg <= 64'sd0;
-          end
           state_reg <= S_MERGE;
         end
 
-        // Handover extrapolated to the boundary where the update applies
+        // Switch boundary, then the handover extrapolated to it
+        S_H_EDGE: begin
+          sub_reg <= sub_reg + 3'd1;
+          if (sub_reg != 3'd0) begin
+            sub_reg   <= 3'd0;
+            issue_reg <= 5'd0;
+            state_reg <= S_H_MUL0;
+          end
+        end
+
         S_H_MUL0: begin
           issue_reg <= issue_reg + 5'd1;
           if (issue_reg == 5'd2) begin
@@ -876,99 +821,25 @@ module itz_loop_engine #(
         end
 
         S_H_MUL1: begin
-          c_carr_freq_reg <= ho_freq + res_reg[2];
-          sub_reg         <= 3'd0;
-          after_wait_reg  <= S_H_MUL2;
-          state_reg       <= S_WAIT;
+          sub_reg        <= 3'd0;
+          after_wait_reg <= S_H_MUL2;
+          state_reg      <= S_WAIT;
         end
 
         S_H_MUL2: begin
           sub_reg <= sub_reg + 3'd1;
-          if (sub_reg == 3'd0) begin
-            drift_reg <= $signed(res_reg[1]) + $signed(res_reg[3]);
-          end else begin
+          if (sub_reg != 3'd0) begin
             after_wait_reg <= S_H_SET;
             state_reg      <= S_WAIT;
           end
         end
 
         S_H_SET: begin
-          c_mask_reg <= (`ITZ_FLD_W'd1 << `ITZ_FLD_MODE) | (`ITZ_FLD_W'd1 << `ITZ_FLD_CARR_FREQ) |
-              (`ITZ_FLD_W'd1 << `ITZ_FLD_CARR_RATE) | (`ITZ_FLD_W'd1 << `ITZ_FLD_CARR_PHASE) |
-              (`ITZ_FLD_W'd1 << `ITZ_FLD_CODE_PHASE) |
-              (((HIGH_DYNAMIC != 0) ? `ITZ_FLD_W'd1 : `ITZ_FLD_W'd0) << `ITZ_FLD_CARR_JERK);
-          c_mode_reg <= MODE_TRACK;
-          c_carr_rate_reg <= ho_rate;
-          c_carr_jerk_reg <= 32'd0;
-          c_carr_phase_reg <= ho_phase + drift_reg[31:0];
-          c_code_chip_reg <= code_step[43:32];
-          c_code_frac_reg <= code_step[31:0];
-          mode_prev_reg <= MODE_FINE;
-          mode_reg <= MODE_TRACK;
-          gen_prev_reg <= gen_reg;
-          gen_reg <= gen_reg + 1'b1;
-          trans_reg <= 1'b1;
-          mode_changed_reg <= 1'b1;
-          bitsync_due_reg <= 1'b1;
-          bit_edge_reg <= edge_ref;
-          ho_used_reg <= 1'b1;
           state_reg <= S_MERGE;
         end
 
         // Host commit fields take precedence over handover and loop values
         S_MERGE: begin
-          c_mask_reg      <= merged_mask;
-          commit_used_reg <= cm_apply;
-          if (current_reg && bitsync_due_reg && mode_reg == MODE_TRACK && dump_mode_reg == MODE_TRACK) begin
-            bitsync_now_reg <= 1'b1;
-            bitsync_at_reg  <= edge_next;
-            bitsync_due_reg <= 1'b0;
-          end
-          if (cm_fields[`ITZ_FLD_MODE]) begin
-            c_mode_reg <= cm_mode;
-            mode_reg   <= cm_mode;
-            if (cm_mode != mode_reg && !mode_changed_reg) begin
-              mode_prev_reg <= mode_reg;
-              gen_prev_reg  <= gen_reg;
-              gen_reg       <= gen_reg + 1'b1;
-              trans_reg     <= 1'b1;
-            end
-          end
-          if (cm_fields[`ITZ_FLD_SLOT]) begin
-            c_slot_reg <= cm_reg[`ITZ_LOOP_CM_SLOT+:6];
-          end
-          if (cm_fields[`ITZ_FLD_INT_LEN]) begin
-            c_int_len_reg <= cm_reg[`ITZ_LOOP_CM_INT_LEN+:5];
-            int_next_reg  <= cm_reg[`ITZ_LOOP_CM_INT_LEN+:5];
-          end
-          if (cm_fields[`ITZ_FLD_SPACING]) begin
-            c_spacing_reg <= cm_reg[`ITZ_LOOP_CM_SPACING+:16];
-          end
-          if (cm_apply && cm_mask[`ITZ_FLD_LOOP_SET]) begin
-            loop_set_reg <= cm_reg[`ITZ_LOOP_CM_LOOP_SET+:2];
-          end
-          if (cm_fields[`ITZ_FLD_CARR_FREQ]) begin
-            c_carr_freq_reg <= cm_carr_freq;
-          end
-          if (cm_fields[`ITZ_FLD_CARR_RATE]) begin
-            c_carr_rate_reg <= cm_carr_rate;
-          end
-          if (cm_fields[`ITZ_FLD_CARR_JERK]) begin
-            c_carr_jerk_reg <= cm_carr_jerk;
-          end
-          if (cm_fields[`ITZ_FLD_CARR_PHASE]) begin
-            c_carr_phase_reg <= cm_reg[`ITZ_LOOP_CM_CARR_PHASE+:32];
-          end
-          if (cm_fields[`ITZ_FLD_CODE_PHASE]) begin
-            c_code_chip_reg <= cm_reg[`ITZ_LOOP_CM_CODE_CHIP+:12];
-            c_code_frac_reg <= cm_reg[`ITZ_LOOP_CM_CODE_FRAC+:32];
-          end
-          if (cm_fields[`ITZ_FLD_SEC_INDEX]) begin
-            c_sec_reg <= cm_reg[`ITZ_LOOP_CM_SEC+:7];
-          end
-          if (cm_fields[`ITZ_FLD_CODE_FREQ]) begin
-            c_code_freq_reg <= cm_reg[`ITZ_LOOP_CM_CODE_FREQ+:64];
-          end
           issue_reg <= 5'd0;
           state_reg <= need_code ? S_CODE_MUL : S_CMD;
         end
@@ -983,43 +854,15 @@ module itz_loop_engine #(
         end
 
         S_CODE_SUM: begin
-          c_code_freq_reg <= cfg_nom_code_freq + res_reg[8];
-          state_reg       <= S_CODE_OUT;
+          state_reg <= S_CODE_OUT;
         end
 
         S_CODE_OUT: begin
-          c_code_freq_reg <= c_code_freq_reg + dll_corr_reg;
-          c_code_rate_reg <= res_reg[9][31:0];
-          c_code_jerk_reg <= (HIGH_DYNAMIC != 0) ? res_reg[10][31:0] : 32'd0;
-          c_mask_reg      <= c_mask_reg | (`ITZ_FLD_W'd1 << `ITZ_FLD_CODE_FREQ);
-          state_reg       <= S_CMD;
+          state_reg <= S_CMD;
         end
 
-        // Initial context of a started channel
         S_START_SET: begin
-          if (!(kind_reg == `ITZ_LOOP_JOB_START && c_mode_reg == MODE_HOLD)) begin
-            c_code_freq_reg <= cfg_nom_code_freq + res_reg[8];
-          end
-          c_code_rate_reg <= res_reg[9][31:0];
-          c_code_jerk_reg <= (HIGH_DYNAMIC != 0) ? res_reg[10][31:0] : 32'd0;
-          prev_sample_reg <= {SW{1'b0}};
-          fine_freq_reg   <= c_carr_freq_reg;
-          period_reg      <= 5'd0;
-          int_cur_reg     <= c_int_len_reg;
-          int_next_reg    <= c_int_len_reg;
-          have_prev_reg   <= 1'b0;
-          gen_reg         <= {`ITZ_GEN_W{1'b0}};
-          gen_valid_reg   <= 1'b0;
-          gen_prev_reg    <= {`ITZ_GEN_W{1'b0}};
-          trans_reg       <= 1'b0;
-          mode_reg        <= c_mode_reg;
-          mode_prev_reg   <= c_mode_reg;
-          start_reg       <= c_start_reg;
-          first_reg       <= {SW{1'b0}};
-          slot_reg        <= c_slot_reg;
-          bitsync_due_reg <= 1'b0;
-          bit_edge_reg    <= 5'd0;
-          state_reg       <= S_CMD;
+          state_reg <= S_CMD;
         end
 
         // Drain the multiplier
@@ -1084,8 +927,8 @@ module itz_loop_engine #(
   end
 
   // Bits that the arithmetic never reads
-  wire unused_bits = ^{dump_acc[0+:2*AW], dump_acc[4*2*AW+:2*AW], drift_reg[63:48], dll_den[32], nb_den[32], ho_dfreq[15:0], coef_win[31:8], coef_pll1[31:30], coef_pll2[31:30], coef_pll3[31:30],
-                       coef_fll2[31:30], coef_fll3[31:30], coef_dll[31:30]};
+  wire unused_bits = ^{dll_den[32], nb_den[32], coef_pll1[31:30], coef_pll2[31:30], coef_pll3[31:30],
+                       coef_fll2[31:30], coef_fll3[31:30], coef_dll[31:30], ho_elapsed[SW-1:32]};
 
   // Lane command
   assign cmd_valid      = (state_reg == S_CMD);

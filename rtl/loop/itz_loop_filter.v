@@ -17,6 +17,11 @@ module itz_loop_filter #(
     input  wire [    `ITZ_ACC_W-1:0] eq,
     input  wire [    `ITZ_ACC_W-1:0] li,
     input  wire [    `ITZ_ACC_W-1:0] lq,
+    input  wire [    `ITZ_ACC_W-1:0] vei,
+    input  wire [    `ITZ_ACC_W-1:0] veq,
+    input  wire [    `ITZ_ACC_W-1:0] vli,
+    input  wire [    `ITZ_ACC_W-1:0] vlq,
+    input  wire                      track,
     input  wire [`ITZ_LOOP_ST_W-1:0] st_rd_data,
     input  wire [         16*64-1:0] results,
     input  wire                      cordic_done,
@@ -24,9 +29,8 @@ module itz_loop_filter #(
     input  wire                      div_done,
     input  wire [              31:0] div_quot,
     input  wire [              31:0] coef_thr,
-    input  wire [               7:0] coef_win,
+    input  wire [              15:0] coef_win,
     input  wire [               4:0] dump_int,
-    input  wire                      span_zero,
     input  wire                      cm_set_freq,
     input  wire [              63:0] cm_carr_freq,
     input  wire                      cm_set_rate,
@@ -40,8 +44,13 @@ module itz_loop_filter #(
     // loop state
     output reg  [              63:0] acc2,
     output reg  [              63:0] acc3,
+    output reg  [              63:0] acc4,
     output reg  [              31:0] rate,
     output reg  [              31:0] jerk,
+    output reg  [               3:0] bump_early,
+    output reg  [               3:0] bump_late,
+    output reg                       jump_early,
+    output reg                       jump_late,
     output reg  [    `ITZ_ACC_W-1:0] prev_i,
     output reg  [    `ITZ_ACC_W-1:0] prev_q,
     output reg  [              31:0] prev_phase,
@@ -73,7 +82,6 @@ module itz_loop_filter #(
     output reg  [              31:0] freq_err,
     output reg  [              16:0] dll_disc,
     output wire [              39:0] amp_window,
-    output reg  [              63:0] jerk_num,
     output reg  [              11:0] cn0_log,
     // sequencing flags
     output reg                       pll_done,
@@ -96,7 +104,6 @@ module itz_loop_filter #(
   localparam [5:0] S_T_ACC2A = `ITZ_LOOP_S_T_ACC2A;
   localparam [5:0] S_T_ACC2B = `ITZ_LOOP_S_T_ACC2B;
   localparam [5:0] S_T_ACC2C = `ITZ_LOOP_S_T_ACC2C;
-  localparam [5:0] S_T_JERK = `ITZ_LOOP_S_T_JERK;
   localparam [5:0] S_T_CN0A = `ITZ_LOOP_S_T_CN0A;
   localparam [5:0] S_T_CN0C = `ITZ_LOOP_S_T_CN0C;
   localparam [5:0] S_T_OUT = `ITZ_LOOP_S_T_OUT;
@@ -118,12 +125,14 @@ module itz_loop_filter #(
   localparam [3:0] R_PI = 4'd10;
   localparam [3:0] R_PQ = 4'd11;
   localparam [3:0] R_AUX = 4'd12;
+  localparam [3:0] R_JERK = 4'd13;
 
-  reg signed [63:0] acc3_old_reg;
   reg        [63:0] pow_reg;
   reg signed [16:0] lock_ratio_reg;
   reg               cordic_fll_reg;
-  reg               jerk_neg_reg;
+  reg        [28:0] mag_ve_reg;
+  reg        [28:0] mag_vl_reg;
+  reg        [28:0] mag_pr_reg;
   reg signed [63:0] noise_reg;
   reg signed [11:0] log_ps_reg;
   reg signed [11:0] log_pn_reg;
@@ -188,6 +197,16 @@ module itz_loop_filter #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Magnitude estimate, larger part plus half the smaller one
+  function [28:0] tap_mag;
+    input [27:0] mag_i;
+    input [27:0] mag_q;
+    begin
+      tap_mag = (mag_i > mag_q) ? {1'b0, mag_i} + {2'b00, mag_q[27:1]} :
+          {1'b0, mag_q} + {2'b00, mag_i[27:1]};
+    end
+  endfunction
+
   function signed [31:0] sat32;
     input signed [63:0] value;
     begin
@@ -226,6 +245,31 @@ module itz_loop_filter #(
   wire signed [AW-1:0] scaled_eq = $signed(eq) >>> shift_el;
   wire signed [AW-1:0] scaled_li = $signed(li) >>> shift_el;
   wire signed [AW-1:0] scaled_lq = $signed(lq) >>> shift_el;
+
+  // Jerk integrator views
+  wire jerk_on = (HIGH_DYNAMIC != 0) && (coef_win[15:12] != 4'd0);
+  wire [5:0] jerk_shift = {2'b01, coef_win[15:12]};
+  wire signed [63:0] acc4_sum = $signed(acc4) + $signed(res_reg[2]);
+  wire acc4_over = (acc4[63] == res_reg[2][63]) && (acc4_sum[63] != acc4[63]);
+  wire signed [63:0] acc4_next = acc4_over ? (acc4[63] ? 64'sh8000_0000_0000_0000 :
+      64'sh7FFF_FFFF_FFFF_FFFF) : acc4_sum;
+  wire signed [63:0] jerk_wide = $signed(acc4) >>> jerk_shift;
+  wire signed [63:0] cmd_jerk_wide = $signed(
+      {{32{cmd_carr_jerk[31]}}, cmd_carr_jerk}
+  ) <<< jerk_shift;
+  wire signed [63:0] cm_jerk_wide = $signed({{32{cm_carr_jerk[31]}}, cm_carr_jerk}) <<< jerk_shift;
+
+  // Bump-jumping views
+  wire [3:0] bump_limit = coef_win[11:8];
+  wire bump_on = track && (bump_limit != 4'd0);
+  wire [3:0] early_up = (bump_early == 4'd15) ? 4'd15 : bump_early + 4'd1;
+  wire [3:0] early_down = (bump_early == 4'd0) ? 4'd0 : bump_early - 4'd1;
+  wire [3:0] late_up = (bump_late == 4'd15) ? 4'd15 : bump_late + 4'd1;
+  wire [3:0] late_down = (bump_late == 4'd0) ? 4'd0 : bump_late - 4'd1;
+  wire [3:0] early_next = (mag_ve_reg > mag_pr_reg) ? early_up : early_down;
+  wire [3:0] late_next = (mag_vl_reg > mag_pr_reg) ? late_up : late_down;
+  wire jump_back = (early_next >= bump_limit) && (early_next >= late_next);
+  wire jump_ahead = !jump_back && (late_next >= bump_limit);
 
   // Window, lock and slip views
   wire [3:0] cn0_log2win = (coef_win[3:0] > 4'd8) ? 4'd8 : coef_win[3:0];
@@ -281,6 +325,11 @@ module itz_loop_filter #(
           cn0        <= st_rd_data[`ITZ_LOOP_ST_CN0+:8];
           rate       <= st_rd_data[`ITZ_LOOP_ST_RATE+:32];
           jerk       <= st_rd_data[`ITZ_LOOP_ST_JERK+:32];
+          acc4       <= st_rd_data[`ITZ_LOOP_ST_ACC4+:64];
+          bump_early <= st_rd_data[`ITZ_LOOP_ST_BUMP_EARLY+:4];
+          bump_late  <= st_rd_data[`ITZ_LOOP_ST_BUMP_LATE+:4];
+          jump_early <= 1'b0;
+          jump_late  <= 1'b0;
           slip       <= 1'b0;
         end
 
@@ -294,6 +343,9 @@ module itz_loop_filter #(
           se_q           <= scaled_eq[15:0];
           sl_i           <= scaled_li[15:0];
           sl_q           <= scaled_lq[15:0];
+          mag_ve_reg     <= tap_mag(magnitude(vei), magnitude(veq));
+          mag_vl_reg     <= tap_mag(magnitude(vli), magnitude(vlq));
+          mag_pr_reg     <= tap_mag(mag_pi, mag_pq);
           pll_done       <= 1'b0;
           fll_done       <= 1'b0;
           cordic_fll_reg <= 1'b0;
@@ -356,22 +408,34 @@ module itz_loop_filter #(
             prev_i     <= pi;
             prev_q     <= pq;
             prev_ok    <= 1'b1;
+            if (bump_on) begin
+              jump_early <= jump_back;
+              jump_late  <= jump_ahead;
+              bump_early <= (jump_back || jump_ahead) ? 4'd0 : early_next;
+              bump_late  <= (jump_back || jump_ahead) ? 4'd0 : late_next;
+            end
           end
         end
 
         // Third integrator and rate
         S_T_ACC3A: begin
-          acc3_old_reg <= acc3;
-          acc3         <= acc3 + res_reg[2];
+          acc3 <= acc3 + res_reg[2];
         end
 
         S_T_ACC3B: begin
           acc3 <= acc3 + res_reg[4];
         end
 
+        // Advance the rate by the last jerk over the span, then integrate the jerk
         S_T_RATE: begin
           if (sub == 3'd0) begin
+            if (jerk_on) begin
+              acc3 <= acc3 + res_reg[R_JERK];
+              acc4 <= acc4_next;
+            end
+          end else if (sub == 3'd1) begin
             rate <= sat32($signed(acc3) >>> 32);
+            jerk <= jerk_on ? sat32(jerk_wide) : 32'sd0;
           end
         end
 
@@ -386,30 +450,6 @@ module itz_loop_filter #(
 
         S_T_ACC2C: begin
           acc2 <= acc2 + res_reg[7];
-        end
-
-        // Jerk from the change of the third integrator
-        S_T_JERK: begin
-          case (sub)
-            3'd0: begin
-              jerk_num <= acc3 - acc3_old_reg;
-            end
-            3'd1: begin
-              jerk_neg_reg <= jerk_num[63];
-              jerk_num     <= jerk_num[63] ? -jerk_num : jerk_num;
-              if ((HIGH_DYNAMIC == 0) || span_zero) begin
-                jerk <= 32'sd0;
-              end
-            end
-            3'd2: begin
-            end
-            default: begin
-              if (div_done) begin
-                jerk <= div_quot[31] ? (jerk_neg_reg ? 32'sh8000_0001 : 32'sh7FFF_FFFF) :
-                    (jerk_neg_reg ? -$signed(div_quot) : $signed(div_quot));
-              end
-            end
-          endcase
         end
 
         // C/N0 at the end of a window
@@ -450,17 +490,20 @@ module itz_loop_filter #(
 
         // Handover loads the filter from its own terms
         S_H_SET: begin
-          acc2      <= cmd_carr_freq;
-          acc3      <= {ho_rate, 32'd0};
-          rate      <= ho_rate;
-          jerk      <= 32'sd0;
-          prev_ok   <= 1'b0;
-          lock_filt <= 16'sd0;
-          pll_lock  <= 1'b0;
-          code_lock <= 1'b0;
-          cn0_count <= 9'd0;
-          cn0_amp   <= 40'd0;
-          cn0_pow   <= 64'd0;
+          acc2       <= cmd_carr_freq;
+          acc3       <= {ho_rate, 32'd0};
+          rate       <= ho_rate;
+          jerk       <= 32'sd0;
+          acc4       <= 64'd0;
+          bump_early <= 4'd0;
+          bump_late  <= 4'd0;
+          prev_ok    <= 1'b0;
+          lock_filt  <= 16'sd0;
+          pll_lock   <= 1'b0;
+          code_lock  <= 1'b0;
+          cn0_count  <= 9'd0;
+          cn0_amp    <= 40'd0;
+          cn0_pow    <= 64'd0;
         end
 
         // Host commit terms replace the integrators
@@ -474,6 +517,7 @@ module itz_loop_filter #(
           end
           if (cm_set_jerk) begin
             jerk <= cm_carr_jerk;
+            acc4 <= jerk_on ? cm_jerk_wide : 64'sd0;
           end
         end
 
@@ -494,6 +538,11 @@ module itz_loop_filter #(
           cn0        <= 8'd0;
           rate       <= cmd_carr_rate;
           jerk       <= cmd_carr_jerk;
+          acc4       <= jerk_on ? cmd_jerk_wide : 64'sd0;
+          bump_early <= 4'd0;
+          bump_late  <= 4'd0;
+          jump_early <= 1'b0;
+          jump_late  <= 1'b0;
           slip       <= 1'b0;
         end
 
@@ -506,7 +555,7 @@ module itz_loop_filter #(
   // Bits that the arithmetic never reads
   wire unused_bits = ^{scaled_pi[AW-1:16], scaled_pq[AW-1:16], scaled_vi[AW-1:16], scaled_vq[AW-1:16],
                        scaled_ei[AW-1:16], scaled_eq[AW-1:16], scaled_li[AW-1:16], scaled_lq[AW-1:16],
-                       lock_step_shift[16]};
+                       lock_step_shift[16], div_quot[31:16]};
 
   // The engine owns the other fields of the state word
   wire unused_state = ^st_rd_data;

@@ -51,11 +51,7 @@ module itz_trk #(
     output wire [                           1:0] dump_mode,
     output wire [               `ITZ_SIDX_W-1:0] dump_sample,
     output wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc,
-    output wire [                          11:0] dump_code_chip,
-    output wire [                          31:0] dump_code_frac,
-    output wire [                          31:0] dump_carr_phase,
-    output wire [                          31:0] dump_carr_cycles,
-    output wire [                           6:0] dump_sec_index,
+    output wire [                          63:0] dump_code_frac,
     output wire                                  stop_valid,
     output wire [                 `ITZ_CH_W-1:0] stop_ch,
     output wire [                           1:0] stop_reason,
@@ -441,11 +437,7 @@ module itz_trk #(
   );
 
   assign dump_acc = fifo_out[`ITZ_TRK_DUMP_ACC_LSB+:ACC_BITS];
-  assign dump_code_chip = fifo_out[`ITZ_TRK_DUMP_CHIP_LSB+:12];
-  assign dump_code_frac = fifo_out[`ITZ_TRK_DUMP_FRAC_LSB+:32];
-  assign dump_carr_phase = fifo_out[`ITZ_TRK_DUMP_PHASE_LSB+:32];
-  assign dump_carr_cycles = fifo_out[`ITZ_TRK_DUMP_CYCLES_LSB+:32];
-  assign dump_sec_index = fifo_out[`ITZ_TRK_DUMP_SEC_LSB+:7];
+  assign dump_code_frac = fifo_out[`ITZ_TRK_DUMP_FRAC_LSB+:64];
   assign dump_sample = fifo_out[`ITZ_TRK_DUMP_SAMPLE_LSB+:`ITZ_SIDX_W];
   assign dump_mode = fifo_out[`ITZ_TRK_DUMP_MODE_LSB+:2];
   assign dump_gen = fifo_out[`ITZ_TRK_DUMP_GEN_LSB+:`ITZ_GEN_W];

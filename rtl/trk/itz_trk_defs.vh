@@ -45,16 +45,12 @@
 
 // Dump record fields (LSB)
 `define ITZ_TRK_DUMP_ACC_LSB       0
-`define ITZ_TRK_DUMP_CHIP_LSB      280
-`define ITZ_TRK_DUMP_FRAC_LSB      292
-`define ITZ_TRK_DUMP_PHASE_LSB     324
-`define ITZ_TRK_DUMP_CYCLES_LSB    356
-`define ITZ_TRK_DUMP_SEC_LSB       388
-`define ITZ_TRK_DUMP_SAMPLE_LSB    395
-`define ITZ_TRK_DUMP_MODE_LSB      443
-`define ITZ_TRK_DUMP_GEN_LSB       445
-`define ITZ_TRK_DUMP_CH_LSB        449
-`define ITZ_TRK_DUMP_W             455
+`define ITZ_TRK_DUMP_FRAC_LSB      280
+`define ITZ_TRK_DUMP_SAMPLE_LSB    344
+`define ITZ_TRK_DUMP_MODE_LSB      392
+`define ITZ_TRK_DUMP_GEN_LSB       394
+`define ITZ_TRK_DUMP_CH_LSB        398
+`define ITZ_TRK_DUMP_W             404
 
 // Latch word width
 `define ITZ_TRK_LATCH_W            192

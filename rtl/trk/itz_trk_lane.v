@@ -103,11 +103,7 @@ module itz_trk_lane #(
   // Boundary and dump
   reg capture_pending_reg;
   reg boundary_valid_reg;
-  reg [11:0] boundary_chip_reg;
-  reg [31:0] boundary_frac_reg;
-  reg [31:0] boundary_phase_reg;
-  reg [31:0] boundary_cycles_reg;
-  reg [6:0] boundary_sec_reg;
+  reg [63:0] boundary_frac_reg;
   reg [`ITZ_SIDX_W-1:0] boundary_sample_reg;
   reg [1:0] boundary_mode_reg;
   reg acc_done_reg;
@@ -459,11 +455,7 @@ module itz_trk_lane #(
       boundary_mode_reg <= mode_reg;
     end
     if (capture_pending_reg) begin
-      boundary_chip_reg <= chip;
-      boundary_frac_reg <= code_phase[63:32];
-      boundary_phase_reg <= carr_acc[63:32];
-      boundary_cycles_reg <= carr_acc[95:64];
-      boundary_sec_reg <= sec;
+      boundary_frac_reg <= code_phase;
     end
     if (corr_dump) begin
       acc_done_value_reg <= corr_dump_acc;
@@ -474,11 +466,7 @@ module itz_trk_lane #(
         gen_reg,
         boundary_mode_reg,
         boundary_sample_reg,
-        boundary_sec_reg,
-        boundary_cycles_reg,
-        boundary_phase_reg,
         boundary_frac_reg,
-        boundary_chip_reg,
         acc_done_value_reg
       };
     end

@@ -51,9 +51,16 @@ def write_open_loop(out_dir, coefs, start_freq, start_rate, start_jerk, start_sa
                 ei = eq = li = lq = 0
             if index == 20:
                 pi, pq = -(2**27), 2**27 - 1
+            # Outer taps at half the prompt, stronger than it for a few dumps on each side
+            outer_gain = (1.4, 0.5) if 34 <= index < 39 else (0.5, 1.3) if 40 <= index < 46 else (0.5, 0.5)
+            vei = int(outer_gain[0] * pi) + rng.randint(-2000, 2000)
+            veq = int(outer_gain[0] * pq) + rng.randint(-2000, 2000)
+            vli = int(outer_gain[1] * pi) + rng.randint(-2000, 2000)
+            vlq = int(outer_gain[1] * pq) + rng.randint(-2000, 2000)
             taps = (ei, eq, pi, pq, li, lq)
-            dumps.write(" ".join([hex_word(sample, 48)] + [hex_word(t, 28) for t in taps]) + "\n")
-            result = channel.dump(sample, taps)
+            outer = (vei, veq, vli, vlq)
+            dumps.write(" ".join([hex_word(sample, 48)] + [hex_word(t, 28) for t in taps + outer]) + "\n")
+            result = channel.dump(sample, taps, outer)
             expect.write(
                 " ".join(
                     [
@@ -64,6 +71,7 @@ def write_open_loop(out_dir, coefs, start_freq, start_rate, start_jerk, start_sa
                         hex_word(result["code_freq"], 64),
                         hex_word(result["code_rate"], 32),
                         hex_word(result["code_jerk"], 32),
+                        hex_word(result["code_step"], 44),
                         hex_word(result["status"], 16),
                     ]
                 )
@@ -71,12 +79,54 @@ def write_open_loop(out_dir, coefs, start_freq, start_rate, start_jerk, start_sa
             )
 
 
+def fine_boundaries(start, chip, frac, code_freq, count, length=1023):
+    """Dump samples and 64-bit code fractions of a fine channel, one code period each."""
+    phase0 = (chip << 64) + (frac << 32)
+    period = length << 64
+    result = []
+    for j in range(1, count + 1):
+        steps = -(-(j * period - phase0) // code_freq)
+        result.append((start + steps, phase0 + steps * code_freq - j * period))
+    return result
+
+
+def write_switch(out_dir, fine_freq, ho_freq, ho_rate, ho_phase, ho_code):
+    """Two handovers whose switch boundary is one sample off the previous period length."""
+    code_freq = model.Channel([0] * 8, NOM_CODE).code_terms(fine_freq, 0, 0)[0]
+    bounds = fine_boundaries(0, 100, 0x80000000, code_freq, 400)
+    lengths = [bounds[0][0]] + [bounds[j][0] - bounds[j - 1][0] for j in range(1, len(bounds))]
+    cases = []
+    # Shorter period after the handover dump, switch on a block edge
+    # Longer period after the handover dump, switch one sample after a block edge
+    for change, edge in ((-1, 0), (1, 1)):
+        j = next(j for j in range(200, 398) if lengths[j + 1] - lengths[j] == change)
+        start = 6000128 + ((edge - bounds[j + 1][0]) % 512)
+        dumps = [(start + sample, frac) for sample, frac in bounds[: j + 1]]
+        switch = start + bounds[j + 1][0]
+        assert switch % 512 == edge
+        predicted = model.switch_boundary(dumps[-1][0], dumps[-1][0] - dumps[-2][0], dumps[-1][1], dumps[-2][1],
+                                          code_freq)
+        assert predicted == switch, (predicted, switch)
+        assert switch != 2 * dumps[-1][0] - dumps[-2][0]
+        freq, phase_step, code_step = model.handover(switch, start, ho_freq, ho_rate, ho_phase, ho_code, fine_freq)
+        cases.append((start, dumps, switch, freq, phase_step, code_step))
+        print("gen_vectors: switch case at sample {} ({} mod 512), {} fine dumps".format(switch, edge, len(dumps)))
+    with open(os.path.join(out_dir, "loop_switch.txt"), "w") as handle:
+        for start, dumps, switch, freq, phase_step, code_step in cases:
+            handle.write("{} {} {} {} {} {}\n".format(hex_word(start, 48), len(dumps), hex_word(switch, 48),
+                                                     hex_word(freq, 64), hex_word(phase_step, 32),
+                                                     hex_word(code_step, 44)))
+            for sample, frac in dumps:
+                handle.write("{} {}\n".format(hex_word(sample, 48), hex_word(frac, 64)))
+
+
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
     print("gen_vectors: coefficient sets for fs = 16.368 Msps, T = 1 ms")
     base = model.loop_coefficients(FS, 1e-3)
     sets = [base, base[:], base[:], base[:]]
-    sets[1][7] = (2 << 4) | 2
+    sets[1][7] = (7 << 12) | (3 << 8) | (2 << 4) | 2
+    sets[2] = model.loop_coefficients(FS, 1e-3, spacing=0.25, boc=True)
     sets[1][6] = (24 << 24) | (20 << 16) | 12000
     coefs = [word for regs in sets for word in regs]
 
@@ -104,7 +154,8 @@ def main():
     ref = 5000000
     dump_sample = ref + 300 * SAMPLES_PER_MS + 7
     span = SAMPLES_PER_MS
-    freq, phase_step, code_step = model.handover(dump_sample, span, ref, ho_freq, ho_rate, ho_phase, ho_code, fine_freq)
+    freq, phase_step, code_step = model.handover(dump_sample + span, ref, ho_freq, ho_rate, ho_phase, ho_code,
+                                                 fine_freq)
     commit_freq = round(2140.0 / FS * 2**64)
     code_freq_commit = model.wrap(NOM_CODE + model.mul(commit_freq >> 24, model.K1540, 16), 64)
     code_rate_ho = model.wrap(model.mul(ho_rate, model.K1540, 40), 32)
@@ -127,6 +178,7 @@ def main():
         ):
             handle.write(hex_word(value, bits) + "\n")
     print("gen_vectors: handover case written")
+    write_switch(out_dir, fine_freq, ho_freq, ho_rate, ho_phase, ho_code)
     print("gen_vectors: done")
 
 

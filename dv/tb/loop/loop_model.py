@@ -78,14 +78,32 @@ def make_coef(value):
     return (shift << 24) | (mant & 0xFFFFFF)
 
 
-def loop_coefficients(fs, t, pll_bw=15.0, fll_bw=10.0, dll_bw=1.0, spacing=1.0):
-    """Register values of one coefficient set for sample rate fs and integration t."""
+def jerk_shift(fs, pll_bw=15.0, ratio=0.1):
+    """Shift g of the jerk integrator, K4 = K3p / 2^g, for K4 about ratio * w_p^4 T."""
+    w_p = pll_bw / 0.7845
+    return max(17, min(31, round(math.log2(fs / (ratio * w_p)))))
+
+
+def loop_coefficients(fs, t, pll_bw=15.0, fll_bw=10.0, dll_bw=1.0, spacing=1.0, boc=False,
+                      bump=4, ho_spacing=0x4010):
+    """Register values of one coefficient set for sample rate fs and integration t.
+
+    For a BOC(1,1) set, spacing is the early-late spacing in chips of the track
+    mode, the DLL gain uses the BOC slope, bump-jumping is on with threshold
+    bump and a handover loads the spacing word ho_spacing.
+    """
     w_p = pll_bw / 0.7845
     w_f = fll_bw / 0.53
     w_d = 4.0 * dll_bw
     freq_unit = 2**32 / fs
     rate_unit = 2**64 / fs**2
-    gain = (1.0 - spacing / 2.0) / 2.0
+    if boc:
+        gain = (1.0 - 1.5 * spacing) / 6.0
+    else:
+        gain = (1.0 - spacing / 2.0) / 2.0
+    window = (jerk_shift(fs, pll_bw) - 16) << 12 | (3 << 4) | 5
+    if boc:
+        window |= (bump << 8) | (ho_spacing << 16)
     regs = [
         make_coef(2.4 * w_p * freq_unit),
         make_coef(1.1 * w_p**2 * t * freq_unit),
@@ -94,9 +112,19 @@ def loop_coefficients(fs, t, pll_bw=15.0, fll_bw=10.0, dll_bw=1.0, spacing=1.0):
         make_coef(w_f**2 * rate_unit),
         make_coef(w_d * gain * 2**49 / fs),
         (32 << 24) | (28 << 16) | 16384,
-        (3 << 4) | 5,
+        window,
     ]
     return regs
+
+
+def sat64(value):
+    return max(-(2**63), min(2**63 - 1, value))
+
+
+def magnitude(i, q):
+    """Tap magnitude for bump-jumping: larger part plus half the smaller one."""
+    a, b = abs(i), abs(q)
+    return max(a, b) + (min(a, b) >> 1)
 
 
 class Channel:
@@ -123,8 +151,16 @@ class Channel:
         self.cn0_pow = 0
         self.rate = 0
         self.jerk = 0
+        self.acc4 = 0
+        self.bump_early = 0
+        self.bump_late = 0
         self.int_len = 1
         self.mode = 2
+
+    def jerk_g(self):
+        """Jerk integrator shift, 0 when the integrator is off."""
+        field = (self.coefs[7] >> 12) & 0xF
+        return 16 + field if (self.hd and field) else 0
 
     def code_terms(self, freq, rate, jerk, dll_corr=0):
         code_freq = wrap(self.nom + mul(freq >> 24, K1540, 16), 64)
@@ -138,13 +174,18 @@ class Channel:
         self.acc3 = wrap(rate << 32, 64)
         self.rate = rate
         self.jerk = jerk if self.hd else 0
+        g = self.jerk_g()
+        self.acc4 = wrap(wrap(self.jerk, 32) << g, 64) if g else 0
+        self.bump_early = 0
+        self.bump_late = 0
         self.int_len = int_len
         self.mode = mode
         return self.code_terms(freq, rate, self.jerk)
 
-    def dump(self, sample, taps):
+    def dump(self, sample, taps, outer=(0, 0, 0, 0)):
         """One current track-mode dump; returns the update fields and the status word."""
         ei, eq, pi, pq, li, lq = taps
+        vei, veq, vli, vlq = outer
         k = [self.coefs[j] for j in range(8)]
         thr = k[6]
         lock_thr = wrap(thr & 0xFFFF, 16)
@@ -189,25 +230,43 @@ class Channel:
         amp = self.cn0_amp >> window
         power_signal = mul(amp, amp)
 
+        # Bump-jumping counters
+        threshold = (k[7] >> 8) & 0xF
+        jump = 0
+        if threshold:
+            mag_p = magnitude(pi, pq)
+            if magnitude(vei, veq) > mag_p:
+                self.bump_early = min(15, self.bump_early + 1)
+            else:
+                self.bump_early = max(0, self.bump_early - 1)
+            if magnitude(vli, vlq) > mag_p:
+                self.bump_late = min(15, self.bump_late + 1)
+            else:
+                self.bump_late = max(0, self.bump_late - 1)
+            if self.bump_early >= threshold and self.bump_early >= self.bump_late:
+                jump = -1
+            elif self.bump_late >= threshold:
+                jump = 1
+            if jump:
+                self.bump_early = 0
+                self.bump_late = 0
+
         # Integrators
-        acc3_old = self.acc3
+        g = self.jerk_g()
         self.acc3 = wrap(self.acc3 + terms[2], 64)
         self.acc3 = wrap(self.acc3 + terms[4], 64)
+        if g:
+            self.acc3 = wrap(self.acc3 + mul(self.jerk, span), 64)
+            self.acc4 = sat64(self.acc4 + terms[2])
+            self.jerk = sat32(self.acc4 >> g)
+        else:
+            self.jerk = 0
         self.rate = sat32(self.acc3 >> 32)
         self.acc2 = wrap(self.acc2 + terms[1], 64)
         self.acc2 = wrap(self.acc2 + terms[3], 64)
         self.acc2 = wrap(self.acc2 + mul(self.rate, span), 64)
         dll_corr = terms[5]
         freq = wrap(self.acc2 + terms[0], 64)
-        if self.hd and span != 0:
-            diff = wrap(self.acc3 - acc3_old, 64)
-            mag = abs(diff)
-            if (mag >> 32) >= span or mag // span >= 2**31:
-                self.jerk = -(2**31 - 1) if diff < 0 else 2**31 - 1
-            else:
-                self.jerk = -(mag // span) if diff < 0 else mag // span
-        else:
-            self.jerk = 0
 
         # C/N0 window
         if self.cn0_count == (1 << window):
@@ -224,6 +283,10 @@ class Channel:
         mask = (1 << FLD_CARR_FREQ) | (1 << FLD_CARR_RATE) | (1 << FLD_CODE_FREQ)
         if self.hd:
             mask |= 1 << FLD_CARR_JERK
+        code_step = 0
+        if jump:
+            mask |= 1 << FLD_CODE_PHASE
+            code_step = wrap(jump << 31, 44)
         status = (self.cn0 << 8) | (int(slip) << 5) | (int(self.code_lock) << 4) | (int(self.pll_lock) << 3) | (1 << 2) | self.mode
         return {
             "mask": mask,
@@ -233,13 +296,24 @@ class Channel:
             "code_freq": code_freq,
             "code_rate": code_rate,
             "code_jerk": code_jerk,
+            "code_step": code_step,
             "status": status,
         }
 
 
-def handover(dump_sample, span, ref, ho_freq, ho_rate, ho_phase, ho_code, fine_freq):
+def switch_boundary(dump_sample, span, frac, frac_prev, code_freq):
+    """Boundary after a fine dump: one period on, corrected by the code fractions."""
+    rest = 2 * frac - frac_prev
+    if rest < 0:
+        return dump_sample + span + 1
+    if rest >= code_freq:
+        return dump_sample + span - 1
+    return dump_sample + span
+
+
+def handover(switch, ref, ho_freq, ho_rate, ho_phase, ho_code, fine_freq):
     """Handover values extrapolated to the boundary where the switch applies."""
-    elapsed = dump_sample + span - ref
+    elapsed = switch - ref
     half_square = mul(elapsed, elapsed, 19)
     drift = wrap(mul(wrap(ho_freq - fine_freq, 64) >> 16, elapsed, 16) + mul(ho_rate, wrap(half_square, 32), 14), 64)
     freq = wrap(ho_freq + mul(elapsed, ho_rate), 64)

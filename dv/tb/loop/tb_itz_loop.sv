@@ -2,6 +2,7 @@
 
 `timescale 1ns / 1ns
 `include "itz_defs.vh"
+`include "loop/itz_loop_defs.vh"
 
 module tb_itz_loop_run #(
     parameter bit HD = 1'b1,
@@ -72,6 +73,7 @@ module tb_itz_loop_run #(
   logic [1:0] dump_mode;
   logic [SW-1:0] dump_sample;
   logic [5*2*AW-1:0] dump_acc;
+  logic [63:0] dump_code_frac = '0;
   logic stop_valid = 0;
   logic [5:0] stop_ch;
   logic cmd_valid;
@@ -139,6 +141,7 @@ module tb_itz_loop_run #(
     logic [31:0] code_jerk;
     logic [SW-1:0] start;
     logic [5:0] slot;
+    logic [15:0] spacing;
   } cmd_t;
 
   typedef struct {
@@ -154,6 +157,7 @@ module tb_itz_loop_run #(
   real jerk_phase_rms = 0.0;
   logic [5:0] last_prompt_slot;
   logic [5:0] start_slot = 6'd1;
+  logic [15:0] start_spacing = 16'h8040;
   int fdump_count = 0;
   int bitsync_count = 0;
   logic [4:0] last_bitsync_edge;
@@ -191,9 +195,10 @@ module tb_itz_loop_run #(
       c.code_jerk = cmd_code_jerk;
       c.start = cmd_start;
       c.slot = cmd_slot;
+      c.spacing = cmd_spacing;
       cmd_queue.push_back(c);
-      if (debug) $display("[tb %s] phase %h freq %h r0 %h r1 %h r3 %h r7 %h acc2 %h span %0d", tag, dut.u_engine.phase_err, dut.u_engine.freq_err, dut.u_engine.res_reg[0], dut.u_engine.res_reg[1], dut.u_engine.res_reg[3], dut.u_engine.res_reg[7], dut.u_engine.acc2, dut.u_engine.span_reg);
-      if (debug) $display("[tb %s] pi %0d pq %0d dsample %0d prev %0d have %0d st %0d", tag, $signed(dut.u_engine.pi_reg), $signed(dut.u_engine.pq_reg), dut.u_engine.d_sample_reg, dut.u_engine.prev_sample_reg, dut.u_engine.have_prev_reg, dut.u_engine.state_reg);
+      if (debug) $display("[tb %s] phase %h freq %h r0 %h r1 %h r3 %h r7 %h acc2 %h span %0d", tag, dut.u_engine.phase_err, dut.u_engine.freq_err, dut.u_engine.u_datapath.res_reg[0], dut.u_engine.u_datapath.res_reg[1], dut.u_engine.u_datapath.res_reg[3], dut.u_engine.u_datapath.res_reg[7], dut.u_engine.acc2, dut.u_engine.span_reg);
+      if (debug) $display("[tb %s] pi %0d pq %0d dsample %0d prev %0d have %0d st %0d", tag, $signed(dut.u_engine.pi_reg), $signed(dut.u_engine.pq_reg), dut.u_engine.d_sample_reg, dut.u_engine.u_context.prev_sample_reg, dut.u_engine.have_prev_reg, dut.u_engine.state_reg);
       if (debug) $display("[tb %s] cmd kind %0d ch %0d gen %0d null %0d mask %h at %0d", tag, c.kind, c.ch, c.gen, c.is_null, c.mask, cycle);
     end
     if (rst_n && commit_done_valid) begin
@@ -265,8 +270,10 @@ module tb_itz_loop_run #(
   endtask
 
   task automatic send_dump(input logic [5:0] ch, input logic [3:0] gen, input logic [1:0] mode,
-                           input logic [SW-1:0] sample, input logic [5*2*AW-1:0] acc);
+                           input logic [SW-1:0] sample, input logic [5*2*AW-1:0] acc,
+                           input logic [63:0] frac = '0);
     @(negedge clk);
+    dump_code_frac = frac;
     dump_ch = ch;
     dump_gen = gen;
     dump_mode = mode;
@@ -326,9 +333,14 @@ module tb_itz_loop_run #(
     d = done_queue.pop_front();
   endtask
 
-  function automatic logic [5*2*AW-1:0] pack_taps(input int ei, eq, pi, pq, li, lq);
+  function automatic logic [5*2*AW-1:0] pack_taps(input int ei, eq, pi, pq, li, lq, input int vei = 0,
+                                                   input int veq = 0, input int vli = 0, input int vlq = 0);
     logic [5*2*AW-1:0] acc;
     acc = '0;
+    acc[0+:AW] = vei[AW-1:0];
+    acc[AW+:AW] = veq[AW-1:0];
+    acc[4*2*AW+:AW] = vli[AW-1:0];
+    acc[4*2*AW+AW+:AW] = vlq[AW-1:0];
     acc[1*2*AW+:AW] = ei[AW-1:0];
     acc[1*2*AW+AW+:AW] = eq[AW-1:0];
     acc[2*2*AW+:AW] = pi[AW-1:0];
@@ -377,7 +389,7 @@ module tb_itz_loop_run #(
     commit_mode = mode;
     commit_slot = start_slot;
     commit_int_len = 5'd1;
-    commit_spacing = 16'h8040;
+    commit_spacing = start_spacing;
     commit_loop_set = set;
     commit_carr_freq = freq;
     commit_carr_rate = rate;
@@ -398,12 +410,14 @@ module tb_itz_loop_run #(
     logic [63:0] e_code_freq;
     logic [31:0] e_code_rate, e_code_jerk;
     logic [SW-1:0] sample;
-    logic [AW-1:0] t[6];
+    logic [AW-1:0] t[10];
+    logic [43:0] e_step;
     logic [11:0] e_mask;
     logic [63:0] e_freq, e_cfreq;
     logic [31:0] e_rate, e_jerk, e_crate, e_cjerk;
     logic [15:0] e_status;
     int n = 0;
+    int jumps = 0;
     int efd;
     $display("[tb %s] open loop: start channel 5 in track mode on set 1", tag);
     host_start(6'd5, `ITZ_MODE_TRACK, 2'd1, ol_start_freq, ol_start_rate, ol_start_jerk, ol_start_sample);
@@ -425,11 +439,13 @@ module tb_itz_loop_run #(
     fd = $fopen(vec("loop_dumps.txt"), "r");
     efd = $fopen(vec({"loop_expect", SUFFIX, ".txt"}), "r");
     if (fd == 0 || efd == 0) $fatal(1, "missing open-loop vectors");
-    while ($fscanf(fd, "%h %h %h %h %h %h %h", sample, t[0], t[1], t[2], t[3], t[4], t[5]) == 7) begin
-      void'($fscanf(efd, "%h %h %h %h %h %h %h %h", e_mask, e_freq, e_rate, e_jerk, e_cfreq, e_crate,
-                    e_cjerk, e_status));
+    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h", sample, t[0], t[1], t[2], t[3], t[4], t[5], t[6],
+                   t[7], t[8], t[9]) == 11) begin
+      void'($fscanf(efd, "%h %h %h %h %h %h %h %h %h", e_mask, e_freq, e_rate, e_jerk, e_cfreq, e_crate,
+                    e_cjerk, e_step, e_status));
       send_dump(6'd5, 4'd9, `ITZ_MODE_TRACK, sample, pack_taps(
-                $signed(t[0]), $signed(t[1]), $signed(t[2]), $signed(t[3]), $signed(t[4]), $signed(t[5])));
+                $signed(t[0]), $signed(t[1]), $signed(t[2]), $signed(t[3]), $signed(t[4]), $signed(t[5]),
+                $signed(t[6]), $signed(t[7]), $signed(t[8]), $signed(t[9])));
       wait_cmd(c);
       repeat (3) @(posedge clk);
       check(c.kind == `ITZ_CMD_UPDATE && c.gen == 4'd9 && !c.is_null, $sformatf("dump %0d update kind %0d gen %0d null %0d", n, c.kind, c.gen, c.is_null));
@@ -439,6 +455,11 @@ module tb_itz_loop_run #(
       check(c.carr_jerk == e_jerk, $sformatf("dump %0d carrier jerk %h expected %h", n, c.carr_jerk, e_jerk));
       check(c.code_freq == e_cfreq, $sformatf("dump %0d code freq %h expected %h", n, c.code_freq, e_cfreq));
       check(c.code_rate == e_crate && c.code_jerk == e_cjerk, $sformatf("dump %0d code rate and jerk", n));
+      if (e_mask[`ITZ_FLD_CODE_PHASE]) begin
+        check({c.code_chip, c.code_frac} == e_step, $sformatf("dump %0d bump-jump step %h expected %h", n,
+                                                              {c.code_chip, c.code_frac}, e_step));
+        jumps++;
+      end
       check(status_of(5) == e_status, $sformatf("dump %0d status %h expected %h", n, status_of(5), e_status));
       n++;
     end
@@ -446,7 +467,8 @@ module tb_itz_loop_run #(
     $fclose(efd);
     check(n == 48, "all 48 scripted dumps compared");
     check(prompt_count == n, "one prompt per track dump");
-    $display("[tb %s] open loop: %0d updates match the model", tag, n);
+    check(jumps == 3, $sformatf("%0d bump-jump steps, the vectors hold 3", jumps));
+    $display("[tb %s] open loop: %0d updates match the model, %0d with a bump-jump step", tag, n, jumps);
   endtask
 
   // Test: a dump of a stale generation gets a null update
@@ -525,7 +547,6 @@ module tb_itz_loop_run #(
     done_t d;
     int prompts;
     $display("[tb %s] merge: commit and handover on one fine dump of channel 7", tag);
-    load_handover();
     fine_channel(6'd7);
     commit_carr_freq = h_commit;
     commit_int_len = 5'd2;
@@ -592,24 +613,113 @@ module tb_itz_loop_run #(
     pulse_stop(6'd10);
   endtask
 
+  // Test: requests of channels that never had a commit or a handover, RAMs filled with ones
+  task automatic test_guard();
+    cmd_t c;
+    done_t d;
+    $display("[tb %s] guard: track and fine channels with no commit or handover pending", tag);
+    host_start(6'd30, `ITZ_MODE_TRACK, 2'd0, 64'h10_0000_0000, 32'd0, 32'd0, 48'd1000);
+    wait_cmd(c);
+    wait_done(d);
+    for (int n = 1; n <= 3; n++) begin
+      send_dump(6'd30, 4'd1, `ITZ_MODE_TRACK, 48'd1000 + n * 16368, pack_taps(1000, 0, 50000, 100, 900, 0));
+      wait_cmd(c);
+      check(!c.is_null && !c.mask[`ITZ_FLD_MODE] && !c.mask[`ITZ_FLD_CODE_PHASE], "loop update only");
+    end
+    send_fst(6'd31, 48'd2000, h_fine);
+    wait_cmd(c);
+    for (int n = 1; n <= 3; n++) begin
+      send_dump(6'd31, 4'd1, `ITZ_MODE_FINE, 48'd2000 + n * 16368, pack_taps(10, 10, 2000, 30, 9, 9));
+      wait_cmd(c);
+      check(c.is_null, "fine dump without a handover answered null");
+    end
+    pulse_stop(6'd30);
+    pulse_stop(6'd31);
+    $display("[tb %s] guard: no pending word taken", tag);
+  endtask
+
+  // Test: the handover switches at the exact next boundary of the fine channel
+  task automatic test_switch();
+    cmd_t c;
+    logic [SW-1:0] start, switch_at, sample;
+    logic [63:0] e_freq, frac;
+    logic [31:0] e_phase;
+    logic [43:0] e_code;
+    logic [31:0] saved_window;
+    int count;
+    int sfd;
+    sfd = $fopen(vec("loop_switch.txt"), "r");
+    if (sfd == 0) $fatal(1, "missing loop_switch.txt");
+    for (int k = 0; k < 2; k++) begin
+      if ($fscanf(sfd, "%h %d %h %h %h %h", start, count, switch_at, e_freq, e_phase, e_code) != 6)
+        $fatal(1, "bad loop_switch.txt header");
+      $display("[tb %s] switch: channel %0d, %0d fine dumps, switch at sample %0d (%0d mod 512)", tag, 20 + k,
+               count, switch_at, switch_at % 512);
+      // The second case runs with a track spacing in register 7 of set 0
+      saved_window = cfg_loop_coef[7*32+:32];
+      if (k == 1) cfg_loop_coef[7*32+:32] = {16'h4010, saved_window[15:0]};
+      send_fst(6'(20 + k), start, h_fine);
+      wait_cmd(c);
+      check(c.kind == `ITZ_CMD_START && c.start == start, "fine start of the switch case");
+      for (int n = 0; n < count; n++) begin
+        if ($fscanf(sfd, "%h %h", sample, frac) != 2) $fatal(1, "bad loop_switch.txt dump line");
+        if (n == count - 1) begin
+          ho_ref_sample = start;
+          ho_carr_freq = h_freq;
+          ho_carr_rate = h_rate;
+          ho_carr_phase = h_phase;
+          ho_code_step = h_code;
+          ho_bit_edge = 5'd0;
+          send_handover(6'(20 + k), 1'b1);
+        end
+        send_dump(6'(20 + k), 4'd2, `ITZ_MODE_FINE, sample, pack_taps(10, 10, 2000, 30, 9, 9), frac);
+        wait_cmd(c);
+        if (n < count - 1) check(c.is_null, "fine dump answered by a null update");
+      end
+      check(!c.is_null && c.mode == `ITZ_MODE_TRACK, "handover switches to track");
+      check(c.carr_freq == e_freq, $sformatf("switch carrier frequency %h expected %h", c.carr_freq, e_freq));
+      check(c.carr_phase == e_phase, $sformatf("switch carrier phase step %h expected %h", c.carr_phase,
+                                               e_phase));
+      check({c.code_chip, c.code_frac} == e_code, $sformatf("switch code step %h expected %h",
+                                                            {c.code_chip, c.code_frac}, e_code));
+      if (k == 1)
+        check(c.mask[`ITZ_FLD_SPACING] && c.spacing == 16'h4010, "track spacing loaded by the handover");
+      else check(!c.mask[`ITZ_FLD_SPACING], "no spacing in the handover without a track spacing");
+      cfg_loop_coef[7*32+:32] = saved_window;
+      pulse_stop(6'(20 + k));
+    end
+    $fclose(sfd);
+  endtask
+
   // Closed loop with a behavioral correlator
   real sig_freq, sig_rate, sig_jerk, sig_phase, sig_code, nco_phase, nco_freq, nco_rate, nco_jerk;
   real nco_code, nco_code_freq, nco_code_rate;
   real noise_sigma, amplitude;
   int seed_state = 12345;
+  int outer_seed_state = 54321;
 
-  function automatic real gauss();
+  // The outer taps draw from their own sequence, so the inner taps see the same noise as without them
+  function automatic real gauss(input bit outer_taps = 0);
     real u1, u2;
-    u1 = ($urandom(seed_state) % 1000000 + 1) / 1000001.0;
-    seed_state = seed_state + 7919;
-    u2 = ($urandom(seed_state) % 1000000) / 1000000.0;
-    seed_state = seed_state + 104729;
+    if (outer_taps) begin
+      u1 = ($urandom(outer_seed_state) % 1000000 + 1) / 1000001.0;
+      outer_seed_state = outer_seed_state + 7919;
+      u2 = ($urandom(outer_seed_state) % 1000000) / 1000000.0;
+      outer_seed_state = outer_seed_state + 104729;
+    end else begin
+      u1 = ($urandom(seed_state) % 1000000 + 1) / 1000001.0;
+      seed_state = seed_state + 7919;
+      u2 = ($urandom(seed_state) % 1000000) / 1000000.0;
+      seed_state = seed_state + 104729;
+    end
     return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
   endfunction
 
-  function automatic real corr(input real err);
+  // Correlation of a BPSK or a sine-phased BOC(1,1) code at an offset in chips
+  function automatic real corr(input real err, input bit boc = 0);
     real a;
     a = (err < 0.0) ? -err : err;
+    if (boc) return (a < 0.5) ? 1.0 - 3.0 * a : (a < 1.0) ? a - 1.0 : 0.0;
     return (a < 1.0) ? 1.0 - a : 0.0;
   endfunction
 
@@ -617,14 +727,19 @@ module tb_itz_loop_run #(
     return $itor($signed(v));
   endfunction
 
-  task automatic test_closed_loop(input logic [5:0] ch, input real rate_hz, input real jerk_hz);
+  task automatic test_closed_loop(input logic [5:0] ch, input real rate_hz, input real jerk_hz, input bit boc = 0,
+                                  input real code0 = 0.3, input int dumps = 1500);
     cmd_t c;
     done_t d;
     cmd_t held;
     bit have_held = 0;
     int n;
     int steps = 32;
-    real ip, qp, ie, qe, il, ql, dtheta, t, code_err, data;
+    int jumps = 0;
+    real max_late_err = 0.0;
+    real inner = boc ? 0.125 : 0.5;
+    real outer = boc ? 0.5 : 1.0;
+    real ip, qp, ie, qe, il, ql, ive, qve, ivl, qvl, dtheta, t, code_err, data, weight;
     real nco_f_end, err_hz;
     real phase_err, phase_sum = 0.0, phase_sq = 0.0;
     int phase_count = 0;
@@ -636,13 +751,15 @@ module tb_itz_loop_run #(
     sig_rate = rate_hz / (FS * FS);
     sig_jerk = jerk_hz / (FS * FS * FS);
     sig_phase = 0.3;
-    sig_code = 0.3;
+    sig_code = code0;
     amplitude = 40000.0;
     noise_sigma = amplitude / $sqrt(2.0 * 31623.0 * 1e-3);
-    $display("[tb %s] closed loop: channel %0d, 45 dB-Hz, 1500 Hz, %0.0f Hz/s, %0.0f Hz/s^2, NCO 25 Hz off", tag,
-             ch, rate_hz, jerk_hz);
-    host_start(ch, `ITZ_MODE_TRACK, 2'd0, 64'($rtoi((1525.0 / FS) * 1099511627776.0)) << 24, 32'd0,
+    $display("[tb %s] closed loop: channel %0d, %s, 45 dB-Hz, 1500 Hz, %0.0f Hz/s, %0.0f Hz/s^2, NCO 25 Hz off, code %0.4f chip",
+             tag, ch, boc ? "BOC(1,1) on set 2" : "C/A on set 0", rate_hz, jerk_hz, code0);
+    start_spacing = boc ? 16'h4010 : 16'h8040;
+    host_start(ch, `ITZ_MODE_TRACK, boc ? 2'd2 : 2'd0, 64'($rtoi((1525.0 / FS) * 1099511627776.0)) << 24, 32'd0,
                32'd0, sample);
+    start_spacing = 16'h8040;
     wait_cmd(c);
     wait_done(d);
     check(d.ch == ch && !d.cancelled, "closed-loop start done");
@@ -653,10 +770,10 @@ module tb_itz_loop_run #(
     nco_code = 0.0;
     nco_code_freq = s64(c.code_freq) / TWO64;
     nco_code_rate = 0.0;
-    for (n = 0; n < 1500; n++) begin
+    for (n = 0; n < dumps; n++) begin
       // Integrate one code period
       length = $rtoi((1023.0 - nco_code) / nco_code_freq) + 1;
-      ip = 0; qp = 0; ie = 0; qe = 0; il = 0; ql = 0;
+      ip = 0; qp = 0; ie = 0; qe = 0; il = 0; ql = 0; ive = 0; qve = 0; ivl = 0; qvl = 0;
       data = ((n / 20) % 3 == 1) ? -1.0 : 1.0;
       for (int m = 0; m < steps; m++) begin
         t = (m + 0.5) * length / steps;
@@ -664,12 +781,21 @@ module tb_itz_loop_run #(
                  (nco_phase + nco_freq * t + 0.5 * nco_rate * t * t + nco_jerk * t * t * t / 6.0);
         code_err = (sig_code + (1.023e6 / FS + sig_freq / 1540.0) * t) -
                    (nco_code + nco_code_freq * t + 0.5 * nco_code_rate * t * t);
-        ip += data * corr(code_err) * $cos(2.0 * 3.14159265358979 * dtheta) / steps;
-        qp += data * corr(code_err) * $sin(2.0 * 3.14159265358979 * dtheta) / steps;
-        ie += data * corr(code_err + 0.5) * $cos(2.0 * 3.14159265358979 * dtheta) / steps;
-        qe += data * corr(code_err + 0.5) * $sin(2.0 * 3.14159265358979 * dtheta) / steps;
-        il += data * corr(code_err - 0.5) * $cos(2.0 * 3.14159265358979 * dtheta) / steps;
-        ql += data * corr(code_err - 0.5) * $sin(2.0 * 3.14159265358979 * dtheta) / steps;
+        weight = data * corr(code_err, boc) / steps;
+        ip += weight * $cos(2.0 * 3.14159265358979 * dtheta);
+        qp += weight * $sin(2.0 * 3.14159265358979 * dtheta);
+        weight = data * corr(code_err + inner, boc) / steps;
+        ie += weight * $cos(2.0 * 3.14159265358979 * dtheta);
+        qe += weight * $sin(2.0 * 3.14159265358979 * dtheta);
+        weight = data * corr(code_err - inner, boc) / steps;
+        il += weight * $cos(2.0 * 3.14159265358979 * dtheta);
+        ql += weight * $sin(2.0 * 3.14159265358979 * dtheta);
+        weight = data * corr(code_err + outer, boc) / steps;
+        ive += weight * $cos(2.0 * 3.14159265358979 * dtheta);
+        qve += weight * $sin(2.0 * 3.14159265358979 * dtheta);
+        weight = data * corr(code_err - outer, boc) / steps;
+        ivl += weight * $cos(2.0 * 3.14159265358979 * dtheta);
+        qvl += weight * $sin(2.0 * 3.14159265358979 * dtheta);
       end
       // Sample the carrier phase error mid-period over the last 500 dumps, modulo half a cycle
       t = 0.5 * length;
@@ -702,12 +828,24 @@ module tb_itz_loop_run #(
           nco_code_freq = s64(held.code_freq) / TWO64;
           nco_code_rate = $itor($signed(held.code_rate)) / TWO64;
         end
+        if (held.mask[`ITZ_FLD_CODE_PHASE]) begin
+          nco_code = nco_code + $itor($signed({held.code_chip, held.code_frac})) / 4294967296.0;
+          jumps++;
+          $display("[tb %s] closed loop: bump-jump of %0.2f chip at dump %0d, code error before it %0.4f chip",
+                   tag, $itor($signed({held.code_chip, held.code_frac})) / 4294967296.0, n, sig_code - nco_code +
+                   $itor($signed({held.code_chip, held.code_frac})) / 4294967296.0);
+        end
       end
       send_dump(ch, gen, `ITZ_MODE_TRACK, sample[SW-1:0], pack_taps(
                 $rtoi(amplitude * ie + noise_sigma * gauss()), $rtoi(amplitude * qe + noise_sigma * gauss()),
                 $rtoi(amplitude * ip + noise_sigma * gauss()), $rtoi(amplitude * qp + noise_sigma * gauss()),
-                $rtoi(amplitude * il + noise_sigma * gauss()), $rtoi(amplitude * ql + noise_sigma * gauss())));
+                $rtoi(amplitude * il + noise_sigma * gauss()), $rtoi(amplitude * ql + noise_sigma * gauss()),
+                $rtoi(amplitude * ive + noise_sigma * gauss(1)), $rtoi(amplitude * qve + noise_sigma * gauss(1)),
+                $rtoi(amplitude * ivl + noise_sigma * gauss(1)), $rtoi(amplitude * qvl + noise_sigma * gauss(1))));
       wait_cmd(held);
+      code_err = sig_code - nco_code;
+      if (n >= dumps / 2 && (code_err > max_late_err || -code_err > max_late_err))
+        max_late_err = (code_err < 0.0) ? -code_err : code_err;
       have_held = 1;
       if (lock_at < 0 && status_of(ch)[3]) lock_at = n;
       if (n % 250 == 249) begin
@@ -720,14 +858,23 @@ module tb_itz_loop_run #(
     code_err = sig_code - nco_code;
     $display("[tb %s] closed loop: PLL lock after %0d dumps, final error %0.3f Hz, code error %0.4f chip, C/N0 %0d", tag,
              lock_at, err_hz, code_err, status_of(ch)[15:8]);
-    $display("[tb %s] closed loop: phase error over dumps 1000 to 1499, mean %0.2f deg, rms %0.2f deg", tag,
-             360.0 * phase_sum / phase_count, 360.0 * $sqrt(phase_sq / phase_count));
+    if (phase_count > 0)
+      $display("[tb %s] closed loop: phase error over dumps 1000 to 1499, mean %0.2f deg, rms %0.2f deg", tag,
+               360.0 * phase_sum / phase_count, 360.0 * $sqrt(phase_sq / phase_count));
     if (jerk_hz != 0.0) begin
       jerk_phase_mean = 360.0 * phase_sum / phase_count;
       jerk_phase_rms = 360.0 * $sqrt(phase_sq / phase_count);
     end
+    if (boc) begin
+      $display("[tb %s] closed loop: BOC start %0.4f chip, %0d bump-jumps, largest code error over the second half %0.4f chip",
+               tag, code0, jumps, max_late_err);
+      check(max_late_err < 0.05, "BOC code error below 0.05 chip over the second half, main peak held");
+      if (code0 < 0.3 && code0 > -0.3) check(jumps == 0, "no bump-jump from a main-peak start");
+      else check(jumps == 1, "one bump-jump from a side-peak start");
+    end
     check(lock_at >= 0 && status_of(ch)[3], "PLL lock reached and held");
-    check(err_hz < 2.0 && err_hz > -2.0, "frequency error below 2 Hz");
+    // The BOC runs check the code, their end point is too early for the frequency figure
+    if (!boc) check(err_hz < 2.0 && err_hz > -2.0, "frequency error below 2 Hz");
     check(code_err < 0.1 && code_err > -0.1, "code error below 0.1 chip");
     check(status_of(ch)[15:8] > 40 && status_of(ch)[15:8] < 50, "C/N0 estimate within 5 dB of 45 dB-Hz");
     check(status_of(ch)[4], "code lock");
@@ -851,21 +998,55 @@ module tb_itz_loop_run #(
     check(c.kind == `ITZ_CMD_UPDATE && !c.is_null, "first dump after reset closes the loop");
   endtask
 
+  // One group of tests when +test=<group> is given, all of them otherwise
+  string only = "";
+
+  function automatic bit selected(input string group);
+    return only == "" || only == group;
+  endfunction
+
+  // A pending word seen by the engine is zero unless its flag says it was written
+  always @(posedge clk) begin
+    if (rst_n && selected("guard") && dut.u_engine.state_reg == `ITZ_LOOP_S_CLASS) begin
+      if (dut.u_engine.f_cstate_reg == `ITZ_LOOP_CS_IDLE && dut.u_engine.cm_reg != '0)
+        $fatal(1, "engine took a commit word of channel %0d with no commit pending", dut.u_engine.ch_reg);
+      if (!dut.u_engine.f_ho_reg && dut.u_engine.ho_reg != '0)
+        $fatal(1, "engine took a handover word of channel %0d with no handover pending", dut.u_engine.ch_reg);
+    end
+  end
+
   initial begin
     if (!$value$plusargs("vec_dir=%s", vec_dir)) vec_dir = ".";
+    void'($value$plusargs("test=%s", only));
     load_config();
+    // Fill the request RAMs with ones, as a never-written macro may hold anything
+    for (int k = 0; k < 64; k++) begin
+      dut.u_commit_ram.mem[k] = '1;
+      dut.u_handover_ram.mem[k] = '1;
+    end
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    test_open_loop();
-    test_stale();
-    test_cancel();
-    test_merge();
-    test_closed_loop(6'd11, 60.0, 0.0);
-    test_closed_loop(6'd13, 500.0, 100.0);
-    test_slot();
-    test_hold();
-    test_reset();
+    if (selected("open_loop")) begin
+      test_open_loop();
+      test_stale();
+      test_cancel();
+    end
+    load_handover();
+    if (selected("merge")) test_merge();
+    if (selected("switch")) test_switch();
+    if (selected("guard")) test_guard();
+    if (selected("closed_loop")) test_closed_loop(6'd11, 60.0, 0.0);
+    if (selected("jerk")) test_closed_loop(6'd13, 500.0, 100.0);
+    if (selected("boc")) begin
+      test_closed_loop(6'd24, 60.0, 0.0, 1'b1, 0.125, 1500);
+      test_closed_loop(6'd25, 60.0, 0.0, 1'b1, -0.125, 1500);
+      test_closed_loop(6'd26, 60.0, 0.0, 1'b1, 0.5625, 1500);
+      test_closed_loop(6'd27, 60.0, 0.0, 1'b1, -0.5625, 1500);
+    end
+    if (selected("slot")) test_slot();
+    if (selected("hold")) test_hold();
+    if (selected("reset")) test_reset();
     update_cycles = max_update_cycles;
     done = 1'b1;
   end
@@ -902,15 +1083,16 @@ module tb_itz_loop;
     wait (done_high && done_terr);
     rms_high = u_high_dynamic.jerk_phase_rms;
     rms_terr = u_terrestrial.jerk_phase_rms;
-    $display("MEASURE loop_phase_error_mean_deg_high_dynamic %0.4f", u_high_dynamic.jerk_phase_mean);
-    $display("MEASURE loop_phase_error_rms_deg_high_dynamic %0.4f", rms_high);
-    $display("MEASURE loop_phase_error_mean_deg_terrestrial %0.4f", u_terrestrial.jerk_phase_mean);
-    $display("MEASURE loop_phase_error_rms_deg_terrestrial %0.4f", rms_terr);
-    // A benefit smaller than 0.01 degree is below what the printed figures resolve
-    if (rms_high > rms_terr - 0.01)
-      $display("KNOWN loop_jerk_benefit: %s %s",
-               "high-dynamic rms phase error at 500 Hz/s and 100 Hz/s^2 not below the terrestrial one,",
-               "the jerk term acts only within one update");
+    if (u_high_dynamic.selected("jerk")) begin
+      $display("MEASURE loop_phase_error_mean_deg_high_dynamic %0.4f", u_high_dynamic.jerk_phase_mean);
+      $display("MEASURE loop_phase_error_rms_deg_high_dynamic %0.4f", rms_high);
+      $display("MEASURE loop_phase_error_mean_deg_terrestrial %0.4f", u_terrestrial.jerk_phase_mean);
+      $display("MEASURE loop_phase_error_rms_deg_terrestrial %0.4f", rms_terr);
+      // The jerk integrator must at least halve the rms phase error under a constant jerk
+      if (!(rms_high < 0.5 * rms_terr))
+        $fatal(1, "jerk benefit: high-dynamic rms phase error %0.4f deg not below half the terrestrial %0.4f deg",
+               rms_high, rms_terr);
+    end
     $display("MEASURE loop_cycles_per_update %0d", (cycles_high > cycles_terr) ? cycles_high : cycles_terr);
     if (cycles_high >= 1000 || cycles_terr >= 1000) $fatal(1, "1000 cycles per update exceeded");
     $display("TEST PASSED");

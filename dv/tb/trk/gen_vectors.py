@@ -119,9 +119,9 @@ def write_scenario(out, sc, samples, slots):
             required = int(d["sample"] < sc.count - sc.required_margin and chan["until"] is None
                            and sc.name != "overrun")
             total += required
-            dump_lines.append("%d %d %d %d %d %d %d %d %d %d %d %s" % (
-                chan["ch"], chan["inc"], d["index"], required, d["sample"], d["chip"], d["frac"],
-                d["phase"], d["cycles"], d["sec"], d["mode"], " ".join(str(a) for a in d["acc"])))
+            dump_lines.append("%d %d %d %d %d %x %d %s" % (
+                chan["ch"], chan["inc"], d["index"], required, d["sample"], d["frac"], d["mode"],
+                " ".join(str(a) for a in d["acc"])))
         for index, upd in chan["updates"].items():
             upd_lines.append("%d %d %d %d %x %d %d %d %d %x %x %x %x %d %x %x %x %x %d" % (
                 chan["ch"], chan["inc"], index, upd.get("until", 0), upd["mask"], upd["mode"],

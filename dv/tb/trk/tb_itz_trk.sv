@@ -67,11 +67,7 @@ module tb_itz_trk;
   logic [1:0] dump_mode;
   logic [47:0] dump_sample;
   logic [279:0] dump_acc;
-  logic [11:0] dump_code_chip;
-  logic [31:0] dump_code_frac;
-  logic [31:0] dump_carr_phase;
-  logic [31:0] dump_carr_cycles;
-  logic [6:0] dump_sec_index;
+  logic [63:0] dump_code_frac;
   logic stop_valid;
   logic [5:0] stop_ch;
   logic [1:0] stop_reason;
@@ -106,11 +102,7 @@ module tb_itz_trk;
   logic [1:0] dump_mode_h;
   logic [47:0] dump_sample_h;
   logic [279:0] dump_acc_h;
-  logic [11:0] dump_code_chip_h;
-  logic [31:0] dump_code_frac_h;
-  logic [31:0] dump_carr_phase_h;
-  logic [31:0] dump_carr_cycles_h;
-  logic [6:0] dump_sec_index_h;
+  logic [63:0] dump_code_frac_h;
   logic stop_valid_h;
   logic [5:0] stop_ch_h;
   logic [1:0] stop_reason_h;
@@ -135,11 +127,7 @@ module tb_itz_trk;
   logic [1:0] dump_mode_t;
   logic [47:0] dump_sample_t;
   logic [279:0] dump_acc_t;
-  logic [11:0] dump_code_chip_t;
-  logic [31:0] dump_code_frac_t;
-  logic [31:0] dump_carr_phase_t;
-  logic [31:0] dump_carr_cycles_t;
-  logic [6:0] dump_sec_index_t;
+  logic [63:0] dump_code_frac_t;
   logic stop_valid_t;
   logic [5:0] stop_ch_t;
   logic [1:0] stop_reason_t;
@@ -200,11 +188,7 @@ module tb_itz_trk;
       .dump_mode        (dump_mode_h),
       .dump_sample      (dump_sample_h),
       .dump_acc         (dump_acc_h),
-      .dump_code_chip   (dump_code_chip_h),
       .dump_code_frac   (dump_code_frac_h),
-      .dump_carr_phase  (dump_carr_phase_h),
-      .dump_carr_cycles (dump_carr_cycles_h),
-      .dump_sec_index   (dump_sec_index_h),
       .stop_valid       (stop_valid_h),
       .stop_ch          (stop_ch_h),
       .stop_reason      (stop_reason_h),
@@ -270,11 +254,7 @@ module tb_itz_trk;
       .dump_mode        (dump_mode_t),
       .dump_sample      (dump_sample_t),
       .dump_acc         (dump_acc_t),
-      .dump_code_chip   (dump_code_chip_t),
       .dump_code_frac   (dump_code_frac_t),
-      .dump_carr_phase  (dump_carr_phase_t),
-      .dump_carr_cycles (dump_carr_cycles_t),
-      .dump_sec_index   (dump_sec_index_t),
       .stop_valid       (stop_valid_t),
       .stop_ch          (stop_ch_t),
       .stop_reason      (stop_reason_t),
@@ -305,11 +285,7 @@ module tb_itz_trk;
   assign dump_mode = build_hd ? dump_mode_h : dump_mode_t;
   assign dump_sample = build_hd ? dump_sample_h : dump_sample_t;
   assign dump_acc = build_hd ? dump_acc_h : dump_acc_t;
-  assign dump_code_chip = build_hd ? dump_code_chip_h : dump_code_chip_t;
   assign dump_code_frac = build_hd ? dump_code_frac_h : dump_code_frac_t;
-  assign dump_carr_phase = build_hd ? dump_carr_phase_h : dump_carr_phase_t;
-  assign dump_carr_cycles = build_hd ? dump_carr_cycles_h : dump_carr_cycles_t;
-  assign dump_sec_index = build_hd ? dump_sec_index_h : dump_sec_index_t;
   assign stop_valid = build_hd ? stop_valid_h : stop_valid_t;
   assign stop_ch = build_hd ? stop_ch_h : stop_ch_t;
   assign stop_reason = build_hd ? stop_reason_h : stop_reason_t;
@@ -385,11 +361,7 @@ module tb_itz_trk;
     int index;
     int required;
     longint unsigned sample;
-    int chip;
-    int unsigned frac;
-    int unsigned phase;
-    int unsigned cycles;
-    int sec;
+    longint unsigned frac;
     int mode;
     int acc[10];
   } dump_t;
@@ -501,9 +473,9 @@ module tb_itz_trk;
       code = $fscanf(fd, "%d", d.ch);
       if (code != 1) $fatal(1, "bad exp_dumps.txt");
       if (d.ch < 0) break;
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", d.inc, d.index, d.required, d.sample,
-                     d.chip, d.frac, d.phase, d.cycles, d.sec, d.mode);
-      if (code != 10) $fatal(1, "bad dump line");
+      code = $fscanf(fd, "%d %d %d %d %h %d", d.inc, d.index, d.required, d.sample, d.frac,
+                     d.mode);
+      if (code != 6) $fatal(1, "bad dump line");
       for (int k = 0; k < 10; k++) begin
         code = $fscanf(fd, "%d", d.acc[k]);
         if (code != 1) $fatal(1, "bad dump accumulator");
@@ -722,14 +694,10 @@ module tb_itz_trk;
       end else begin
         dump_t e;
         e = expected[exp_q[key].pop_front()];
-        if (dump_sample != 48'(e.sample) || dump_code_chip != 12'(e.chip) ||
-            dump_code_frac != e.frac || dump_carr_phase != e.phase ||
-            dump_carr_cycles != e.cycles || dump_sec_index != 7'(e.sec) ||
-            dump_mode != 2'(e.mode)) begin
-          $display("MISMATCH %s: ch %0d dump %0d state: sample %0d/%0d chip %0d/%0d frac %0h/%0h phase %0h/%0h cycles %0d/%0d sec %0d/%0d",
-                   scen, ch, e.index, dump_sample, e.sample, dump_code_chip, e.chip,
-                   dump_code_frac, e.frac, dump_carr_phase, e.phase, dump_carr_cycles,
-                   e.cycles, dump_sec_index, e.sec);
+        if (dump_sample != 48'(e.sample) || dump_code_frac != e.frac || dump_mode != 2'(e.mode)) begin
+          $display("MISMATCH %s: ch %0d dump %0d state: sample %0d/%0d frac %0h/%0h mode %0d/%0d",
+                   scen, ch, e.index, dump_sample, e.sample, dump_code_frac, e.frac, dump_mode,
+                   e.mode);
           errors++;
         end
         for (int k = 0; k < 10; k++) begin

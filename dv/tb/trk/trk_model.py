@@ -233,9 +233,8 @@ def run_channel(st, start, end, samples, slots, updates, epoch=None, high_dynami
                 bst = apply_update(bst, pending, slots, high_dynamic)
                 pending = None
                 cut = (k, bst)
-            dumps.append(dict(index=index, sample=n + k, acc=total, chip=bst.chip,
-                              frac=bst.cphase >> 32, phase=(bst.carr >> 32) & M32,
-                              cycles=bst.carr >> 64, sec=bst.sec, mode=seg.st.mode))
+            dumps.append(dict(index=index, sample=n + k, acc=total, frac=bst.cphase,
+                              mode=seg.st.mode))
             if index in updates:
                 pending = updates[index]
             index += 1
