@@ -95,8 +95,8 @@ The proof asserts the following, each as a one-expression assertion:
        frequency, cycle count, phase, secondary index, chip and chip
        fraction) equals the reference state at the start of ``S_e``.
    * - dump state
-     - While ``dump_req`` is high, the boundary sample and the NCO state of
-       the dump equal the reference after the whole update.
+     - While ``dump_req`` is high, the boundary sample and the 64-bit code
+       fraction of the dump equal the reference after the whole update.
    * - write-back
      - While ``wb_req`` is high, the context written back (all NCO fields,
        settings and the length flag) equals the reference, and the resume

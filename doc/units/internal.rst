@@ -125,8 +125,10 @@ Dumps (``itz_trk`` to ``itz_loop``)
 
 ``dump_valid``/``dump_ready``. ``dump_sample`` is the index of the first
 sample after the integration, ``dump_gen`` the channel's generation at the
-dump. The code and carrier NCO state at the boundary comes with it. A full
-dump path holds the lane before it writes the dump.
+dump. ``dump_code_frac`` is the whole 64-bit code chip fraction at the
+start of the boundary sample, after an update that applies there. The loop
+engine uses it to find the exact switch boundary of a handover. A full dump
+path holds the lane before it writes the dump.
 
 Stops (``itz_trk``)
 -------------------
