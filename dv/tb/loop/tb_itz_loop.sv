@@ -728,8 +728,13 @@ module tb_itz_loop_run #(
   endfunction
 
   task automatic test_closed_loop(input logic [5:0] ch, input real rate_hz, input real jerk_hz, input bit boc = 0,
-                                  input real code0 = 0.3, input int dumps = 1500);
+                                  input real code0 = 0.3, input int dumps = 1500, input bit handover = 0);
     cmd_t c;
+    cmd_t ho_cmd;
+    logic [255:0] saved_set;
+    logic [127:0] fine_phase, fine_period, fine_steps;
+    logic [63:0] fine_freq_word, fine_frac;
+    logic [SW-1:0] fine_sample;
     done_t d;
     cmd_t held;
     bit have_held = 0;
@@ -754,22 +759,64 @@ module tb_itz_loop_run #(
     sig_code = code0;
     amplitude = 40000.0;
     noise_sigma = amplitude / $sqrt(2.0 * 31623.0 * 1e-3);
-    $display("[tb %s] closed loop: channel %0d, %s, 45 dB-Hz, 1500 Hz, %0.0f Hz/s, %0.0f Hz/s^2, NCO 25 Hz off, code %0.4f chip",
-             tag, ch, boc ? "BOC(1,1) on set 2" : "C/A on set 0", rate_hz, jerk_hz, code0);
-    start_spacing = boc ? 16'h4010 : 16'h8040;
-    host_start(ch, `ITZ_MODE_TRACK, boc ? 2'd2 : 2'd0, 64'($rtoi((1525.0 / FS) * 1099511627776.0)) << 24, 32'd0,
-               32'd0, sample);
-    start_spacing = 16'h8040;
-    wait_cmd(c);
-    wait_done(d);
-    check(d.ch == ch && !d.cancelled, "closed-loop start done");
-    nco_freq = s64(c.carr_freq) / TWO64;
-    nco_rate = 0.0;
+    if (handover) begin
+      // Fine start on set 0 holding the BOC set, two fine dumps of an exact code NCO, then the handover
+      $display("[tb %s] closed loop: channel %0d, BOC(1,1) after a handover on set 0, 45 dB-Hz, %0.0f Hz/s, 5 Hz and %0.4f chip off at the switch",
+               tag, ch, rate_hz, code0);
+      saved_set = cfg_loop_coef[0+:256];
+      cfg_loop_coef[0+:256] = cfg_loop_coef[2*256+:256];
+      fine_freq_word = 64'($rtoi((1525.0 / FS) * 1099511627776.0)) << 24;
+      send_fst(ch, sample[SW-1:0], fine_freq_word);
+      wait_cmd(c);
+      fine_phase = (128'd100 << 64) + (128'h8000_0000 << 32);
+      fine_period = 128'd1023 << 64;
+      for (int j = 1; j <= 3; j++) begin
+        fine_steps = (j * fine_period - fine_phase + {64'd0, c.code_freq} - 1) / {64'd0, c.code_freq};
+        fine_sample = sample[SW-1:0] + fine_steps[SW-1:0];
+        fine_frac = 64'(fine_phase + fine_steps * {64'd0, c.code_freq} - j * fine_period);
+        if (j == 2) begin
+          ho_ref_sample = sample[SW-1:0];
+          ho_carr_freq = fine_freq_word;
+          ho_carr_rate = 32'($rtoi(rate_hz / (FS * FS) * TWO64));
+          ho_carr_phase = 32'd0;
+          ho_code_step = 32'd0;
+          ho_bit_edge = 5'd0;
+          send_handover(ch, 1'b1);
+        end
+        send_dump(ch, 4'd6, `ITZ_MODE_FINE, fine_sample, pack_taps(10, 10, 2000, 30, 9, 9), fine_frac);
+        wait_cmd(ho_cmd);
+        if (j == 2) begin
+          check(!ho_cmd.is_null && ho_cmd.mode == `ITZ_MODE_TRACK && ho_cmd.mask[`ITZ_FLD_SPACING] &&
+                ho_cmd.spacing == 16'h4010, "handover to track with the BOC spacing");
+          c = ho_cmd;
+        end else check(ho_cmd.is_null, "fine dump answered by a null update");
+      end
+      gen = 4'd7;
+      sample = fine_sample;
+      nco_freq = s64(c.carr_freq) / TWO64;
+      nco_rate = $itor($signed(c.carr_rate)) / TWO64;
+      sig_freq = nco_freq - 5.0 / FS;
+      sig_rate = nco_rate;
+      nco_code_freq = s64(c.code_freq) / TWO64;
+      nco_code_rate = $itor($signed(c.code_rate)) / TWO64;
+    end else begin
+      $display("[tb %s] closed loop: channel %0d, %s, 45 dB-Hz, 1500 Hz, %0.0f Hz/s, %0.0f Hz/s^2, NCO 25 Hz off, code %0.4f chip",
+               tag, ch, boc ? "BOC(1,1) on set 2" : "C/A on set 0", rate_hz, jerk_hz, code0);
+      start_spacing = boc ? 16'h4010 : 16'h8040;
+      host_start(ch, `ITZ_MODE_TRACK, boc ? 2'd2 : 2'd0, 64'($rtoi((1525.0 / FS) * 1099511627776.0)) << 24, 32'd0,
+                 32'd0, sample);
+      start_spacing = 16'h8040;
+      wait_cmd(c);
+      wait_done(d);
+      check(d.ch == ch && !d.cancelled, "closed-loop start done");
+      nco_freq = s64(c.carr_freq) / TWO64;
+      nco_rate = 0.0;
+      nco_code_freq = s64(c.code_freq) / TWO64;
+      nco_code_rate = 0.0;
+    end
     nco_jerk = 0.0;
     nco_phase = 0.0;
     nco_code = 0.0;
-    nco_code_freq = s64(c.code_freq) / TWO64;
-    nco_code_rate = 0.0;
     for (n = 0; n < dumps; n++) begin
       // Integrate one code period
       length = $rtoi((1023.0 - nco_code) / nco_code_freq) + 1;
@@ -878,6 +925,7 @@ module tb_itz_loop_run #(
     check(code_err < 0.1 && code_err > -0.1, "code error below 0.1 chip");
     check(status_of(ch)[15:8] > 40 && status_of(ch)[15:8] < 50, "C/N0 estimate within 5 dB of 45 dB-Hz");
     check(status_of(ch)[4], "code lock");
+    if (handover) cfg_loop_coef[0+:256] = saved_set;
     pulse_stop(ch);
   endtask
 
@@ -1043,6 +1091,8 @@ module tb_itz_loop_run #(
       test_closed_loop(6'd25, 60.0, 0.0, 1'b1, -0.125, 1500);
       test_closed_loop(6'd26, 60.0, 0.0, 1'b1, 0.5625, 1500);
       test_closed_loop(6'd27, 60.0, 0.0, 1'b1, -0.5625, 1500);
+      test_closed_loop(6'd28, 60.0, 0.0, 1'b1, 0.125, 1500, 1'b1);
+      test_closed_loop(6'd29, 60.0, 0.0, 1'b1, -0.125, 1500, 1'b1);
     end
     if (selected("slot")) test_slot();
     if (selected("hold")) test_hold();
