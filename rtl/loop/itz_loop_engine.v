@@ -222,23 +222,12 @@ module itz_loop_engine #(
   wire                            cm_apply;
   wire       [    `ITZ_FLD_W-1:0] cm_fields;
   wire       [               1:0] cm_mode;
-  wire       [              63:0] cm_carr_freq;
-  wire       [              31:0] cm_carr_rate;
-  wire       [              31:0] cm_carr_jerk;
   wire                            need_code;
-  wire       [              31:0] ho_rate;
   wire       [               4:0] edge_ref;
-  wire       [            SW-1:0] ho_elapsed;
-  wire       [              47:0] ho_dfreq_high;
-  wire       [              47:0] drift;
 
-  // Shared units
-  wire       [         16*64-1:0] results;
+  // Shared unit flags
   wire                            mul_busy;
-  wire                            cordic_done;
-  wire       [              31:0] cordic_angle;
   wire                            div_done;
-  wire       [              31:0] div_quot;
 
   wire       [           STW-1:0] st_rd_data;
 
@@ -248,8 +237,6 @@ module itz_loop_engine #(
   wire       [              63:0] acc4;
   wire       [               3:0] bump_early;
   wire       [               3:0] bump_late;
-  wire                            jump_early;
-  wire                            jump_late;
   wire       [              31:0] rate;
   wire       [              31:0] jerk;
   wire       [            AW-1:0] prev_i;
@@ -264,48 +251,12 @@ module itz_loop_engine #(
   wire                            code_lock;
   wire       [               7:0] cn0;
   wire                            slip;
-  wire       [              15:0] sp_i;
-  wire       [              15:0] sp_q;
-  wire       [              15:0] sv_i;
-  wire       [              15:0] sv_q;
-  wire       [              15:0] se_i;
-  wire       [              15:0] se_q;
-  wire       [              15:0] sl_i;
-  wire       [              15:0] sl_q;
-  wire       [              33:0] dot_sum;
-  wire       [              33:0] cross_sum;
-  wire       [              32:0] dll_num;
-  wire       [              32:0] dll_den;
-  wire       [              32:0] nb_num;
-  wire       [              32:0] nb_den;
-  wire       [              31:0] phase_err;
-  wire       [              31:0] freq_err;
-  wire       [              16:0] dll_disc;
-  wire       [              39:0] amp_window;
-  wire       [              11:0] cn0_log;
   wire                            pll_done;
   wire                            fll_done;
   wire                            window_end;
 
-  // Coefficient access
-  function [31:0] coef;
-    input [1:0] set;
-    input [2:0] index;
-    begin
-      coef = cfg_loop_coef[({3'd0, set, index})*32+:32];
-    end
-  endfunction
-
-  // Coefficient views
-  wire [ 1:0] set = loop_set_reg;
-  wire [31:0] coef_pll1 = coef(set, 3'd0);
-  wire [31:0] coef_pll2 = coef(set, 3'd1);
-  wire [31:0] coef_pll3 = coef(set, 3'd2);
-  wire [31:0] coef_fll2 = coef(set, 3'd3);
-  wire [31:0] coef_fll3 = coef(set, 3'd4);
-  wire [31:0] coef_dll = coef(set, 3'd5);
-  wire [31:0] coef_thr = coef(set, 3'd6);
-  wire [31:0] coef_win = coef(set, 3'd7);
+  // Coefficient set of the channel
+  wire       [          8*32-1:0] coef_set = cfg_loop_coef[loop_set_reg*256+:256];
 
   assign req_rd_en = (state_reg == S_READ);
   assign req_rd_addr = ch_reg;
@@ -387,148 +338,18 @@ module itz_loop_engine #(
       .bitsync_at_reg   (bitsync_at_reg)
   );
 
-  itz_loop_filter #(
-      .HIGH_DYNAMIC(HIGH_DYNAMIC)
-  ) u_filter (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .state        (state_reg),
-      .issue        (issue_reg),
-      .sub          (sub_reg),
-      .pi           (pi_reg),
-      .pq           (pq_reg),
-      .ei           (ei_reg),
-      .eq           (eq_reg),
-      .li           (li_reg),
-      .lq           (lq_reg),
-      .vei          (vei_reg),
-      .veq          (veq_reg),
-      .vli          (vli_reg),
-      .vlq          (vlq_reg),
-      .track        (mode_reg == MODE_TRACK),
-      .st_rd_data   (st_rd_data),
-      .results      (results),
-      .cordic_done  (cordic_done),
-      .cordic_angle (cordic_angle),
-      .div_done     (div_done),
-      .div_quot     (div_quot),
-      .coef_thr     (coef_thr),
-      .coef_win     (coef_win[15:0]),
-      .dump_int     (dump_int_reg),
-      .cm_set_freq  (cm_fields[`ITZ_FLD_CARR_FREQ]),
-      .cm_carr_freq (cm_carr_freq),
-      .cm_set_rate  (cm_fields[`ITZ_FLD_CARR_RATE]),
-      .cm_carr_rate (cm_carr_rate),
-      .cm_set_jerk  (cm_fields[`ITZ_FLD_CARR_JERK]),
-      .cm_carr_jerk (cm_carr_jerk),
-      .cmd_carr_freq(c_carr_freq_reg),
-      .cmd_carr_rate(c_carr_rate_reg),
-      .cmd_carr_jerk(c_carr_jerk_reg),
-      .ho_rate      (ho_rate),
-      .acc2         (acc2),
-      .acc3         (acc3),
-      .acc4         (acc4),
-      .rate         (rate),
-      .jerk         (jerk),
-      .bump_early   (bump_early),
-      .bump_late    (bump_late),
-      .jump_early   (jump_early),
-      .jump_late    (jump_late),
-      .prev_i       (prev_i),
-      .prev_q       (prev_q),
-      .prev_phase   (prev_phase),
-      .lock_filt    (lock_filt),
-      .cn0_count    (cn0_count),
-      .cn0_amp      (cn0_amp),
-      .cn0_pow      (cn0_pow),
-      .prev_ok      (prev_ok),
-      .pll_lock     (pll_lock),
-      .code_lock    (code_lock),
-      .cn0          (cn0),
-      .slip         (slip),
-      .sp_i         (sp_i),
-      .sp_q         (sp_q),
-      .sv_i         (sv_i),
-      .sv_q         (sv_q),
-      .se_i         (se_i),
-      .se_q         (se_q),
-      .sl_i         (sl_i),
-      .sl_q         (sl_q),
-      .dot_sum      (dot_sum),
-      .cross_sum    (cross_sum),
-      .dll_num      (dll_num),
-      .dll_den      (dll_den),
-      .nb_num       (nb_num),
-      .nb_den       (nb_den),
-      .phase_err    (phase_err),
-      .freq_err     (freq_err),
-      .dll_disc     (dll_disc),
-      .amp_window   (amp_window),
-      .cn0_log      (cn0_log),
-      .pll_done     (pll_done),
-      .fll_done     (fll_done),
-      .window_end   (window_end)
-  );
 
-  itz_loop_datapath u_datapath (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .state         (state_reg),
-      .issue         (issue_reg),
-      .sub           (sub_reg),
-      .pi            (pi_reg),
-      .pq            (pq_reg),
-      .sp_i          (sp_i),
-      .sp_q          (sp_q),
-      .sv_i          (sv_i),
-      .sv_q          (sv_q),
-      .se_i          (se_i),
-      .se_q          (se_q),
-      .sl_i          (sl_i),
-      .sl_q          (sl_q),
-      .dot_sum       (dot_sum),
-      .cross_sum     (cross_sum),
-      .dll_num       (dll_num),
-      .dll_den       (dll_den[31:0]),
-      .nb_num        (nb_num),
-      .nb_den        (nb_den[31:0]),
-      .phase_err     (phase_err),
-      .freq_err      (freq_err),
-      .dll_disc      (dll_disc),
-      .coef_pll1     (coef_pll1[29:0]),
-      .coef_pll2     (coef_pll2[29:0]),
-      .coef_pll3     (coef_pll3[29:0]),
-      .coef_fll2     (coef_fll2[29:0]),
-      .coef_fll3     (coef_fll3[29:0]),
-      .coef_dll      (coef_dll[29:0]),
-      .amp_window    (amp_window),
-      .rate          (rate),
-      .jerk          (jerk),
-      .span          (span_reg[31:0]),
-      .cn0_log       (cn0_log),
-      .ho_elapsed    (ho_elapsed),
-      .ho_dfreq_high (ho_dfreq_high),
-      .ho_rate       (ho_rate),
-      .drift         (drift),
-      .carr_freq_high(c_carr_freq_reg[63:24]),
-      .carr_rate     (c_carr_rate_reg),
-      .carr_jerk     (c_carr_jerk_reg),
-      .pll_done      (pll_done),
-      .prev_ok       (prev_ok),
-      .results       (results),
-      .mul_busy      (mul_busy),
-      .cordic_done   (cordic_done),
-      .cordic_angle  (cordic_angle),
-      .div_done      (div_done),
-      .div_quot      (div_quot)
-  );
 
-  itz_loop_command #(
+
+  itz_loop_update #(
       .HIGH_DYNAMIC(HIGH_DYNAMIC)
-  ) u_command (
+  ) u_update (
       .clk              (clk),
+      .rst_n            (rst_n),
       .state            (state_reg),
+      .issue            (issue_reg),
       .sub              (sub_reg),
+      .coef_set         (coef_set),
       .cfg_nom_code_freq(cfg_nom_code_freq),
       .job_take         (state_reg == S_IDLE && job_valid),
       .job_kind         (job_kind),
@@ -552,6 +373,17 @@ module itz_loop_engine #(
       .fst_code_frac    (fst_code_frac),
       .fst_carr_freq    (fst_carr_freq),
       .dump_gen         (dump_gen),
+      .vei              (vei_reg),
+      .veq              (veq_reg),
+      .ei               (ei_reg),
+      .eq               (eq_reg),
+      .pi               (pi_reg),
+      .pq               (pq_reg),
+      .li               (li_reg),
+      .lq               (lq_reg),
+      .vli              (vli_reg),
+      .vlq              (vlq_reg),
+      .st_rd_data       (st_rd_data),
       .cm_word          (cm_reg),
       .ho_word          (ho_reg),
       .commit_state     (f_cstate_reg),
@@ -559,31 +391,42 @@ module itz_loop_engine #(
       .mode             (mode_reg),
       .dump_sample      (d_sample_reg),
       .span             (span_reg),
+      .dump_int         (dump_int_reg),
       .first_sample     (first_reg),
       .dump_frac        (d_frac_reg),
       .prev_frac        (prev_frac_reg),
       .code_freq        (code_freq_reg),
       .fine_freq        (fine_freq_reg),
-      .ho_spacing       (coef_win[31:16]),
-      .results          (results),
       .acc2             (acc2),
+      .acc3             (acc3),
+      .acc4             (acc4),
       .rate             (rate),
       .jerk             (jerk),
-      .jump_early       (jump_early),
-      .jump_late        (jump_late),
+      .bump_early       (bump_early),
+      .bump_late        (bump_late),
+      .prev_i           (prev_i),
+      .prev_q           (prev_q),
+      .prev_phase       (prev_phase),
+      .lock_filt        (lock_filt),
+      .cn0_count        (cn0_count),
+      .cn0_amp          (cn0_amp),
+      .cn0_pow          (cn0_pow),
+      .prev_ok          (prev_ok),
+      .pll_lock         (pll_lock),
+      .code_lock        (code_lock),
+      .cn0              (cn0),
+      .slip             (slip),
+      .pll_done         (pll_done),
+      .fll_done         (fll_done),
+      .div_done         (div_done),
+      .mul_busy         (mul_busy),
+      .window_end       (window_end),
       .cm_mask          (cm_mask),
       .cm_apply         (cm_apply),
       .cm_fields        (cm_fields),
       .cm_mode          (cm_mode),
-      .cm_carr_freq     (cm_carr_freq),
-      .cm_carr_rate     (cm_carr_rate),
-      .cm_carr_jerk     (cm_carr_jerk),
       .need_code        (need_code),
-      .ho_rate          (ho_rate),
       .edge_ref         (edge_ref),
-      .ho_elapsed       (ho_elapsed),
-      .ho_dfreq_high    (ho_dfreq_high),
-      .drift            (drift),
       .c_kind_reg       (c_kind_reg),
       .c_gen_reg        (c_gen_reg),
       .c_mask_reg       (c_mask_reg),
@@ -925,10 +768,6 @@ module itz_loop_engine #(
       endcase
     end
   end
-
-  // Bits that the arithmetic never reads
-  wire unused_bits = ^{dll_den[32], nb_den[32], coef_pll1[31:30], coef_pll2[31:30], coef_pll3[31:30],
-                       coef_fll2[31:30], coef_fll3[31:30], coef_dll[31:30], ho_elapsed[SW-1:32]};
 
   // Lane command
   assign cmd_valid      = (state_reg == S_CMD);

@@ -8,5 +8,6 @@ rtl/loop/itz_loop_datapath.v
 rtl/loop/itz_loop_filter.v
 rtl/loop/itz_loop_command.v
 rtl/loop/itz_loop_context.v
+rtl/loop/itz_loop_update.v
 rtl/loop/itz_loop_engine.v
 rtl/loop/itz_loop.v

@@ -197,7 +197,7 @@ module tb_itz_loop_run #(
       c.slot = cmd_slot;
       c.spacing = cmd_spacing;
       cmd_queue.push_back(c);
-      if (debug) $display("[tb %s] phase %h freq %h r0 %h r1 %h r3 %h r7 %h acc2 %h span %0d", tag, dut.u_engine.phase_err, dut.u_engine.freq_err, dut.u_engine.u_datapath.res_reg[0], dut.u_engine.u_datapath.res_reg[1], dut.u_engine.u_datapath.res_reg[3], dut.u_engine.u_datapath.res_reg[7], dut.u_engine.acc2, dut.u_engine.span_reg);
+      if (debug) $display("[tb %s] phase %h freq %h r0 %h r1 %h r3 %h r7 %h acc2 %h span %0d", tag, dut.u_engine.u_update.phase_err, dut.u_engine.u_update.freq_err, dut.u_engine.u_update.u_datapath.res_reg[0], dut.u_engine.u_update.u_datapath.res_reg[1], dut.u_engine.u_update.u_datapath.res_reg[3], dut.u_engine.u_update.u_datapath.res_reg[7], dut.u_engine.acc2, dut.u_engine.span_reg);
       if (debug) $display("[tb %s] pi %0d pq %0d dsample %0d prev %0d have %0d st %0d", tag, $signed(dut.u_engine.pi_reg), $signed(dut.u_engine.pq_reg), dut.u_engine.d_sample_reg, dut.u_engine.u_context.prev_sample_reg, dut.u_engine.have_prev_reg, dut.u_engine.state_reg);
       if (debug) $display("[tb %s] cmd kind %0d ch %0d gen %0d null %0d mask %h at %0d", tag, c.kind, c.ch, c.gen, c.is_null, c.mask, cycle);
     end
