@@ -31,6 +31,14 @@
 `define ITZ_FE_BITS_3       2'd1
 `define ITZ_FE_BITS_4       2'd2
 
+// AGC histograms
+`define ITZ_AGC_COUNT_W     21
+`define ITZ_AGC_LEVELS      8
+`define ITZ_AGC_BUS_W       168
+`define ITZ_AGC_WINDOW_MIN  8
+`define ITZ_AGC_WINDOW_MAX  20
+`define ITZ_AGC_WINDOW_RST  16
+
 // NCO widths
 `define ITZ_PHASE_W         32
 `define ITZ_FREQ_W          64

@@ -42,8 +42,12 @@ module itz_fe_sva (
   a_ring_write :
   assert property (ring_write |-> smp_valid && smp_count[2:0] == 3'd7);
 
-  // AGC outputs are held at zero
-  a_agc_zero :
-  assert property (!agc_valid && agc_i_hist == '0 && agc_q_hist == '0);
+  // AGC histograms change only with their strobe
+  a_agc_hold :
+  assert property (!agc_valid |-> $stable(agc_i_hist) && $stable(agc_q_hist));
+
+  // Windows are at least 256 samples long
+  a_agc_gap :
+  assert property (agc_valid |=> !agc_valid);
 
 endmodule

@@ -3,26 +3,30 @@
 `include "itz_defs.vh"
 
 module itz_fe (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   fe_strobe,
-    input  wire [            3:0] fe_i,
-    input  wire [            3:0] fe_q,
-    input  wire                   cfg_enable,
-    input  wire [            1:0] cfg_bits,
-    input  wire [            3:0] cfg_shift,
-    input  wire [           31:0] cfg_if_freq,
-    output wire                   smp_valid,
-    output wire [            3:0] smp_i,
-    output wire [            3:0] smp_q,
-    output wire [`ITZ_SIDX_W-1:0] smp_count,
-    input  wire                   ring_rd_en,
-    input  wire [            8:0] ring_rd_addr,
-    output wire [           63:0] ring_rd_data,
-    output wire                   fe_error,
-    output wire                   agc_valid,
-    output wire [           63:0] agc_i_hist,
-    output wire [           63:0] agc_q_hist
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      fe_strobe,
+    input  wire [               3:0] fe_i,
+    input  wire [               3:0] fe_q,
+    input  wire                      cfg_enable,
+    input  wire [               1:0] cfg_bits,
+    input  wire [               3:0] cfg_shift,
+    input  wire [              31:0] cfg_if_freq,
+    input  wire [               4:0] cfg_agc_window,
+    input  wire                      cfg_agc_restart,
+    output wire                      smp_valid,
+    output wire [               3:0] smp_i,
+    output wire [               3:0] smp_q,
+    output wire [   `ITZ_SIDX_W-1:0] smp_count,
+    input  wire                      ring_rd_en,
+    input  wire [               8:0] ring_rd_addr,
+    output wire [              63:0] ring_rd_data,
+    output wire                      fe_error,
+    output wire [`ITZ_AGC_BUS_W-1:0] agc_i_count,
+    output wire [`ITZ_AGC_BUS_W-1:0] agc_q_count,
+    output wire                      agc_valid,
+    output wire [              63:0] agc_i_hist,
+    output wire [              63:0] agc_q_hist
 );
 
   localparam integer SIDX_W = `ITZ_SIDX_W;
@@ -317,11 +321,24 @@ module itz_fe (
     end
   end
 
-  assign fe_error   = error_reg;
+  assign fe_error = error_reg;
 
-  // Hold the unbuilt AGC outputs at zero
-  assign agc_valid  = 1'b0;
-  assign agc_i_hist = 64'd0;
-  assign agc_q_hist = 64'd0;
+  // Count magnitude levels of the raw input
+  itz_fe_agc u_agc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .strobe     (strobe),
+      .fe_i       (fe_i),
+      .fe_q       (fe_q),
+      .cfg_enable (cfg_enable),
+      .cfg_bits   (cfg_bits),
+      .cfg_window (cfg_agc_window),
+      .cfg_restart(cfg_agc_restart),
+      .count_i    (agc_i_count),
+      .count_q    (agc_q_count),
+      .agc_valid  (agc_valid),
+      .agc_i_hist (agc_i_hist),
+      .agc_q_hist (agc_q_hist)
+  );
 
 endmodule

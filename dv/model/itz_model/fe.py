@@ -76,6 +76,38 @@ def ring_image(samples, count):
     return words
 
 
+AGC_LEVELS = 8
+AGC_FRACTION_LOG2 = 8
+AGC_FRACTION_MAX = 255
+
+
+def agc_level(raw, bits):
+    """Magnitude level of a raw sample: x for x >= 0, -x - 1 for x < 0."""
+    x = sign_extend(raw, bits)
+    return np.where(x >= 0, x, -x - 1)
+
+
+def agc_windows(level_i, level_q, window_log2):
+    """Level counts of every complete window of 2^W samples, as two (windows, 8) arrays."""
+    length = 1 << window_log2
+    full = len(level_i) // length
+    counts = []
+    for levels in (level_i, level_q):
+        blocks = np.asarray(levels, dtype=np.int64)[:full * length].reshape(full, length)
+        counts.append(np.stack([np.count_nonzero(blocks == k, axis=1) for k in range(AGC_LEVELS)], axis=1))
+    return counts[0], counts[1]
+
+
+def agc_fraction(counts, window_log2):
+    """Port value of each level: min(255, count >> (W - 8))."""
+    return np.minimum(AGC_FRACTION_MAX, np.asarray(counts, dtype=np.int64) >> (window_log2 - AGC_FRACTION_LOG2))
+
+
+def agc_port(fractions):
+    """Pack eight 8-bit level fractions, level k in bits [8k+7:8k]."""
+    return sum(int(value) << (8 * k) for k, value in enumerate(fractions))
+
+
 def self_test(verbose=True):
     """Vector form against a per-sample reading of the front-end equations."""
     rng = np.random.default_rng(11)
@@ -102,8 +134,27 @@ def self_test(verbose=True):
     word = pack_word([(-1, 2)] + [(0, 0)] * 6 + [(7, -7)])
     if word != 0x79_0000_0000_0000_F2:
         raise AssertionError(f"ring word packing {word:016x}")
+    for bits in (2, 3, 4):
+        raw = rng.integers(0, 16, size=1024)
+        levels = agc_level(raw, bits)
+        for n in range(len(raw)):
+            x = int(raw[n]) & ((1 << bits) - 1)
+            x -= (1 << bits) if x >> (bits - 1) else 0
+            if levels[n] != (x if x >= 0 else -x - 1):
+                raise AssertionError(f"AGC level of {raw[n]} at {bits} bits: {levels[n]}")
+        count_i, count_q = agc_windows(levels, levels[::-1], 8)
+        for w in range(4):
+            block = [int(v) for v in levels[256 * w:256 * (w + 1)]]
+            if [block.count(k) for k in range(8)] != list(count_i[w]):
+                raise AssertionError(f"AGC window {w} at {bits} bits")
+        if count_i.sum() != 1024 or count_q.sum() != 1024 or count_i[:, 1 << (bits - 1):].any():
+            raise AssertionError(f"AGC counts at {bits} bits")
+    full = agc_fraction([1 << 20, 0, 4095, 4096], 20)
+    if list(full) != [255, 0, 0, 1] or agc_port([1, 2, 0, 0, 0, 0, 0, 255]) != 0xFF00_0000_0000_0201:
+        raise AssertionError("AGC fraction or port packing")
     if verbose:
-        print("fe self-test: 12,000 samples match the per-sample equations, ring word packing checked")
+        print("fe self-test: 12,000 samples match the per-sample equations, ring word packing checked, "
+              "AGC levels and windows checked at 2, 3 and 4 bits")
 
 
 if __name__ == "__main__":

@@ -8,6 +8,10 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from itz_model import fe as fe_model  # noqa: E402
+
 SEED = 4242
 RING_SAMPLES = 4096
 RING_WORDS = 512
@@ -62,6 +66,101 @@ def ring_image(out_i, out_q):
     return words
 
 
+# AGC step kinds
+AGC_RESET, AGC_ENABLE, AGC_CONFIG, AGC_WIDTH, AGC_SAME_WIDTH = range(5)
+AGC_STEP_WORDS = 7
+AGC_WINDOW_WORDS = 21
+AGC_IDLE_WINDOW = 20
+
+
+def agc_steps():
+    """Steps of the AGC case: kind, bits code, W, samples, constant input, constant gap.
+
+    A constant input is 0x100 | raw I << 4 | raw Q. A gap of zero takes the gaps from the sample file.
+    """
+    return [
+        (AGC_RESET, 0, 8, 256 * 3 + 100, 0, 0),
+        (AGC_CONFIG, 0, 9, 512 * 2, 0, 0),
+        (AGC_CONFIG, 0, 8, 256 * 2 + 10, 0, 0),
+        (AGC_WIDTH, 1, 8, 256 * 4 + 50, 0, 0),
+        (AGC_WIDTH, 2, 8, 256 + 100, 0, 0),
+        (AGC_SAME_WIDTH, 3, 8, 156 + 256, 0, 0),
+        (AGC_ENABLE, 2, 8, 300, 0x187, 12),
+        (AGC_RESET, 2, 8, 256 * 2 + 3, 0, 0),
+        (AGC_CONFIG, 2, 20, (1 << 20) + 5, 0x180, 1),
+        (AGC_ENABLE, 0, 20, 200, 0, 0),
+        (AGC_CONFIG, 0, 8, 256 + 7, 0x1FE, 1),
+        (AGC_WIDTH, 2, 8, 256 * 2, 0, 1),
+    ]
+
+
+def agc_vectors(rng):
+    """Step, sample and expected window lines for the AGC case."""
+    step_lines, sample_lines, window_lines = [], [], []
+    offset = 0
+    width = None
+    window = None
+    seg_i, seg_q, seg_index = [], [], []
+    expected = 0
+
+    def flush(by_reset):
+        nonlocal expected
+        if not seg_i:
+            return
+        level_i = np.concatenate(seg_i)
+        level_q = np.concatenate(seg_q)
+        index = np.concatenate(seg_index)
+        count_i, count_q = fe_model.agc_windows(level_i, level_q, window)
+        length = 1 << window
+        if by_reset and len(level_i) % length == 0:
+            raise ValueError("a reset step must not follow the last sample of a window")
+        for w in range(len(count_i)):
+            port_i = fe_model.agc_port(fe_model.agc_fraction(count_i[w], window))
+            port_q = fe_model.agc_port(fe_model.agc_fraction(count_q[w], window))
+            words = [int(index[(w + 1) * length - 1])]
+            words += [int(v) for v in count_i[w]] + [int(v) for v in count_q[w]]
+            words += [port_i & 0xFFFFFFFF, port_i >> 32, port_q & 0xFFFFFFFF, port_q >> 32]
+            window_lines.extend(f"{v:x}" for v in words)
+            expected += 1
+        seg_i.clear()
+        seg_q.clear()
+        seg_index.clear()
+
+    for kind, bits_code, window_log2, count, fill, gap in agc_steps():
+        bits = fe_model.input_bits(bits_code)
+        if kind in (AGC_SAME_WIDTH, AGC_CONFIG) and width is not None and bits != width:
+            raise ValueError("only width steps may change the width")
+        if kind == AGC_WIDTH and bits == width:
+            raise ValueError("a width step must change the width")
+        if kind != AGC_CONFIG and window is not None and window_log2 != window:
+            raise ValueError("only configuration steps may change W")
+        if kind != AGC_SAME_WIDTH:
+            flush(kind == AGC_RESET)
+        width = bits
+        window = window_log2
+        if fill and not gap:
+            raise ValueError("a constant input needs a constant gap")
+        if fill:
+            raw_i = np.full(count, (fill >> 4) & 15, dtype=np.int64)
+            raw_q = np.full(count, fill & 15, dtype=np.int64)
+        else:
+            raw_i = rng.integers(0, 16, count)
+            raw_q = rng.integers(0, 16, count)
+            gaps = rng.integers(1, 20, count)
+            for k in range(count):
+                sample_lines.append(f"{gaps[k]:x} {raw_i[k]:x} {raw_q[k]:x}")
+        seg_i.append(fe_model.agc_level(raw_i, bits))
+        seg_q.append(fe_model.agc_level(raw_q, bits))
+        seg_index.append(offset + np.arange(count, dtype=np.int64))
+        step_lines.append(f"{kind:x} {bits_code:x} {window_log2:x} {count:x} {len(sample_lines) - (0 if fill else count):x} "
+                          f"{fill:x} {gap:x}")
+        print(f"agc step {len(step_lines) - 1}: kind {kind}, bits code {bits_code}, W {window_log2}, "
+              f"{count} samples{', constant input' if fill else ''}")
+        offset += count
+    flush(False)
+    return step_lines, sample_lines, window_lines, offset, expected
+
+
 def main():
     out = Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
@@ -114,7 +213,13 @@ def main():
     (out / "fe_case.hex").write_text("\n".join(case_lines) + "\n")
     (out / "fe_smp.hex").write_text("\n".join(sample_lines) + "\n")
     (out / "fe_ring.hex").write_text("\n".join(ring_lines) + "\n")
-    (out / "fe_meta.hex").write_text(f"{len(cases):x} {offset:x}\n")
+    agc_step_lines, agc_sample_lines, agc_window_lines, agc_total, agc_expected = agc_vectors(rng)
+    (out / "fe_agc_step.hex").write_text("\n".join(agc_step_lines) + "\n")
+    (out / "fe_agc_smp.hex").write_text("\n".join(agc_sample_lines) + "\n")
+    (out / "fe_agc_win.hex").write_text("\n".join(agc_window_lines) + "\n")
+    print(f"agc: {len(agc_step_lines)} steps, {agc_total} samples, {agc_expected} windows expected")
+    (out / "fe_meta.hex").write_text(f"{len(cases):x} {offset:x} {len(agc_step_lines):x} {agc_expected:x} "
+                                     f"{AGC_IDLE_WINDOW:x}\n")
 
 
 if __name__ == "__main__":
