@@ -377,6 +377,10 @@ module itz_gnss #(
   // Interrupt events
   wire [    `ITZ_IRQ_W-1:0] irq_events;
   wire                      fe_error;
+  wire [               4:0] cfg_agc_window;
+  wire                      cfg_agc_restart;
+  wire [`ITZ_AGC_BUS_W-1:0] agc_i_count;
+  wire [`ITZ_AGC_BUS_W-1:0] agc_q_count;
   wire                      fine_error;
   wire                      meas_epoch_done;
   wire                      meas_time_mark;
@@ -399,7 +403,7 @@ module itz_gnss #(
   assign irq_events[`ITZ_IRQ_NAV_DROP]    = nav_dropped;
   assign irq_events[`ITZ_IRQ_FE_ERROR]    = fe_error;
   assign irq_events[`ITZ_IRQ_FINE_ERROR]  = fine_error;
-  assign irq_events[`ITZ_IRQ_AGC_WINDOW]  = 1'b0;
+  assign irq_events[`ITZ_IRQ_AGC_WINDOW]  = agc_valid;
   assign irq_events[`ITZ_IRQ_SYNC_LOST]   = 1'b0;
 
   // ------------------------------------------------------------------
@@ -462,7 +466,11 @@ module itz_gnss #(
       .cfg_fa_res_thr       (cfg_fa_res_thr),
       .cfg_loop_coef        (cfg_loop_coef),
       .cfg_sync             (cfg_sync),
+      .cfg_agc_window       (cfg_agc_window),
+      .cfg_agc_restart      (cfg_agc_restart),
       .smp_count            (smp_count),
+      .agc_i_count          (agc_i_count),
+      .agc_q_count          (agc_q_count),
       .snap_cmd_valid       (snap_cmd_valid),
       .snap_cmd_words       (snap_cmd_words),
       .snap_busy            (snap_busy),
@@ -569,6 +577,8 @@ module itz_gnss #(
       .cfg_bits      (cfg_fe_bits),
       .cfg_shift     (cfg_fe_shift),
       .cfg_if_freq   (cfg_fe_if_freq),
+      .cfg_agc_window(cfg_agc_window),
+      .cfg_agc_restart(cfg_agc_restart),
       .smp_valid     (smp_valid),
       .smp_i         (smp_i),
       .smp_q         (smp_q),
@@ -577,6 +587,8 @@ module itz_gnss #(
       .ring_rd_addr  (ring_rd_addr),
       .ring_rd_data  (ring_rd_data),
       .fe_error      (fe_error),
+      .agc_i_count   (agc_i_count),
+      .agc_q_count   (agc_q_count),
       .agc_valid     (agc_valid),
       .agc_i_hist    (agc_i_hist),
       .agc_q_hist    (agc_q_hist)

@@ -6,4 +6,6 @@ rtl/host/itz_host_irq.v
 rtl/host/itz_host_chan.v
 rtl/host/itz_host_ring.v
 rtl/host/itz_host_dma.v
+rtl/host/itz_host_glob.v
+rtl/host/itz_host_obs.v
 rtl/host/itz_host.v

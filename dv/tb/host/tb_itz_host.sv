@@ -73,7 +73,7 @@ module tb_itz_host;
 
   localparam int AW = 40;
   localparam int NUM_CH = 48;
-  localparam longint WATCHDOG = 400000;
+  localparam longint WATCHDOG = 800000;
 
   // Register offsets
   localparam bit [15:0] R_ID = 16'h000, R_BUILD = 16'h004, R_CTRL = 16'h008;
@@ -90,10 +90,13 @@ module tb_itz_host;
   localparam bit [15:0] R_RELEASE_LO = 16'hF08, R_RELEASE_HI = 16'hF0C;
   localparam bit [15:0] R_FREE_LO = 16'hF10, R_FINE_LO = 16'hF18, R_HOST_LO = 16'hF20;
   localparam bit [15:0] R_HOST_HI = 16'hF24;
+  localparam bit [15:0] R_OVERRUN_COUNT = 16'h0F4, R_FE_ERROR_COUNT = 16'h0F8;
+  localparam bit [15:0] R_AGC_CFG = 16'h240, R_AGC_STATUS = 16'h244;
+  localparam bit [15:0] R_AGC_I_HIST0 = 16'h260, R_AGC_Q_HIST0 = 16'h280;
 
   // Clock, reset, watchdog
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
   always #1 clk = ~clk;
   always @(posedge clk) begin
@@ -105,7 +108,7 @@ module tb_itz_host;
   logic psel = 0, penable = 0, pwrite = 0;
   logic [15:0] paddr = 0;
   logic [31:0] pwdata = 0;
-  logic [3:0] pstrb = 0;
+  logic [ 3:0] pstrb = 0;
   logic [31:0] prdata;
   logic pready, pslverr;
   logic awvalid, awready = 0, wvalid, wready = 0, wlast, bvalid = 0, bready;
@@ -117,16 +120,19 @@ module tb_itz_host;
   logic awlock;
   logic [63:0] wdata;
   logic irq;
-  logic [15:0] irq_events = 0;
+  logic [17:0] irq_events = 0;
+  logic [4:0] cfg_agc_window;
+  logic cfg_agc_restart;
+  logic [167:0] agc_i_count = 0, agc_q_count = 0;
   logic cfg_fe_enable, cfg_fine_enable, cfg_meas_enable;
   logic [1:0] cfg_fe_bits;
   logic [3:0] cfg_fe_shift, cfg_rs_shift, cfg_fa_nf_log2;
   logic [31:0] cfg_fe_if_freq, cfg_rs_sb_freq, cfg_rs_rate, cfg_sync;
   logic [63:0] cfg_nom_code_freq;
   logic [63:0] cfg_hz_to_nco;
-  logic [9:0] cfg_fa_t_ms;
-  logic [4:0] cfg_fa_nb;
-  logic [6:0] cfg_fa_nb0;
+  logic [ 9:0] cfg_fa_t_ms;
+  logic [ 4:0] cfg_fa_nb;
+  logic [ 6:0] cfg_fa_nb0;
   logic [15:0] cfg_fa_rate_thr, cfg_fa_res_thr;
   logic [1023:0] cfg_loop_coef;
   logic [47:0] smp_count = 0;
@@ -138,12 +144,12 @@ module tb_itz_host;
   logic srch_cmd_valid, srch_abort;
   logic [5:0] srch_slot, srch_blocks;
   logic [3:0] srch_log2n, srch_dedup;
-  logic [1:0] srch_sideband;
+  logic [ 1:0] srch_sideband;
   logic [13:0] srch_sb_rot;
-  logic [2:0] srch_mask_count;
+  logic [ 2:0] srch_mask_count;
   logic [55:0] srch_mask_lo, srch_mask_hi;
   logic [31:0] srch_dop_start, srch_dop_step, srch_dop_start_hz, srch_dop_step_hz;
-  logic [7:0] srch_dop_count;
+  logic [ 7:0] srch_dop_count;
   logic [15:0] srch_threshold;
   logic [31:0] srch_code_inc;
   logic [47:0] srch_fine_start;
@@ -166,17 +172,17 @@ module tb_itz_host;
   logic return_ok, revoke_valid;
   logic [5:0] revoke_ch;
   logic commit_valid, commit_ready = 0;
-  logic [5:0] commit_ch;
-  logic [1:0] commit_kind;
+  logic [ 5:0] commit_ch;
+  logic [ 1:0] commit_kind;
   logic [11:0] commit_mask;
   logic [1:0] commit_mode, commit_loop_set;
-  logic [5:0] commit_slot;
-  logic [4:0] commit_int_len;
+  logic [ 5:0] commit_slot;
+  logic [ 4:0] commit_int_len;
   logic [15:0] commit_spacing;
   logic [63:0] commit_carr_freq, commit_code_freq;
   logic [31:0] commit_carr_rate, commit_carr_jerk, commit_carr_phase, commit_code_frac;
   logic [11:0] commit_code_chip;
-  logic [6:0] commit_sec_index;
+  logic [ 6:0] commit_sec_index;
   logic [47:0] commit_start;
   logic commit_done_valid = 0, commit_done_cancelled = 0;
   logic [5:0] commit_done_ch = 0;
@@ -197,7 +203,7 @@ module tb_itz_host;
   initial begin
     for (int r = 0; r < 3; r++) begin
       rec_valid[r] = 0;
-      rec_data[r] = 0;
+      rec_data[r]  = 0;
     end
   end
 
@@ -258,7 +264,11 @@ module tb_itz_host;
       .cfg_fa_res_thr       (cfg_fa_res_thr),
       .cfg_loop_coef        (cfg_loop_coef),
       .cfg_sync             (cfg_sync),
+      .cfg_agc_window       (cfg_agc_window),
+      .cfg_agc_restart      (cfg_agc_restart),
       .smp_count            (smp_count),
+      .agc_i_count          (agc_i_count),
+      .agc_q_count          (agc_q_count),
       .snap_cmd_valid       (snap_cmd_valid),
       .snap_cmd_words       (snap_cmd_words),
       .snap_busy            (snap_busy),
@@ -382,7 +392,7 @@ module tb_itz_host;
       check(waits <= 16, $sformatf("APB access at %h waited %0d cycles", addr, waits));
     end while (!pready);
     rdata = prdata;
-    err = pslverr;
+    err   = pslverr;
     @(posedge clk);
     psel <= 0;
     penable <= 0;
@@ -560,13 +570,13 @@ module tb_itz_host;
   always @(negedge clk) begin
     if (!rst_n) begin
       awready = 0;
-      wready = 0;
-      bvalid = 0;
+      wready  = 0;
+      bvalid  = 0;
       aw_q.delete();
       b_q.delete();
-      w_beat = 0;
+      w_beat   = 0;
       last_due = 0;
-      b_taken = 0;
+      b_taken  = 0;
     end else begin
       // Address channel
       awready = ($urandom % 100) < aw_ready_pct;
@@ -653,8 +663,8 @@ module tb_itz_host;
 
   function automatic bit [255:0] make_record(int r, int seq);
     bit [255:0] d;
-    d[7:0] = 8'h10 + 8'(r);
-    d[15:8] = 8'(phase_id);
+    d[7:0]   = 8'h10 + 8'(r);
+    d[15:8]  = 8'(phase_id);
     d[31:16] = 16'($urandom);
     d[63:32] = 32'(seq);
     for (int k = 64; k < 256; k += 32) d[k+:32] = $urandom;
@@ -739,16 +749,17 @@ module tb_itz_host;
         got[64*k+:64] = mem[a+AW'(8*k)];
       end
       seq = int'(got[63:32]);
-      check(got[7:0] == 8'h10 + 8'(r) && got[15:8] == 8'(phase_id),
-            $sformatf("ring %0d index %0d holds a foreign record %h", r, sw_rd[r], got[15:0]));
+      check(got[7:0] == 8'h10 + 8'(r) && got[15:8] == 8'(phase_id), $sformatf(
+            "ring %0d index %0d holds a foreign record %h", r, sw_rd[r], got[15:0]));
       if (r == 0) begin
         check(seq >= next_seq[r], $sformatf("meas record %0d after %0d", seq, next_seq[r]));
         gaps[r] += seq - next_seq[r];
       end else begin
-        check(seq == next_seq[r], $sformatf("ring %0d record %0d, expected %0d", r, seq, next_seq[r]));
+        check(seq == next_seq[r], $sformatf("ring %0d record %0d, expected %0d", r, seq, next_seq[r]
+              ));
       end
-      check(expected[r].exists(seq) && got == expected[r][seq],
-            $sformatf("ring %0d record %0d content", r, seq));
+      check(expected[r].exists(seq) && got == expected[r][seq], $sformatf(
+            "ring %0d record %0d content", r, seq));
       next_seq[r] = seq + 1;
       recv[r]++;
       sw_rd[r] = (sw_rd[r] + 1) & mask2;
@@ -760,7 +771,7 @@ module tb_itz_host;
     bit [31:0] st;
     int dropped;
     src_total = '{n_meas, n_nav, n_acq};
-    src_sent = '{0, 0, 0};
+    src_sent  = '{0, 0, 0};
     fork
       source(0);
       source(1);
@@ -786,11 +797,11 @@ module tb_itz_host;
     rd32(ring_reg(0, 'h18), st);
     dropped = int'(st[31:16]);
     gaps[0] += n_meas - next_seq[0];
-    $display("[%0d] DMA: meas %0d written %0d dropped, nav %0d, acq %0d, halts %0d/%0d/%0d",
-             cycle, n_meas - gaps[0], dropped, next_seq[1], next_seq[2], halts_seen[0],
-             halts_seen[1], halts_seen[2]);
-    check(dropped == gaps[0], $sformatf("meas dropped counter %0d, missing records %0d", dropped,
-                                        gaps[0]));
+    $display("[%0d] DMA: meas %0d written %0d dropped, nav %0d, acq %0d, halts %0d/%0d/%0d", cycle,
+             n_meas - gaps[0], dropped, next_seq[1], next_seq[2], halts_seen[0], halts_seen[1],
+             halts_seen[2]);
+    check(dropped == gaps[0], $sformatf(
+          "meas dropped counter %0d, missing records %0d", dropped, gaps[0]));
   endtask
 
   // ---------------------------------------------------------------- register tests
@@ -810,34 +821,118 @@ module tb_itz_host;
     for (int k = 0; k < 200; k++) begin
       a = 16'hFFFF;
       case (k)
-        0: begin a = 16'h008; m = 32'h7; end
-        1: begin a = 16'h014; m = 32'h3_FFFF; end
-        2: begin a = 16'h020; m = 32'hF3; end
-        3: begin a = 16'h024; m = '1; end
-        4: begin a = 16'h030; m = 32'hF; end
-        5: begin a = 16'h034; m = '1; end
-        6: begin a = 16'h038; m = '1; end
-        7: begin a = 16'h060; m = 32'h0F1F_FFFF; end
-        8: begin a = 16'h064; m = '1; end
-        9: begin a = 16'h068; m = '1; end
-        10: begin a = 16'h06C; m = 32'hFF; end
-        11: begin a = 16'h070; m = 32'hFFFF; end
-        12: begin a = 16'h074; m = '1; end
-        13: begin a = 16'h078; m = 32'h3FFF; end
-        14: begin a = 16'h07C; m = '1; end
-        15: begin a = 16'h080; m = 32'hFFFF; end
-        16, 17, 18, 19: begin a = 16'h084 + 16'(4 * (k - 16)); m = 32'h3FFF_3FFF; end
-        20: begin a = 16'h0A0; m = '1; end
-        21: begin a = 16'h0A4; m = '1; end
-        22: begin a = 16'h0B0; m = 32'h03FF_FFFF; end
-        23: begin a = 16'h0B4; m = 32'hFFFF; end
-        24: begin a = 16'h0B8; m = 32'hFFFF; end
-        25: begin a = 16'h0BC; m = '1; end
-        26: begin a = 16'h0C0; m = 32'hFFFF_FFFF; end
-        27: begin a = 16'h0C4; m = '1; end
-        28: begin a = 16'h0C8; m = '1; end
-        29: begin a = 16'h0F0; m = '1; end
-        30: begin a = 16'h200; m = 32'h3F; end
+        0: begin
+          a = 16'h008;
+          m = 32'h7;
+        end
+        1: begin
+          a = 16'h014;
+          m = 32'h3_FFFF;
+        end
+        2: begin
+          a = 16'h020;
+          m = 32'hF3;
+        end
+        3: begin
+          a = 16'h024;
+          m = '1;
+        end
+        4: begin
+          a = 16'h030;
+          m = 32'hF;
+        end
+        5: begin
+          a = 16'h034;
+          m = '1;
+        end
+        6: begin
+          a = 16'h038;
+          m = '1;
+        end
+        7: begin
+          a = 16'h060;
+          m = 32'h0F1F_FFFF;
+        end
+        8: begin
+          a = 16'h064;
+          m = '1;
+        end
+        9: begin
+          a = 16'h068;
+          m = '1;
+        end
+        10: begin
+          a = 16'h06C;
+          m = 32'hFF;
+        end
+        11: begin
+          a = 16'h070;
+          m = 32'hFFFF;
+        end
+        12: begin
+          a = 16'h074;
+          m = '1;
+        end
+        13: begin
+          a = 16'h078;
+          m = 32'h3FFF;
+        end
+        14: begin
+          a = 16'h07C;
+          m = '1;
+        end
+        15: begin
+          a = 16'h080;
+          m = 32'hFFFF;
+        end
+        16, 17, 18, 19: begin
+          a = 16'h084 + 16'(4 * (k - 16));
+          m = 32'h3FFF_3FFF;
+        end
+        20: begin
+          a = 16'h0A0;
+          m = '1;
+        end
+        21: begin
+          a = 16'h0A4;
+          m = '1;
+        end
+        22: begin
+          a = 16'h0B0;
+          m = 32'h03FF_FFFF;
+        end
+        23: begin
+          a = 16'h0B4;
+          m = 32'hFFFF;
+        end
+        24: begin
+          a = 16'h0B8;
+          m = 32'hFFFF;
+        end
+        25: begin
+          a = 16'h0BC;
+          m = '1;
+        end
+        26: begin
+          a = 16'h0C0;
+          m = 32'hFFFF_FFFF;
+        end
+        27: begin
+          a = 16'h0C4;
+          m = '1;
+        end
+        28: begin
+          a = 16'h0C8;
+          m = '1;
+        end
+        29: begin
+          a = 16'h0F0;
+          m = '1;
+        end
+        30: begin
+          a = 16'h200;
+          m = 32'h3F;
+        end
         default: begin
           if (k >= 40 && k < 72) begin
             a = 16'h100 + 16'(4 * (k - 40));
@@ -871,6 +966,10 @@ module tb_itz_host;
     rd_expect(R_BUILD, 32'h0008_3001, "BUILD");
     foreach (rw_list[i]) rd_expect(rw_list[i].addr, 0, "reset value");
     rd_expect(R_IRQ_RAW, 0, "IRQ_RAW reset");
+    rd_expect(R_AGC_CFG, 32'd16, "AGC_CFG reset");
+    rd_expect(R_AGC_STATUS, 0, "AGC_STATUS reset");
+    rd_expect(R_OVERRUN_COUNT, 0, "OVERRUN_COUNT reset");
+    rd_expect(R_FE_ERROR_COUNT, 0, "FE_ERROR_COUNT reset");
     rd_expect(R_FREE_LO, 32'hFFFF_FFFF, "all channels free");
     rd_expect(R_HOST_LO, 0, "no host channels");
     rd_expect(ch_addr(7, 'h38), 0, "CH_STATUS reset");
@@ -885,7 +984,7 @@ module tb_itz_host;
     for (int pass = 0; pass < 3; pass++) begin
       foreach (rw_list[i]) begin
         bit [31:0] d = $urandom;
-        bit [3:0] s = (pass == 0) ? 4'hF : 4'($urandom);
+        bit [ 3:0] s = (pass == 0) ? 4'hF : 4'($urandom);
         bit [15:0] a = rw_list[i].addr;
         wr32(a, d, s);
         rw_model[a] = (rw_model[a] & ~byte_mask(s)) | (d & byte_mask(s) & rw_list[i].mask);
@@ -900,27 +999,80 @@ module tb_itz_host;
     check(cfg_nom_code_freq == {rw_model[16'h0C8], rw_model[16'h0C4]}, "cfg_nom_code_freq");
     check(cfg_hz_to_nco == {rw_model[16'h0C0], rw_model[16'h0BC]}, "cfg_hz_to_nco");
     check(srch_fine_start == {rw_model[16'h080][15:0], rw_model[16'h07C]}, "srch_fine_start");
-    check({cfg_fa_nf_log2, cfg_fa_nb0, cfg_fa_nb, cfg_fa_t_ms} == rw_model[16'h0B0][25:0], "cfg_fa");
-    check(srch_slot == rw_model[16'h060][5:0] && srch_dedup == rw_model[16'h060][27:24], "srch_cfg");
+    check({cfg_fa_nf_log2, cfg_fa_nb0, cfg_fa_nb, cfg_fa_t_ms} == rw_model[16'h0B0][25:0],
+          "cfg_fa");
+    check(srch_slot == rw_model[16'h060][5:0] && srch_dedup == rw_model[16'h060][27:24],
+          "srch_cfg");
     for (int k = 0; k < 32; k++)
-      check(cfg_loop_coef[32*k+:32] == rw_model[16'h100+16'(4*k)], $sformatf("cfg_loop_coef %0d", k));
+      check(cfg_loop_coef[32*k+:32] == rw_model[16'h100+16'(4*k)], $sformatf("cfg_loop_coef %0d", k
+            ));
     for (int k = 0; k < 4; k++)
-      check(srch_mask_lo[14*k+:14] == rw_model[16'h084+16'(4*k)][13:0] &&
-            srch_mask_hi[14*k+:14] == rw_model[16'h084+16'(4*k)][29:16], "srch_mask");
+      check(
+          srch_mask_lo[14*k+:14] == rw_model[16'h084+16'(4*k)][13:0] &&
+            srch_mask_hi[14*k+:14] == rw_model[16'h084+16'(4*k)][29:16],
+          "srch_mask");
     check({cfg_meas_enable, cfg_fine_enable, cfg_fe_enable} == rw_model[16'h008][2:0], "CTRL bits");
     check(cfg_sync == rw_model[16'h0F0], "cfg_sync");
   endtask
 
   task automatic test_decode();
-    bit [15:0] unmapped[] = '{16'h00C, 16'h01C, 16'h058, 16'h05C, 16'h0AC, 16'h0CC, 16'h0D8,
-                              16'h0EC, 16'h0F4, 16'h19C, 16'h1BC, 16'h1DC, 16'h1E0, 16'h228,
-                              16'h300, 16'hEFC, 16'hF28, 16'h0FFC, 16'h1C00, 16'h1FFC, 16'h2000,
-                              16'h8000, 16'hFFFC};
-    bit [15:0] read_only[] = '{R_ID, R_BUILD, R_SAMPLE_LO, R_SAMPLE_HI, R_SNAP_STATUS, 16'h048,
-                               16'h04C, 16'h050, 16'h054, R_SRCH_STATUS, 16'h09C, R_MEAS_STATUS,
-                               R_EPOCH_COUNT, 16'h0E0, R_CODE_STATUS, R_FREE_LO, 16'hF14,
-                               R_FINE_LO, 16'hF1C, R_HOST_LO, R_HOST_HI, 16'h18C, 16'h198,
-                               16'h1AC, 16'h1B8, 16'h1CC, 16'h1D8};
+    bit [15:0] unmapped[] = '{
+        16'h00C,
+        16'h01C,
+        16'h058,
+        16'h05C,
+        16'h0AC,
+        16'h0CC,
+        16'h0D8,
+        16'h0EC,
+        16'h0FC,
+        16'h19C,
+        16'h1BC,
+        16'h1DC,
+        16'h1E0,
+        16'h228,
+        16'h300,
+        16'hEFC,
+        16'hF28,
+        16'h0FFC,
+        16'h1C00,
+        16'h1FFC,
+        16'h2000,
+        16'h8000,
+        16'hFFFC,
+        16'h248,
+        16'h25C,
+        16'h2A0
+    };
+    bit [15:0] read_only[] = '{
+        R_ID,
+        R_BUILD,
+        R_SAMPLE_LO,
+        R_SAMPLE_HI,
+        R_SNAP_STATUS,
+        16'h048,
+        16'h04C,
+        16'h050,
+        16'h054,
+        R_SRCH_STATUS,
+        16'h09C,
+        R_MEAS_STATUS,
+        R_EPOCH_COUNT,
+        16'h0E0,
+        R_CODE_STATUS,
+        R_FREE_LO,
+        16'hF14,
+        R_FINE_LO,
+        16'hF1C,
+        R_HOST_LO,
+        R_HOST_HI,
+        16'h18C,
+        16'h198,
+        16'h1AC,
+        16'h1B8,
+        16'h1CC,
+        16'h1D8
+    };
     bit [31:0] d;
     bit err;
     $display("[%0d] unmapped and read-only addresses", cycle);
@@ -935,7 +1087,8 @@ module tb_itz_host;
       rd32(read_only[i], value_before);
       wr_refused(read_only[i], ~value_before);
       rd32(read_only[i], value_after);
-      check(value_before == value_after || read_only[i] == R_SAMPLE_LO, $sformatf("RO %h changed", read_only[i]));
+      check(value_before == value_after || read_only[i] == R_SAMPLE_LO, $sformatf(
+            "RO %h changed", read_only[i]));
     end
     // A refused write changes nothing
     rd_expect(16'h024, rw_model[16'h024], "FE_IF_FREQ after refused writes");
@@ -977,7 +1130,7 @@ module tb_itz_host;
     if (!rst_n) begin
     end else begin
       if (srch_cmd_valid) srch_go_pulses++;
-    if (srch_abort) srch_abort_pulses++;
+      if (srch_abort) srch_abort_pulses++;
       if (snap_cmd_valid) snap_go_pulses++;
     end
   end
@@ -992,8 +1145,8 @@ module tb_itz_host;
     wr32(R_SRCH_CTRL, 32'h2);
     wr32(R_SNAP_CTRL, 32'h8000_0123);
     repeat (2) @(negedge clk);
-    check(srch_go_pulses == 1 && srch_abort_pulses == 1 && snap_go_pulses == 1,
-          $sformatf("one pulse per go: %0d %0d %0d", srch_go_pulses, srch_abort_pulses, snap_go_pulses));
+    check(srch_go_pulses == 1 && srch_abort_pulses == 1 && snap_go_pulses == 1, $sformatf(
+          "one pulse per go: %0d %0d %0d", srch_go_pulses, srch_abort_pulses, snap_go_pulses));
     check(snap_cmd_words == 14'h123, "snap_cmd_words");
     rd_expect(R_SRCH_CTRL, 0, "SRCH_CTRL reads zero");
 
@@ -1041,6 +1194,102 @@ module tb_itz_host;
     wr32(R_IRQ_ENABLE, 32'h0);
   endtask
 
+  // Count restart pulses of the AGC window
+  int agc_restarts = 0;
+  always @(posedge clk) if (rst_n && cfg_agc_restart) agc_restarts++;
+
+  task automatic pulse_events(int source, int cycles);
+    @(negedge clk) irq_events[source] = 1;
+    repeat (cycles) @(negedge clk);
+    irq_events[source] = 0;
+  endtask
+
+  task automatic test_obs();
+    bit [31:0] d;
+    bit err;
+    bit [4:0] window = 5'd16;
+    bit [15:0] obs_read_only[] = '{
+        R_AGC_STATUS,
+        R_AGC_I_HIST0,
+        16'h27C,
+        R_AGC_Q_HIST0,
+        16'h29C,
+        R_OVERRUN_COUNT,
+        R_FE_ERROR_COUNT
+    };
+    $display("[%0d] AGC and error count registers", cycle);
+    rd_expect(R_AGC_CFG, 32'd16, "AGC_CFG reset value");
+    rd_expect(R_AGC_STATUS, 0, "AGC_STATUS reset value");
+    rd_expect(R_OVERRUN_COUNT, 1, "OVERRUN_COUNT after the all-source pulse");
+    rd_expect(R_FE_ERROR_COUNT, 1, "FE_ERROR_COUNT after the all-source pulse");
+    check(cfg_agc_window == 5'd16, "cfg_agc_window reset value");
+
+    // Every W from 0 to 31, high bits set, only 8 to 20 accepted
+    for (int w = 0; w < 32; w++) begin
+      int restarts_before = agc_restarts;
+      bit legal = (w >= 8 && w <= 20);
+      apb(1, R_AGC_CFG, 32'hFFFF_FFE0 | 32'(w), 4'hF, d, err);
+      repeat (2) @(negedge clk);
+      check(err == !legal, $sformatf("AGC_CFG W %0d: pslverr %0b", w, err));
+      if (legal) window = 5'(w);
+      check(agc_restarts == restarts_before + int'(legal), $sformatf(
+            "AGC_CFG W %0d: %0d restarts", w, agc_restarts - restarts_before));
+      check(cfg_agc_window == window, $sformatf("cfg_agc_window %0d after W %0d", cfg_agc_window, w
+            ));
+      rd_expect(R_AGC_CFG, 32'(window), "AGC_CFG readback");
+    end
+
+    // A write without byte 0 keeps W and restarts the window
+    wr32(R_AGC_CFG, 32'h0000_0300, 4'h2);
+    repeat (2) @(negedge clk);
+    check(agc_restarts == 14 && cfg_agc_window == window, "AGC_CFG write without byte 0");
+    rd_expect(R_AGC_CFG, 32'(window), "AGC_CFG after a write without byte 0");
+
+    // Count registers show the front-end counts of each level
+    agc_i_count = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    agc_q_count = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    for (int k = 0; k < 8; k++) begin
+      rd_expect(R_AGC_I_HIST0 + 16'(4 * k), {11'd0, agc_i_count[21*k+:21]}, "AGC_I_HIST");
+      rd_expect(R_AGC_Q_HIST0 + 16'(4 * k), {11'd0, agc_q_count[21*k+:21]}, "AGC_Q_HIST");
+    end
+    foreach (obs_read_only[i]) wr_refused(obs_read_only[i], 32'h1);
+
+    // Windows are counted and raise interrupt source 16, the count wraps
+    wr32(R_IRQ_RAW, 32'h3_FFFF);
+    pulse_events(`ITZ_IRQ_AGC_WINDOW, 3);
+    rd_expect(R_AGC_STATUS, 32'd3, "AGC_STATUS after three windows");
+    rd_expect(R_IRQ_RAW, 32'h1_0000, "IRQ_RAW source 16");
+    pulse_events(`ITZ_IRQ_AGC_WINDOW, 65534);
+    rd_expect(R_AGC_STATUS, 32'd1, "AGC_STATUS wraps at 2^16");
+
+    // A clear meeting a new window leaves the bit set
+    fork
+      wr32(R_IRQ_RAW, 32'h1_0000);
+      begin
+        repeat (2) @(negedge clk);
+        irq_events[`ITZ_IRQ_AGC_WINDOW] = 1;
+        @(negedge clk) irq_events[`ITZ_IRQ_AGC_WINDOW] = 0;
+      end
+    join
+    rd32(R_IRQ_RAW, d);
+    check(d[16] == 1, "AGC window event in the clearing cycle lost");
+    wr32(R_IRQ_RAW, 32'h1_0000);
+    rd_expect(R_IRQ_RAW, 0, "IRQ_RAW source 16 cleared");
+
+    // Overrun and front-end error counts, both saturating
+    pulse_events(`ITZ_IRQ_OVERRUN, 5);
+    pulse_events(`ITZ_IRQ_FE_ERROR, 9);
+    rd_expect(R_OVERRUN_COUNT, 32'd6, "OVERRUN_COUNT");
+    rd_expect(R_FE_ERROR_COUNT, 32'd10, "FE_ERROR_COUNT");
+    fork
+      pulse_events(`ITZ_IRQ_OVERRUN, 65540);
+      pulse_events(`ITZ_IRQ_FE_ERROR, 65540);
+    join
+    rd_expect(R_OVERRUN_COUNT, 32'hFFFF, "OVERRUN_COUNT saturates");
+    rd_expect(R_FE_ERROR_COUNT, 32'hFFFF, "FE_ERROR_COUNT saturates");
+    wr32(R_IRQ_RAW, 32'h3_FFFF);
+  endtask
+
   task automatic test_code();
     code_t e;
     $display("[%0d] code loading", cycle);
@@ -1067,8 +1316,9 @@ module tb_itz_host;
     check(code_log.size() == 13, $sformatf("code writes forwarded: %0d", code_log.size()));
     for (int k = 0; k < 3; k++) begin
       e = code_log.pop_front();
-      check(e.kind == 0 && e.slot == 3 && e.index == k && e.data == 32'hC0DE_0000 + 32'(k) && !e.err,
-            "code data word");
+      check(
+          e.kind == 0 && e.slot == 3 && e.index == k && e.data == 32'hC0DE_0000 + 32'(k) && !e.err,
+          "code data word");
     end
     e = code_log.pop_front();
     check(e.err && e.kind == 0 && e.index == 3, "refused data word");
@@ -1141,9 +1391,9 @@ module tb_itz_host;
     wr32(R_CLAIM_LO, 32'h1);
     claim_at_setup = 0;
     repeat (2) @(negedge clk);
-    check(grants.size() == 1 && grants[0] == 1, $sformatf("claim meeting host write: granted %0d",
-                                                            grants.size() ? grants[0] : -1));
-    ch = grants.pop_front();
+    check(grants.size() == 1 && grants[0] == 1, $sformatf(
+          "claim meeting host write: granted %0d", grants.size() ? grants[0] : -1));
+    ch  = grants.pop_front();
     tag = grant_tags.pop_front();
     rd_expect(R_HOST_LO, 32'h1, "host owns channel 0");
     rd_expect(R_FINE_LO, 32'h2, "fine owns channel 1");
@@ -1211,9 +1461,10 @@ module tb_itz_host;
     repeat (4) @(negedge clk);
     check(commits.size() == 1, $sformatf("%0d commits seen, expected one", commits.size()));
     c = commits.pop_front();
-    check(c.ch == ch && c.kind == kind && c.mask == mask,
-          $sformatf("commit ch %0d kind %0d mask %h, expected %0d %0d %h", c.ch, c.kind, c.mask, ch,
-                    kind, mask));
+    check(
+        c.ch == ch && c.kind == kind && c.mask == mask, $sformatf(
+        "commit ch %0d kind %0d mask %h, expected %0d %0d %h", c.ch, c.kind, c.mask, ch, kind, mask
+        ));
   endtask
 
   task automatic test_channel();
@@ -1237,8 +1488,10 @@ module tb_itz_host;
     rd_expect(ch_addr(c5, 'h0C), 32'h89AB_CDEF, "CH_CARR_FREQ_LO");
     wr32(ch_addr(c5, 'h00), 32'h2);
     expect_commit(c5, 2, 12'h617, c);
-    check(c.mode == 2 && c.slot == 3 && c.int_len == 10 && c.carr_freq == 64'h0123_4567_89AB_CDEF &&
-          c.sec == 7'h55, "commit payload");
+    check(
+        c.mode == 2 && c.slot == 3 && c.int_len == 10 && c.carr_freq == 64'h0123_4567_89AB_CDEF &&
+          c.sec == 7'h55,
+        "commit payload");
     rd_expect(ch_addr(c5, 'h38), 32'h0000_0006, "CH_STATUS pending");
 
     // Writes while pending are refused and leave the mask alone
@@ -1254,7 +1507,8 @@ module tb_itz_host;
     wr32(ch_addr(c5, 'h18), 32'h1);
     wr32(ch_addr(c5, 'h00), 32'h2);
     expect_commit(c5, 2, 12'h244, c);
-    check(c.int_len == 3 && c.loop_set == 3 && c.mode == 2 && c.carr_jerk == 1, "partial mode commit");
+    check(c.int_len == 3 && c.loop_set == 3 && c.mode == 2 && c.carr_jerk == 1,
+          "partial mode commit");
     commit_done(c5, 1, 0);
     rd_expect(ch_addr(c5, 'h38), 32'h0000_000A, "cancelled commit");
     rd_expect(ch_addr(c5, 'h3C), 32'h1234_5678, "cancelled commit keeps CH_COMMIT_AT");
@@ -1368,6 +1622,7 @@ module tb_itz_host;
     test_rw();
     test_decode();
     test_commands_irq();
+    test_obs();
     test_code();
     test_owner();
     test_channel();
@@ -1376,13 +1631,13 @@ module tb_itz_host;
     $display("[%0d] DMA with an error response on the navigation ring", cycle);
     wr32(R_IRQ_RAW, 32'hFFFF);
     phase_id = 1;
-    src_gap = '{6, 10, 12};
+    src_gap  = '{6, 10, 12};
     ring_setup(0, 40'h12_0000_1000, 3);
     ring_setup(1, 40'h12_0000_3FC0 - 40'h20 * 3, 2);
     ring_setup(2, 40'h00_8000_0000, 4);
-    b_delay_max = 30;
-    fail_nav_aw = 9;
-    nav_aw_count = 0;
+    b_delay_max   = 30;
+    fail_nav_aw   = 9;
+    nav_aw_count  = 0;
     failures_sent = 0;
     run_dma(300, 120, 120, 6);
     check(failures_sent == 1 && halts_seen[1] == 1 && restarts[1] == 1, "one halt and restart");
@@ -1394,9 +1649,9 @@ module tb_itz_host;
 
     // Reset in the middle of APB and DMA traffic
     $display("[%0d] reset in the middle of traffic", cycle);
-    phase_id = 2;
+    phase_id  = 2;
     src_total = '{1000, 1000, 1000};
-    src_gap = '{2, 2, 2};
+    src_gap   = '{2, 2, 2};
     ring_setup(0, 40'h00_0004_0000, 5);
     ring_setup(1, 40'h00_0005_0000, 5);
     ring_setup(2, 40'h00_0006_0000, 5);
