@@ -43,6 +43,10 @@ module itz_meas (
   localparam [AGE_W-1:0] SYNC_DELAY = 17'd2;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
+  // Synchronizer stages that still hold reset values, and the shortest edge spacing in cycles
+  localparam [1:0] MARK_SETTLE = 2'd2;
+  localparam [2:0] MARK_HOLDOFF = 3'd4;
+
   localparam [2:0] EP_IDLE = 3'd0;
   localparam [2:0] EP_WAIT = 3'd1;
   localparam [2:0] EP_HEAD = 3'd2;
@@ -309,8 +313,10 @@ module itz_meas (
   end
 
   // Synchronize the time mark and find its rising edge
-  wire mark_sync;
-  reg  mark_sync_d_reg;
+  wire       mark_sync;
+  reg  [1:0] mark_settle_reg;
+  reg        mark_low_reg;
+  reg  [2:0] mark_hold_reg;
 
   itz_sync2 u_mark_sync (
       .clk  (clk),
@@ -319,26 +325,44 @@ module itz_meas (
       .q    (mark_sync)
   );
 
-  wire mark_rise = mark_sync && !mark_sync_d_reg;
-
-  // Keep the last two strobes, enough because strobes are at least 12 cycles apart
-  reg [SIDX_W-1:0] last_index_reg;
-  reg [AGE_W-1:0] last_age_reg;
-  reg [SIDX_W-1:0] prev_index_reg;
-  reg [AGE_W-1:0] prev_age_reg;
-
-  wire [AGE_W-1:0] last_age_inc = (last_age_reg == AGE_MAX) ? AGE_MAX : last_age_reg + 1'b1;
-  wire [AGE_W-1:0] prev_age_inc = (prev_age_reg == AGE_MAX) ? AGE_MAX : prev_age_reg + 1'b1;
+  // Count an edge only after a low sample taken out of reset, and not within the hold-off
+  wire mark_settled = (mark_settle_reg == MARK_SETTLE);
+  wire mark_rise = mark_settled && mark_sync && mark_low_reg && (mark_hold_reg == 3'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mark_sync_d_reg <= 1'b0;
-      last_index_reg <= {SIDX_W{1'b0}};
-      last_age_reg <= AGE_MAX;
-      prev_index_reg <= {SIDX_W{1'b0}};
-      prev_age_reg <= AGE_MAX;
+      mark_settle_reg <= 2'd0;
+      mark_low_reg <= 1'b0;
+      mark_hold_reg <= 3'd0;
     end else begin
-      mark_sync_d_reg <= mark_sync;
+      if (!mark_settled) begin
+        mark_settle_reg <= mark_settle_reg + 2'd1;
+      end
+      mark_low_reg <= mark_settled && !mark_sync;
+      if (mark_rise) begin
+        mark_hold_reg <= MARK_HOLDOFF - 3'd1;
+      end else if (mark_hold_reg != 3'd0) begin
+        mark_hold_reg <= mark_hold_reg - 3'd1;
+      end
+    end
+  end
+
+  // Keep the last two strobes, enough because strobes are at least 12 cycles apart
+  reg  [SIDX_W-1:0] last_index_reg;
+  reg  [ AGE_W-1:0] last_age_reg;
+  reg  [SIDX_W-1:0] prev_index_reg;
+  reg  [ AGE_W-1:0] prev_age_reg;
+
+  wire [ AGE_W-1:0] last_age_inc = (last_age_reg == AGE_MAX) ? AGE_MAX : last_age_reg + 1'b1;
+  wire [ AGE_W-1:0] prev_age_inc = (prev_age_reg == AGE_MAX) ? AGE_MAX : prev_age_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_index_reg <= {SIDX_W{1'b0}};
+      last_age_reg   <= AGE_MAX;
+      prev_index_reg <= {SIDX_W{1'b0}};
+      prev_age_reg   <= AGE_MAX;
+    end else begin
       if (fe_strobe) begin
         prev_index_reg <= last_index_reg;
         prev_age_reg   <= last_age_inc;

@@ -119,13 +119,14 @@ module tb_itz_meas;
   bit [255:0] exp_marks[$];
   int marks_made = 0;
   int mark_cover[5];
+  bit mark_direct = 0;
 
   always @(negedge clk) begin
     bit fire;
     if (!rst_n) begin
       fe_strobe = 0;
       epoch_tick = 0;
-      time_mark = 0;
+      if (!mark_direct) time_mark = 0;
     end else begin
       fe_strobe = strobes_on && (cyc == next_strobe);
 
@@ -147,7 +148,8 @@ module tb_itz_meas;
       end
 
       // Time mark edge in this cycle, with its expected timestamp
-      if (time_mark) begin
+      if (mark_direct) begin
+      end else if (time_mark) begin
         if (mark_hold > 0) mark_hold--;
         else begin
           time_mark = 0;
@@ -394,6 +396,86 @@ module tb_itz_meas;
     end
   endtask
 
+  int mark_base = 0;
+
+  // Expected record of a mark in cycle c with strobes stopped
+  function automatic bit [255:0] quiet_mark(longint c, bit after_reset);
+    bit [255:0] r = 0;
+    longint off = c - last_strobe_cycle;
+    r[7:0] = 8'h03;
+    r[63:32] = 32'(marks_made);
+    r[111:64] = after_reset ? 48'd0 : 48'(strobes - 1);
+    r[143:128] = (after_reset || off > 16'hFFFF) ? 16'hFFFF : 16'(off);
+    return r;
+  endfunction
+
+  // Two rising edges spacing cycles apart, the second seen only from the hold-off on
+  task automatic close_marks(int spacing);
+    int seen_before = mark_recs_seen;
+    bit second = (spacing >= 4);
+    @(negedge clk);
+    time_mark = 1;
+    exp_marks.push_back(quiet_mark(cyc, 0));
+    marks_made++;
+    @(negedge clk);
+    time_mark = 0;
+    repeat (spacing - 1) @(negedge clk);
+    time_mark = 1;
+    if (second) begin
+      exp_marks.push_back(quiet_mark(cyc, 0));
+      marks_made++;
+    end
+    repeat (3) @(negedge clk);
+    time_mark = 0;
+    repeat (40) @(negedge clk);
+    check(exp_marks.size() == 0 && mark_recs_seen == seen_before + 1 + int'(second),
+          $sformatf("marks %0d cycles apart: %0d records", spacing, mark_recs_seen - seen_before));
+  endtask
+
+  // Reset with the mark input at a given level, then the first edges after reset
+  task automatic reset_marks(bit high_in_reset, bit rise_with_reset);
+    @(negedge clk);
+    rst_n = 0;
+    time_mark = high_in_reset;
+    repeat (4) @(negedge clk);
+    marks_made = 0;
+    last_strobe_cycle = -1;
+    rst_n = 1;
+    if (rise_with_reset) time_mark = 1;
+    repeat (6) @(negedge clk);
+    time_mark = 0;
+    repeat (6) @(negedge clk);
+    check(mark_recs_seen == mark_base, $sformatf("edge at reset end counted (held %0d, rise %0d)",
+                                                 high_in_reset, rise_with_reset));
+    time_mark = 1;
+    exp_marks.push_back(quiet_mark(cyc, 1));
+    marks_made++;
+    repeat (3) @(negedge clk);
+    time_mark = 0;
+    repeat (40) @(negedge clk);
+    check(exp_marks.size() == 0 && mark_recs_seen == mark_base + 1, "first mark after reset");
+    mark_base = mark_recs_seen;
+  endtask
+
+  // A mark that rises in the second cycle after reset is the first one counted
+  task automatic early_mark();
+    @(negedge clk);
+    rst_n = 0;
+    time_mark = 0;
+    repeat (4) @(negedge clk);
+    marks_made = 0;
+    rst_n = 1;
+    @(negedge clk);
+    time_mark = 1;
+    exp_marks.push_back(quiet_mark(cyc, 1));
+    marks_made++;
+    repeat (3) @(negedge clk);
+    time_mark = 0;
+    repeat (40) @(negedge clk);
+    check(exp_marks.size() == 0 && mark_recs_seen == mark_base + 1, "mark one cycle after reset");
+    mark_base = mark_recs_seen;
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     int seed;
@@ -405,7 +487,8 @@ module tb_itz_meas;
     for (int c = 0; c < NUM_CH; c++) slip_acc[c] = 0;
     new_status();
 
-    // A mark before the first strobe
+    // A mark before the first strobe, one cycle after reset so that its low level is seen
+    @(negedge clk);
     $display("[%0d] time mark before any strobe", cyc);
     mark_mode = 0;
     mark_req = 1;
@@ -454,6 +537,26 @@ module tb_itz_meas;
     for (int k = 0; k < 5; k++) check(mark_cover[k] > 0, "time mark timing cases");
     check(done_pulses == epochs_done && mark_pulses == mark_recs_seen, "completion pulses");
     check(drop_pulses > 0 && drop_pending == 0, "dropped ticks");
+
+    // Marks closer than the hold-off, with strobes stopped
+    strobes_on = 0;
+    repeat (100) @(negedge clk);
+    check(exp_marks.size() == 0, "time mark records missing before the close marks");
+    mark_direct = 1;
+    for (int spacing = 2; spacing <= 6; spacing++) begin
+      $display("[%0d] two marks %0d cycles apart", cyc, spacing);
+      close_marks(spacing);
+    end
+
+    // Marks across a reset
+    $display("[%0d] mark held high through reset", cyc);
+    mark_base = mark_recs_seen;
+    reset_marks(1, 0);
+    $display("[%0d] mark rising in the first cycle out of reset", cyc);
+    reset_marks(0, 1);
+    $display("[%0d] mark rising in the second cycle out of reset", cyc);
+    early_mark();
+    mark_direct = 0;
     $display("TEST PASSED");
     $finish;
   end
