@@ -548,14 +548,14 @@ module itz_host #(
   wire unused_inputs = &{1'b0, s_apb_paddr[1:0], s_apb_pprot, irq_events[12:9]};
 
   // APB outputs
-  assign s_apb_prdata = prdata_reg;
-  assign s_apb_pready = pready_reg;
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pready  = pready_reg;
   assign s_apb_pslverr = pslverr_reg;
 
   // Code loading port
   assign code_wr_valid = code_valid_reg;
-  assign code_wr_kind = code_kind_reg;
+  assign code_wr_kind  = code_kind_reg;
   assign code_wr_index = code_index_reg;
-  assign code_wr_data = code_data_reg;
+  assign code_wr_data  = code_data_reg;
 
 endmodule
