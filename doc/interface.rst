@@ -336,6 +336,14 @@ Global registers
      - ``SYNC_CFG``
      - RW
      - Symbol sync settings (unit document of ``itz_sync``).
+   * - 0x0F4
+     - ``OVERRUN_COUNT``
+     - RO
+     - [15:0] channel overruns since reset (saturates at 0xFFFF).
+   * - 0x0F8
+     - ``FE_ERROR_COUNT``
+     - RO
+     - [15:0] front-end strobe errors since reset (saturates at 0xFFFF).
 
 Loop coefficient sets
 ^^^^^^^^^^^^^^^^^^^^^
@@ -451,15 +459,23 @@ counts, including one flagged as a front-end error. Levels that the input
 width does not have count zero.
 
 A window starts with the first sample accepted after any of these: the
-front end is enabled, ``FE_CFG`` is written with a new input width,
-``AGC_CFG`` is written, or the block leaves reset. The counts of an
-unfinished window are discarded when the front end is disabled or one of
-these writes happens. When the ``2^W``-th sample of a window has been
+front end is enabled, ``FE_CFG`` is written with a new input width (codes 2
+and 3 are the same width), ``AGC_CFG`` is written, or the block leaves
+reset. The counts of an unfinished window are discarded when the front end is
+disabled or one of these writes happens. Such a write takes effect in the
+cycle after its first access cycle. A sample strobed before that cycle
+belongs to the old window and still ends it when it is the window's last
+sample. When the ``2^W``-th sample of a window has been
 counted, the window's counts are copied to the ``AGC_*_HIST`` registers and
 to the ports, ``agc_valid`` pulses, ``AGC_STATUS`` counts the window,
 interrupt source 16 is raised, and the next window starts with the next
 accepted sample. A count of a whole window fits in 21 bits, so no counter
 wraps.
+
+For the last sample of a window strobed in cycle ``t``, the count registers
+hold the new counts from cycle ``t + 2``, ``agc_valid`` is high in cycle
+``t + 3``, and ``AGC_STATUS`` and ``IRQ_RAW[16]`` change at the end of cycle
+``t + 3``.
 
 The ports carry each level as a fraction of the window in 2^-8 units:
 ``agc_i_hist[8k+7:8k] = min(255, count_k >> (W - 8))`` for I level ``k``
@@ -477,7 +493,8 @@ until the first window ends.
      - ``AGC_CFG``
      - RW
      - [4:0] ``W``, log2 of the window length in input samples (8 to 20,
-       other values are refused). Reset value 16.
+       other values are refused). Reset value 16. A write without byte 0
+       keeps ``W`` and restarts the window.
    * - 0x244
      - ``AGC_STATUS``
      - RO
@@ -496,6 +513,23 @@ until the first window ends.
 The sixteen count registers change together when a window ends. A set of
 reads belongs to one window when ``AGC_STATUS`` reads the same before and
 after it.
+
+Overruns
+^^^^^^^^
+
+A channel overruns when the sample ring is about to overwrite samples that
+the channel has not processed yet. The channel stops as on a stop command
+(a pending commit is cancelled), its ``OVERRUN_LO/HI`` bit and
+``CH_STATUS[4]`` are set, ``OVERRUN_COUNT`` increments and ``IRQ_RAW[7]`` is
+set. The channel stays owned by the host. The measurement ring shows the
+stop: the channel's bit is clear in word 3 of every later epoch record, and
+if an epoch was open and the channel had not latched ``S_e``, its channel
+measurement record of that epoch has word 0 bit 16 (valid) clear.
+
+A front-end strobe error (a strobe fewer than 12 cycles after the previous
+accepted strobe) sets ``IRQ_RAW[14]`` and increments ``FE_ERROR_COUNT``. The
+sample is accepted and processed, nothing stops, and no record shows the
+error.
 
 Channel ownership
 ^^^^^^^^^^^^^^^^^
@@ -733,6 +767,18 @@ Word Bits       Field
 1    [47:0]     index of the last sample strobed at or before the edge
 2    [15:0]     core cycles from that strobe to the edge
 ==== ========== ===================================================
+
+The edge is the cycle ``E`` at the end of which ``time_mark`` is sampled
+high, when it was sampled low at the end of cycle ``E - 1``. An edge is
+counted only when that low sample was taken in a cycle with ``rst_n`` high,
+so a mark that is high when reset ends or that rises in the first cycle with
+``rst_n`` high is ignored. The first edge counted after reset has ``E`` at
+least one cycle after the first cycle with ``rst_n`` high. An edge less than
+four cycles after the last counted edge (``E2 - E1 < 4``) is ignored as well.
+An ignored edge writes no record, does not advance the time mark number and
+is not counted as lost. Marks whose rising edges are at least five cycles
+apart, and that stay high and low for at least two cycles each, are all
+recorded.
 
 Navigation record (type 0x04)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

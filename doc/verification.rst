@@ -239,6 +239,24 @@ These items of the test plan have no top-level test yet:
 - Time marks, full rings (measurement drop, navigation wait, acquisition
   hold), ring index wrap, and AGC statistics.
 
+Checked in unit tests only
+--------------------------
+
+These checks are hard or slow to reach through the ports and are made in
+the unit tests named:
+
+- ``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` saturating at 0xFFFF, and
+  ``AGC_STATUS`` wrapping at 2^16 (``host``). A channel overrun needs more
+  lane work than 48 channels at 32.736 Msps give (``load`` measures 45.8 %
+  busy), so at the top level it can only be caused by strobing faster than
+  every 12 cycles, which also raises strobe errors.
+- An AGC window of 2^20 samples (12.6 million cycles at 12-cycle spacing)
+  and a restart in the cycle after the strobe of a window's last sample
+  (``fe``).
+- Two time-mark edges 2 and 3 cycles apart, and a mark rising in the first
+  cycle out of reset (``meas``), which depend on the cycle in which an
+  asynchronous input is sampled.
+
 Known issues
 ------------
 

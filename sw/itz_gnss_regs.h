@@ -156,6 +156,9 @@
 #define ITZ_OVERRUN_LO              0x0E4u
 #define ITZ_OVERRUN_HI              0x0E8u
 #define ITZ_SYNC_CFG                0x0F0u
+#define ITZ_OVERRUN_COUNT           0x0F4u
+#define ITZ_FE_ERROR_COUNT          0x0F8u
+#define ITZ_ERROR_COUNT_MASK        0xFFFFu
 
 /* Loop coefficient sets */
 #define ITZ_LOOP_COEF(set, k)       (0x100u + 0x20u * (set) + 4u * (k))

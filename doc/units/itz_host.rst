@@ -13,8 +13,14 @@ split into these modules:
    * - Module
      - Contents
    * - ``itz_host``
-     - APB state machine, global registers, read multiplexer, code loading,
-       configuration outputs
+     - APB state machine, address decode, access outcome, code loading port
+   * - ``itz_host_glob``
+     - global register table and read multiplexer, write pulses to the other
+       modules, code loading copies and word pointer, command pulses, sticky
+       status, configuration outputs
+   * - ``itz_host_obs``
+     - ``AGC_CFG``, ``AGC_STATUS``, ``AGC_I_HIST``, ``AGC_Q_HIST``,
+       ``OVERRUN_COUNT``, ``FE_ERROR_COUNT``
    * - ``itz_host_chan``
      - shadow RAM, field masks, pending and cancelled flags, commit staging,
        stop queue for released channels, ``CH_STATUS``, ``CH_COMMIT_AT``
@@ -81,6 +87,18 @@ cycle after the first access cycle. ``SRCH_STATUS`` bits 1 to 3 and
 ``SNAP_STATUS`` bit 1 are sticky copies of the unit events, cleared by the
 next go. Reading ``SAMPLE_LO`` captures ``smp_count[47:32]`` for
 ``SAMPLE_HI``.
+
+AGC and error counts
+^^^^^^^^^^^^^^^^^^^^
+
+``AGC_CFG`` holds ``W`` and drives ``cfg_agc_window``. A write with byte 0
+strobed and ``W`` outside 8 to 20 is refused. Every accepted write, with or
+without byte 0, pulses ``cfg_agc_restart`` in the cycle after the first
+access cycle, which is when the new ``W`` appears. The count registers read
+``agc_i_count`` and ``agc_q_count`` of ``itz_fe`` directly. ``AGC_STATUS``,
+``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` count ``irq_events`` bits 16, 7
+and 14, so each count moves in the cycle its interrupt bit is set. The
+window count wraps and the two error counts saturate at 0xFFFF.
 
 Channel shadows and commits
 ---------------------------
@@ -167,7 +185,7 @@ channel order, starting the cycle after the release.
 Interrupts
 ----------
 
-``IRQ_RAW`` bits 0 to 8 and 13 to 15 are set by ``irq_events``. Bits 9 to 11
+``IRQ_RAW`` bits 0 to 8 and 13 to 17 are set by ``irq_events``. Bits 9 to 11
 are set when a ring halts and bit 12 when a measurement record is dropped. The
 input bits 9 to 12 are ignored. An event in the cycle of a write-one-to-clear
 leaves its bit set. ``irq`` is registered and follows ``IRQ_RAW & IRQ_ENABLE``
@@ -242,10 +260,15 @@ through APB and compares every record with the injected one. The checkers
    * - every RW register with full and random strobes, readback and
        configuration outputs
      - pass, three passes over every RW register
-   * - 23 unmapped addresses (read and write), 27 read-only registers
+   * - 26 unmapped addresses (read and write), 27 read-only registers
      - pass
    * - go pulses with and without their byte strobe, sticky status, IRQ raw,
        enable, status, level, clear racing an event
+     - pass
+   * - ``AGC_CFG`` with every ``W`` from 0 to 31 and a write without byte
+       0 (readback, refusal, restart pulses), the sixteen count registers,
+       read-only refusals, ``AGC_STATUS`` wrap, source 16 and its clear
+       racing an event, overrun and strobe error counts to saturation
      - pass
    * - code loading with refusals from the stub, pointer and partial strobes
      - pass

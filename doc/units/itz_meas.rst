@@ -93,15 +93,27 @@ epoch that is already open when ``cfg_enable`` falls runs to completion.
 Time marks
 ----------
 
-``time_mark`` passes through ``itz_sync2``. Let ``E`` be the first cycle at the
-end of which ``time_mark`` is sampled high. The synchronized rise is seen in
-cycle ``E + 2``. The timestamp is the index of the last sample strobed in cycle
+``time_mark`` passes through ``itz_sync2``. Let ``E`` be a cycle at the end
+of which ``time_mark`` is sampled high after it was sampled low at the end of
+cycle ``E - 1``. The synchronized rise is seen in cycle ``E + 2``. The timestamp is the index of the last sample strobed in cycle
 ``E`` or earlier and the number of cycles ``E - s`` from that strobe's cycle
 ``s``. Because strobes are at least 12 cycles apart, at most one strobe falls
 in cycles ``E + 1`` and ``E + 2``. The unit keeps the index and age of the last
 two strobes and picks the older one when the newer strobe is less than two
 cycles old. The offset saturates at 0xFFFF. Before the first strobe after reset
 the record holds index 0 and offset 0xFFFF.
+
+The synchronizer flops hold reset values in the first two cycles with
+``rst_n`` high (``R`` and ``R + 1``). The edge detector therefore waits until
+cycle ``R + 2`` and then needs one low synchronized sample before it accepts
+a rise, which makes ``E = R + 1`` the earliest edge counted after reset. A
+mark that is high through the end of reset or rises in cycle ``R`` looks
+the same after the synchronizer and is ignored. After a counted edge a
+three-bit counter holds the detector off for four cycles, so a second edge
+with ``E2 - E1`` of 2 or 3 is ignored. An ignored edge is not queued, does
+not advance the mark number and does not set ``status[2]``. The hold-off
+gives a fixed rule for pulses that the synchronizer might or might not
+separate, and it limits the queue input to one mark every four cycles.
 
 A detected edge enters a four-entry queue one cycle later. Time-mark records
 have priority over epoch records at every record boundary, so a mark record can
@@ -158,6 +170,12 @@ and expected records from its channel-status model. The bound checker
    * - time marks at random cycles, in a strobe cycle, one and two cycles
        before a strobe, one cycle after a strobe, and before any strobe
      - pass, 241 marks
+   * - two marks 2, 3, 4, 5 and 6 cycles apart, with strobes stopped
+     - pass, the second mark recorded from 4 cycles on
+   * - mark held high through reset, mark rising in cycle ``R``, mark
+       rising in cycle ``R + 1``, each followed by the first counted mark
+       (number 0, index 0, offset 0xFFFF)
+     - pass
 
 Seeds 1 to 8 also pass (``build/meas/obj/Vtb_itz_meas +seed=N``). Six faults
 were planted one at a time in copies of the RTL under ``build/meas/mut`` and
@@ -171,6 +189,10 @@ never falls inside an open epoch, ``S_e`` stays fixed while the epoch is open,
 a record holds until it is taken, ``epoch_count`` moves only with
 ``epoch_done``, and the latch RAM is read only inside an epoch. The run passes
 (``DONE (PASS)``). It is a bounded check, not an unbounded proof.
+
+The mark before any strobe rises one cycle after reset, because a rise in
+cycle ``R`` is ignored. The close-mark and reset cases fail on the design
+without the hold-off and the reset rule (an unexpected record each).
 
 The test does not cover offset saturation after 65,535 cycles without a
 strobe, a full time-mark queue, or a reset in the middle of an epoch.
