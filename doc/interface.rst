@@ -324,6 +324,10 @@ Global registers
      - ``EPOCH_COUNT``
      - RO
      - Epochs completed.
+   * - 0x0D8
+     - ``OVERRUN_COUNT``
+     - RO
+     - [15:0] channel overruns since reset (saturates at 0xFFFF).
    * - 0x0E0
      - ``LANE_BUSY``
      - RO
@@ -336,10 +340,6 @@ Global registers
      - ``SYNC_CFG``
      - RW
      - Symbol sync settings (unit document of ``itz_sync``).
-   * - 0x0F4
-     - ``OVERRUN_COUNT``
-     - RO
-     - [15:0] channel overruns since reset (saturates at 0xFFFF).
    * - 0x0F8
      - ``FE_ERROR_COUNT``
      - RO

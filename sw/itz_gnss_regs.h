@@ -152,11 +152,11 @@
 #define ITZ_MEAS_STATUS_TICK_DROP   (1u << 1)
 #define ITZ_MEAS_STATUS_MARK_LOST   (1u << 2)
 #define ITZ_EPOCH_COUNT             0x0D4u
+#define ITZ_OVERRUN_COUNT           0x0D8u
 #define ITZ_LANE_BUSY               0x0E0u
 #define ITZ_OVERRUN_LO              0x0E4u
 #define ITZ_OVERRUN_HI              0x0E8u
 #define ITZ_SYNC_CFG                0x0F0u
-#define ITZ_OVERRUN_COUNT           0x0F4u
 #define ITZ_FE_ERROR_COUNT          0x0F8u
 #define ITZ_ERROR_COUNT_MASK        0xFFFFu
 

@@ -29,7 +29,7 @@ module itz_host_obs (
   localparam [4:0] WINDOW_RESET = `ITZ_AGC_WINDOW_RST;
 
   // Register offsets
-  localparam [11:0] A_OVERRUN_COUNT = 12'h0F4;
+  localparam [11:0] A_OVERRUN_COUNT = 12'h0D8;
   localparam [11:0] A_FE_ERROR_COUNT = 12'h0F8;
   localparam [11:0] A_AGC_CFG = 12'h240;
   localparam [11:0] A_AGC_STATUS = 12'h244;

@@ -90,7 +90,7 @@ module tb_itz_host;
   localparam bit [15:0] R_RELEASE_LO = 16'hF08, R_RELEASE_HI = 16'hF0C;
   localparam bit [15:0] R_FREE_LO = 16'hF10, R_FINE_LO = 16'hF18, R_HOST_LO = 16'hF20;
   localparam bit [15:0] R_HOST_HI = 16'hF24;
-  localparam bit [15:0] R_OVERRUN_COUNT = 16'h0F4, R_FE_ERROR_COUNT = 16'h0F8;
+  localparam bit [15:0] R_OVERRUN_COUNT = 16'h0D8, R_FE_ERROR_COUNT = 16'h0F8;
   localparam bit [15:0] R_AGC_CFG = 16'h240, R_AGC_STATUS = 16'h244;
   localparam bit [15:0] R_AGC_I_HIST0 = 16'h260, R_AGC_Q_HIST0 = 16'h280;
 
@@ -1023,7 +1023,7 @@ module tb_itz_host;
         16'h05C,
         16'h0AC,
         16'h0CC,
-        16'h0D8,
+        16'h0F4,
         16'h0EC,
         16'h0FC,
         16'h19C,
