@@ -521,8 +521,9 @@ A channel overruns when the sample ring is about to overwrite samples that
 the channel has not processed yet. The channel stops as on a stop command
 (a pending commit is cancelled), its ``OVERRUN_LO/HI`` bit and
 ``CH_STATUS[4]`` are set, ``OVERRUN_COUNT`` increments and ``IRQ_RAW[7]`` is
-set. The channel stays owned by the host. The measurement ring shows the
-stop: the channel's bit is clear in word 3 of every later epoch record, and
+set. The owner state does not change. The measurement ring shows the
+stop: the channel's bit is clear in word 3 of every later epoch record until
+the channel is started again, and
 if an epoch was open and the channel had not latched ``S_e``, its channel
 measurement record of that epoch has word 0 bit 16 (valid) clear.
 
