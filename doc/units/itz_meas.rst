@@ -95,9 +95,9 @@ Time marks
 
 ``time_mark`` passes through ``itz_sync2``. Let ``E`` be a cycle at the end
 of which ``time_mark`` is sampled high after it was sampled low at the end of
-cycle ``E - 1``. The synchronized rise is seen in cycle ``E + 2``. The timestamp is the index of the last sample strobed in cycle
-``E`` or earlier and the number of cycles ``E - s`` from that strobe's cycle
-``s``. Because strobes are at least 12 cycles apart, at most one strobe falls
+cycle ``E - 1``. The synchronized rise is seen in cycle ``E + 2``. The
+timestamp is the index of the last sample strobed in cycle ``E`` or earlier
+and the number of cycles ``E - s`` from that strobe's cycle ``s``. Because strobes are at least 12 cycles apart, at most one strobe falls
 in cycles ``E + 1`` and ``E + 2``. The unit keeps the index and age of the last
 two strobes and picks the older one when the newer strobe is less than two
 cycles old. The offset saturates at 0xFFFF. Before the first strobe after reset
