@@ -175,9 +175,13 @@ one block at a time against the running sum:
   S_Q Cq_Q``, ``sigma_j = +1`` when ``dot >= 0`` and ``-1`` otherwise, and
   ``C = C + sigma_j S(b0, j)``.
 
-The statistic of the cell (tap, ``b0``, ``k``) is ``M = (C_I >>> 6)^2 +
-(C_Q >>> 6)^2``. The signed coherent sum is used rather than the sum of
-block magnitudes for three reasons. It keeps the coherent gain of the
+The statistic of the cell (tap, ``b0``, ``k``) is ``M = C_I^2 + C_Q^2``
+(at most 60 bits). It is formed from the whole sum, because at ``NB = 1``
+adjacent rate bins can differ by less than the rounding step of a sum
+shifted right by 6 bits.
+
+The signed coherent sum is used rather than the sum of block magnitudes for
+three reasons. It keeps the coherent gain of the
 paper's equation (11), so the statistic grows as the square of the block
 count against noise that grows linearly. It yields the bit signs that the
 residual stage needs for the data wipe-off. It costs one multiply-add per
@@ -193,7 +197,7 @@ remove. The direct transform above has bins of ``1000/NB0`` Hz/s (15.625 at
 Cell choice and rate test. The cells are visited with tap outermost, then
 ``k``, then ``b0``, and the best cell is the first one with the largest
 ``M``. Its tap ``t*``, bin ``k*`` and hypothesis ``b0*`` are kept. The rate
-test passes when ``M * 2^20 >= FA_RATE_THR * W_t*`` (the threshold is
+test passes when ``M * 2^8 >= FA_RATE_THR * W_t*`` (the threshold is
 unsigned 8.8). Under noise alone and with fixed signs, ``E|C|^2 = W``, so the
 threshold is a multiple of the noise estimate. For a false-alarm probability
 ``Pfa`` over ``K = 3 (NB0 + 1) NB`` cells the chi-square threshold with two
@@ -201,7 +205,7 @@ degrees of freedom is ``ln(K / Pfa)``. Sign selection raises the noise-only
 statistic by an amount that grows with ``J``, so set the register from the
 model's noise-only runs rather than from the formula alone.
 
-Rate statistic (record word 1, [63:48]): ``sat(M * 2^28 >> bitlen(W_t*))``
+Rate statistic (record word 1, [63:48]): ``sat(M * 2^8 >> bitlen(W_t*))``
 to 16 bits, an 8.8 ratio against ``W`` rounded up to a power of two.
 
 Bit edge. The bit edge is ``b0*`` from the rate stage. The residual stage does not revisit it. An edge one dump off
@@ -218,13 +222,21 @@ When the rate test fails the candidate fails and no FFT job is issued.
 Otherwise the residual stage evaluates the bins ``k*-1``, ``k*`` and ``k*+1``
 that lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), each with
 both data sequences, on tap ``t*`` and edge ``b0*``. The jobs run in the
-order ``k`` ascending, then polarity 0 and 1.
+order ``k`` ascending, then polarity 0 and 1. At ``NB = 1`` only polarity 0
+is run (see Bit signs).
 
 Bit signs. For the bin under test, the block signs ``sigma_j`` of ``b0*`` are
 formed again exactly as in the rate stage. The data signs are ``D_0 = +1``
 and ``D_(j+1) = D_j sigma_j``. Sign selection fixes these only up to the
 inversion of every second bit (a 25 Hz ambiguity at ``NB = 20``), so
 polarity ``p`` uses ``D'_j = D_j (-1)^(p j)``.
+
+At ``NB = 1`` every bit is one dump, so polarity 1 is polarity 0 with every
+second dump inverted, and its spectrum is that of polarity 0 moved by
+``Nf/2``. The two peaks are equal in exact arithmetic, and the rounding of the
+block floating-point transform would pick one of them, often the alias 500 Hz
+away. The unit therefore runs polarity 0 alone at ``NB = 1``. A record with a
+data sign on every dump keeps its 500 Hz ambiguity either way.
 
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
@@ -340,11 +352,10 @@ Processing
 
 The engine takes the full slots in slot order. One candidate needs about
 ``3 (NB0 + 1) (T + 2 NB + 20)`` cycles for the rate stage and up to six
-residual jobs of about ``4 Nf`` cycles of streaming each, plus the FFT time.
-At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is about 150,000 cycles
-(0.35 ms), so the engine keeps up with eight slots that each collect for
-0.5 s. For ``NB``
-below 4 the block-sign update of a hypothesis must finish before its next
+residual jobs (three at ``NB = 1``) of about ``4 Nf`` cycles of streaming
+each, plus the FFT time. At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is
+about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
+each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a hypothesis must finish before its next
 block enters, so products are then issued every fourth cycle.
 
 Handover

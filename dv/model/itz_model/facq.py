@@ -122,7 +122,7 @@ def rate_stage(r, t, nb, nb0, high_dynamic):
             for b0 in range(nb):
                 used = e[b0:b0 + blocks_per_edge * nb].reshape(blocks_per_edge, nb, 2)
                 c, sigma = block_signs(used.sum(axis=1))
-                m = int((c[0] >> 6) ** 2 + (c[1] >> 6) ** 2)
+                m = int(c[0]) ** 2 + int(c[1]) ** 2
                 cells[tap, k, b0] = m
                 if best is None or m > best["m"]:
                     best = {"m": m, "tap": tap, "k": k, "b0": b0}
@@ -196,8 +196,8 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
 
     # rate stage
     best = rate_stage(r, t, nb, nb0, high_dynamic)
-    rate_pass = best["m"] * (1 << 20) >= (rate_thr & 0xFFFF) * best["noise"]
-    rate_statistic = min((best["m"] << 28) >> bitlen(best["noise"]), 0xFFFF)
+    rate_pass = best["m"] * (1 << 8) >= (rate_thr & 0xFFFF) * best["noise"]
+    rate_statistic = min((best["m"] << 8) >> bitlen(best["noise"]), 0xFFFF)
     result = {
         "shift": shift, "tap": best["tap"], "k": best["k"], "b0": best["b0"], "m": best["m"],
         "noise": best["noise"], "rate_pass": bool(rate_pass), "rate_statistic": rate_statistic,
@@ -211,8 +211,10 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
     # residual stage on the neighbouring bins
     if rate_pass:
         bins = [k for k in (best["k"] - 1, best["k"], best["k"] + 1) if 0 <= k < len(a)]
+        # At NB = 1 the second sequence is the first moved by Nf/2, so only the first is run
+        polarities = (0,) if nb == 1 else (0, 1)
         for k in bins:
-            for polarity in (0, 1):
+            for polarity in polarities:
                 result["jobs"].append(residual_job(r, best["d"], best["tap"], k, best["b0"], polarity, t, nb,
                                                   log2_nf, q[k], high_dynamic))
         chosen = result["jobs"][0]

@@ -101,11 +101,11 @@ def fine_acquisition(dumps, t, nb, nb0, log2_nf, rate_ratio, residual_ratio, hig
         result = {"tap": tap, "k": k, "b0": b0, "m": float(m), "noise": float(w),
                   "rate_pass": bool(m >= rate_ratio * w), "residual_pass": False, "jobs": []}
 
-        # residual jobs on the neighbouring bins, both polarities
+        # residual jobs on the neighbouring bins, one polarity at NB = 1 and both otherwise
         if result["rate_pass"]:
             for kk in (k - 1, k, k + 1):
                 if 0 <= kk < len(rates):
-                    for polarity in (0, 1):
+                    for polarity in ((0,) if nb == 1 else (0, 1)):
                         job = residual_job(r[index, tap], sigma[index, tap, kk, b0], rates[kk], b0, polarity,
                                            t, nb, nf)
                         job.update(k=kk, polarity=polarity)

@@ -14,6 +14,7 @@ from itz_model import facq  # noqa: E402
 SEED = 20260
 SUBSET_SEED = 4711
 SUBSET_SIZE = 6
+ALIAS_SEED = 4
 DEFAULT_TRIALS = 6
 SAMPLE_RATE = 32.736e6
 LOW_SAMPLE_RATE = 8.184e6
@@ -201,6 +202,12 @@ def main():
                 else set(range(len(candidates)))
             sample_rate = LOW_SAMPLE_RATE if name == "rate_8184" else SAMPLE_RATE
             write_case(handle, rng, name, config, candidates, sample_rate, modelled, pool)
+
+        # Draw the NB = 1 alias case from its own seed so that it does not move with the cases above
+        alias = [{"constant_data": True, "cn0": 42.0} for _ in range(2)]
+        print("writing case nb_1_alias (%d candidates)" % len(alias), flush=True)
+        write_case(handle, np.random.default_rng(ALIAS_SEED), "nb_1_alias", (500, 1, 64, 10, 16 * 256, 24 * 256, 1),
+                   alias, SAMPLE_RATE, set(range(len(alias))), pool)
         handle.write("END\n")
     print("wrote %s" % path)
 
