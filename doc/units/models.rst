@@ -285,9 +285,6 @@ Known issues
   offset 0, and weak signals lose their peak to it. The false-alarm and
   detection runs fail under the specification for this reason. Rounding the
   product (``--round-product``) removes the spike.
-- The rate statistic of the handover record is ``M * 2^28 >> bitlen(W)``,
-  which is 256 times the 8.8 ratio that the rate test uses, so it saturates
-  for any candidate that passes.
 - ``HZ_TO_NCO`` cannot hold ``2^72 / fs`` below about 16.8 Msps. The
   vectors for 8.184 Msps write the value truncated to 48 bits, so their
   propagated code phase is exact to the arithmetic but not to the signal.
@@ -318,9 +315,8 @@ trial with the same noise at every C/N0. The double-precision model gets the
 complex dumps and the bit-accurate model the same dumps scaled by 4,096 and
 rounded. A trial is detected when the candidate passes, the bit edge is
 right, the rate lies within half a rate bin and the Doppler at the window
-centre lies within half a residual bin. ``facq.py`` leaves out the rate
-step ``h``, so the run adds it from the job peaks of the bit-accurate model
-before the rate is compared. The rate is not checked at ``T = 20``, where
+centre lies within half a residual bin. The rate of both models includes the
+quarter-bin step ``h``. The rate is not checked at ``T = 20``, where
 the record cannot resolve it. An edge counts as right when
 its noise-free blocks are as coherent as those of the true edge (a record
 whose product signs never change cannot show the edge), and the Doppler is
@@ -363,9 +359,16 @@ The double-precision model first finds the C/N0 of Pd 0.5 and 0.9 by
 bisection on 100 trials. Both models then run 200 trials at five levels
 from 1 dB below the first to 1 dB above the second, a normal-CDF curve is
 fitted to the detections of each model, and the loss is the difference of
-the fitted C/N0 at each Pd. A point fails when a loss exceeds 0.5 dB, when
-the double-precision model does not reach a Pd by 70 dB-Hz, or when a fitted
-crossing lies more than 1 dB outside the levels. The printed spread is the
+the fitted C/N0 at each Pd. A point fails when a loss exceeds 0.5 dB or when
+a fitted crossing lies more than 1 dB outside the levels.
+
+When the double-precision model stays below Pd 0.9 up to 70 dB-Hz, the curves
+level off, and the run compares them below their ceilings. It locates the
+C/N0 of 90 % of the double-precision Pd at 70 dB-Hz, sweeps seven levels from
+1 dB below Pd 0.5 to 3 dB above that C/N0, and fits ``Pd = top * Phi((C/N0 -
+mu) / s)`` to each model. The losses are taken at Pd 0.5 and at 90 % of the
+lower fitted ceiling. The point also fails when the bit-accurate Pd over the
+top three levels lies more than three sigma below the double-precision Pd. The printed spread is the
 binomial spread of both estimates, which overstates the spread of a
 difference on shared R(n).
 

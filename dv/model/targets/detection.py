@@ -363,12 +363,42 @@ def probit_fit(levels, hits, trials):
     return float(fit.x[0]), float(np.exp(fit.x[1]))
 
 
+def ceiling_fit(levels, hits, trials):
+    """Maximum-likelihood fit of Pd = top * Phi((C/N0 - mu) / s) for a curve that levels off below one.
+
+    Returns (mu, s, top) or None.
+    """
+    levels = np.asarray(levels, dtype=float)
+    hits = np.asarray(hits, dtype=float)
+    if hits.sum() == 0:
+        return None
+
+    def cost(p):
+        top = 1.0 / (1.0 + np.exp(-p[2]))
+        pd = np.clip(top * norm.cdf((levels - p[0]) / np.exp(p[1])), 1e-12, 1.0 - 1e-12)
+        return -np.sum(hits * np.log(pd) + (trials - hits) * np.log1p(-pd))
+
+    top = min(max(hits.max() / trials, 0.05), 0.99)
+    fit = optimize.minimize(cost, [float(np.mean(levels)), 0.0, float(np.log(top / (1.0 - top)))],
+                            method="Nelder-Mead", options=dict(xatol=1e-4, fatol=1e-6, maxiter=4000))
+    return float(fit.x[0]), float(np.exp(fit.x[1])), float(1.0 / (1.0 + np.exp(-fit.x[2])))
+
+
+def fitted_cn0(fit, pd):
+    """C/N0 at which a fitted curve reaches pd, None when the curve stays below it."""
+    top = fit[2] if len(fit) == 3 else 1.0
+    if pd >= top:
+        return None
+    return fit[0] + norm.ppf(pd / top) * fit[1]
+
+
 def loss_spread(fit, pd, trials):
     """One-sigma spread of the loss from the binomial spread of both Pd estimates at one level.
 
     The trials of the two models share R(n), so the true spread of the difference is smaller.
     """
-    slope = norm.pdf(norm.ppf(pd)) / fit[1]
+    top = fit[2] if len(fit) == 3 else 1.0
+    slope = top * norm.pdf(norm.ppf(pd / top)) / fit[1]
     return float(np.sqrt(2.0 * pd * (1.0 - pd) / trials) / slope)
 
 
@@ -385,18 +415,26 @@ def run_fine_point(point, index, trials, seed, levels, quick):
                for pd in levels]
     ok = True
     worst = 0.0
+    ceiling = None
     for pd, anchor in zip(levels, anchors):
         if anchor is None:
-            print(f"  {point['name']}: Pd {pd} not measurable, the double-precision model stays below it up to "
-                  f"70 dB-Hz ({locate_trials} trials)")
-            ok = False
-            worst = float("inf")
+            ceiling = fine_float_pd(point, 70.0, locate_trials, seed, index, rate_thr, res_thr)
+            print(f"  {point['name']}: the double-precision model stays below Pd {pd} up to 70 dB-Hz (Pd "
+                  f"{ceiling:.2f}, {locate_trials} trials), so both curves are compared below their ceilings")
     reached = [(pd, anchor) for pd, anchor in zip(levels, anchors) if anchor is not None]
     if not reached:
-        return False, worst
+        print(f"  {point['name']}: no Pd level reached by the double-precision model")
+        return False, float("inf")
     levels = [pd for pd, _ in reached]
     anchors = [anchor for _, anchor in reached]
-    grid = [round(float(c), 2) for c in np.linspace(anchors[0] - 1.0, anchors[-1] + 1.0, 3 if quick else 5)]
+    if ceiling is None:
+        grid = [round(float(c), 2) for c in np.linspace(anchors[0] - 1.0, anchors[-1] + 1.0, 3 if quick else 5)]
+    else:
+        # extend the sweep past the C/N0 where the curve levels off
+        upper = fine_locate(point, 0.9 * ceiling, locate_trials, seed, index, rate_thr, res_thr,
+                            steps=6 if quick else 8)
+        upper = anchors[-1] + 2.0 if upper is None else max(upper, anchors[-1])
+        grid = [round(float(c), 2) for c in np.linspace(anchors[0] - 1.0, upper + 3.0, 4 if quick else 7)]
     print(f"  {point['name']}: double-precision Pd {'/'.join(str(p) for p in levels)} near "
           f"{', '.join(f'{a:.2f}' for a in anchors)} dB-Hz ({locate_trials} trials), grid {grid} dB-Hz, "
           f"{time.time() - start:.0f} s")
@@ -421,15 +459,36 @@ def run_fine_point(point, index, trials, seed, levels, quick):
               f"bit-accurate Pd {bit_hits[level].mean():.3f} ({trials} trials), {time.time() - start:.0f} s")
 
     # compare the fitted crossings
-    fit_float = probit_fit(grid, float_hits.sum(axis=1), trials)
-    fit_bit = probit_fit(grid, bit_hits.sum(axis=1), trials)
+    fit = probit_fit if ceiling is None else ceiling_fit
+    fit_float = fit(grid, float_hits.sum(axis=1), trials)
+    fit_bit = fit(grid, bit_hits.sum(axis=1), trials)
     if fit_float is None or fit_bit is None:
         print(f"  {point['name']}: loss not measurable (Pd at 0 or 1 at every level)")
         return False, float("inf")
+    if ceiling is not None:
+        # compare at Pd 0.5 and at 90 % of the lower of the two fitted ceilings
+        common = min(fit_float[2], fit_bit[2])
+        top_levels = 2 if quick else 3
+        plateau_float = float_hits[-top_levels:].mean()
+        plateau_bit = bit_hits[-top_levels:].mean()
+        spread = np.sqrt(2.0 * plateau_float * (1.0 - plateau_float) / (top_levels * trials))
+        print(f"  {point['name']}: fitted ceilings {fit_float[2]:.3f} double precision and {fit_bit[2]:.3f} "
+              f"bit-accurate, Pd over the top {top_levels} levels {plateau_float:.3f} and {plateau_bit:.3f} "
+              f"(+-{spread:.3f} one sigma)")
+        if plateau_bit < plateau_float - 3.0 * spread:
+            print(f"  {point['name']}: the bit-accurate ceiling lies more than three sigma below the "
+                  f"double-precision ceiling")
+            ok = False
+            worst = float("inf")
+        levels = [pd for pd in (0.5, round(0.9 * common, 3)) if pd < common]
     for pd in levels:
-        z = norm.ppf(pd)
-        cn0_float = fit_float[0] + z * fit_float[1]
-        cn0_bit = fit_bit[0] + z * fit_bit[1]
+        cn0_float = fitted_cn0(fit_float, pd)
+        cn0_bit = fitted_cn0(fit_bit, pd)
+        if cn0_float is None or cn0_bit is None:
+            print(f"  {point['name']}: Pd {pd:.2f} not measurable, a fitted curve stays below it")
+            worst = float("inf")
+            ok = False
+            continue
         loss = cn0_bit - cn0_float
         inside = grid[0] - 1.0 <= cn0_bit <= grid[-1] + 1.0 and grid[0] - 1.0 <= cn0_float <= grid[-1] + 1.0
         if not inside:
