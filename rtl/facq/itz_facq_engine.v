@@ -109,7 +109,10 @@ module itz_facq_engine #(
   reg [4:0] edge_count_reg;
 
   // Tests
+  reg [39:0] rhs_low_reg;
+  reg [39:0] rhs_high_reg;
   reg [63:0] rate_rhs_reg;
+  reg rate_ge_reg;
   reg [5:0] noise_bits_reg;
   reg rate_pass_reg;
 
@@ -164,6 +167,9 @@ module itz_facq_engine #(
   wire [6:0] bin_offset_full = bin_reg - bin_first_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [67:0] rate_lhs = {best_metric, 8'd0};
+  wire [67:0] rate_rhs_wide = {4'd0, rate_rhs_reg};
+  wire rate_ge = (rate_lhs[67:34] > rate_rhs_wide[67:34]) ||
+      ((rate_lhs[67:34] == rate_rhs_wide[67:34]) && (rate_lhs[33:0] >= rate_rhs_wide[33:0]));
   wire [67:0] rate_stat_full = {best_metric, 8'd0} >> noise_bits_reg;
   wire [71:0] res_lhs = {job_power_reg, 8'd0};
   wire [71:0] res_stat_full = {job_power_reg, 8'd0} >> energy_bits_reg;
@@ -324,7 +330,10 @@ module itz_facq_engine #(
       res_rhs_reg <= 56'd0;
       res_pass_reg <= 1'b0;
       energy_bits_reg <= 6'd0;
+      rhs_low_reg <= 40'd0;
+      rhs_high_reg <= 40'd0;
       rate_rhs_reg <= 64'd0;
+      rate_ge_reg <= 1'b0;
       noise_bits_reg <= 6'd0;
       rate_pass_reg <= 1'b0;
       convert_start_reg <= 1'b0;
@@ -450,7 +459,7 @@ module itz_facq_engine #(
         // Statistic of every bit-edge hypothesis
         ST_METRIC: begin
           metric_reg <= metric_reg + 5'd1;
-          if (metric_reg == nb_reg + 5'd3) begin
+          if (metric_reg == nb_reg + 5'd5) begin
             state_reg <= ST_NEXT;
           end
         end
@@ -471,10 +480,10 @@ module itz_facq_engine #(
 
         ST_RATE_TEST: begin
           bin_step_reg <= bin_step_reg + 3'd1;
-          if (bin_step_reg == 3'd2) begin
-            rate_pass_reg <= (rate_lhs >= {4'd0, rate_rhs_reg});
+          if (bin_step_reg == 3'd3) begin
+            rate_pass_reg <= rate_ge_reg;
             result_rate_stat <= (|rate_stat_full[67:16]) ? 16'hffff : rate_stat_full[15:0];
-            if (rate_lhs >= {4'd0, rate_rhs_reg} && !cancel) begin
+            if (rate_ge_reg && !cancel) begin
               residual_reg <= 1'b1;
               tap_reg <= best_tap;
               bin_reg <= (best_bin == 7'd0) ? 7'd0 : best_bin - 7'd1;
@@ -586,9 +595,17 @@ module itz_facq_engine #(
       end
 
       // Thresholds against the noise estimates
+      // Form the product in two halves, so that no stage holds a 64-bit carry chain
       if (state_reg == ST_RATE_TEST && bin_step_reg == 3'd0) begin
-        rate_rhs_reg   <= rate_thr_reg * best_noise;
+        rhs_low_reg <= rate_thr_reg * best_noise[23:0];
+        rhs_high_reg <= rate_thr_reg * best_noise[47:24];
         noise_bits_reg <= bit_length48(best_noise);
+      end
+      if (state_reg == ST_RATE_TEST && bin_step_reg == 3'd1) begin
+        rate_rhs_reg <= {rhs_high_reg + {24'd0, rhs_low_reg[39:24]}, rhs_low_reg[23:0]};
+      end
+      if (state_reg == ST_RATE_TEST && bin_step_reg == 3'd2) begin
+        rate_ge_reg <= rate_ge;
       end
       if (state_reg == ST_RES_TEST && bin_step_reg == 3'd0) begin
         res_rhs_reg <= res_thr_reg * job_energy_reg;

@@ -41,6 +41,7 @@ module itz_facq_rate #(
   localparam integer S_W = 24;
   localparam integer C_W = 30;
   localparam integer M_W = 60;
+  localparam integer H_W = 30;
   localparam integer PIPE = 10;
   localparam signed [D_W-1:0] D_MAX = 18'sd131071;
   localparam signed [D_W-1:0] D_MIN = -18'sd131071;
@@ -130,12 +131,25 @@ module itz_facq_rate #(
   reg data_sign_reg;
 
   // Metric and best cell
-  reg mt_valid_reg[0:2];
-  reg [4:0] mt_edge_reg[0:2];
+  reg mt_valid_reg[0:4];
+  reg [4:0] mt_edge_reg[0:4];
   reg signed [C_W-1:0] mt_c_i_reg;
   reg signed [C_W-1:0] mt_c_q_reg;
-  reg [2*C_W-2:0] mt_square_i_reg;
-  reg [2*C_W-2:0] mt_square_q_reg;
+  reg [H_W-2:0] mt_high_i_reg;
+  reg [H_W-2:0] mt_high_q_reg;
+  reg signed [H_W-1:0] mt_cross_i_reg;
+  reg signed [H_W-1:0] mt_cross_q_reg;
+  reg [H_W-1:0] mt_low_i_reg;
+  reg [H_W-1:0] mt_low_q_reg;
+  reg [H_W-2:0] mt_high2_i_reg;
+  reg [H_W-2:0] mt_high2_q_reg;
+  reg signed [15:0] mt_cross_top_i_reg;
+  reg signed [15:0] mt_cross_top_q_reg;
+  reg [H_W:0] mt_lower_i_reg;
+  reg [H_W:0] mt_lower_q_reg;
+  reg [H_W-2:0] mt_upper_i_reg;
+  reg [H_W-2:0] mt_upper_q_reg;
+  reg [H_W:0] mt_lower_sum_reg;
   reg [M_W-1:0] mt_metric_reg;
   reg have_best_reg;
 
@@ -163,6 +177,9 @@ module itz_facq_rate #(
   wire signed [C_W-1:0] s4_q_wide = {{(C_W - S_W) {st_s4_q_reg[S_W-1]}}, st_s4_q_reg};
   wire signed [C_W-1:0] metric_c_i = coherent_i_reg[metric_edge];
   wire signed [C_W-1:0] metric_c_q = coherent_q_reg[metric_edge];
+  wire metric_greater = (mt_metric_reg[M_W-1:H_W] > best_metric[M_W-1:H_W]) ||
+      ((mt_metric_reg[M_W-1:H_W] == best_metric[M_W-1:H_W]) &&
+       (mt_metric_reg[H_W-1:0] > best_metric[H_W-1:0]));
   wire signed [21:0] dp_round_i = {dp_p_i_reg[32], dp_p_i_reg[32:12]} + {21'd0, dp_p_i_reg[11]};
   wire signed [21:0] dp_round_q = {dp_p_q_reg[32], dp_p_q_reg[32:12]} + {21'd0, dp_p_q_reg[11]};
   wire signed [34:0] st_sum_i = st_dc_i_reg + st_ds_q_reg + 35'sd16384;
@@ -292,14 +309,35 @@ module itz_facq_rate #(
     end
   endfunction
 
-  // A square never sets the sign bit of the product
+  // Square of the signed upper half, which never exceeds 2^28
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [2*C_W-2:0] square_c;
-    input signed [C_W-1:0] value;
-    reg signed [2*C_W-1:0] product;
+  function automatic [H_W-2:0] square_high;
+    input signed [H_W/2-1:0] value;
+    reg signed [H_W-1:0] product;
     begin
-      product  = value * value;
-      square_c = product[2*C_W-2:0];
+      product = value * value;
+      square_high = product[H_W-2:0];
+    end
+  endfunction
+
+  // Product of the signed upper half and the unsigned lower half
+  function automatic signed [H_W-1:0] cross_product;
+    input signed [C_W-1:0] value;
+    reg signed [H_W:0] product;
+    begin
+      product = $signed(value[C_W-1:H_W/2]) * $signed({1'b0, value[H_W/2-1:0]});
+      cross_product = product[H_W-1:0];
+    end
+  endfunction
+
+  function automatic [H_W-2:0] upper_half;
+    input [H_W-2:0] high;
+    input signed [15:0] cross_top;
+    input carry;
+    reg [H_W-1:0] sum;
+    begin
+      sum = {1'b0, high} + {{(H_W - 16) {cross_top[15]}}, cross_top} + {{(H_W - 1) {1'b0}}, carry};
+      upper_half = sum[H_W-2:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -362,14 +400,27 @@ module itz_facq_rate #(
       data_bits <= 512'd0;
       block_index_reg <= 9'd0;
       data_sign_reg <= 1'b0;
-      for (i = 0; i < 3; i = i + 1) begin
+      for (i = 0; i < 5; i = i + 1) begin
         mt_valid_reg[i] <= 1'b0;
         mt_edge_reg[i]  <= 5'd0;
       end
       mt_c_i_reg <= {C_W{1'b0}};
       mt_c_q_reg <= {C_W{1'b0}};
-      mt_square_i_reg <= {(2 * C_W - 1) {1'b0}};
-      mt_square_q_reg <= {(2 * C_W - 1) {1'b0}};
+      mt_high_i_reg <= {(H_W - 1) {1'b0}};
+      mt_high_q_reg <= {(H_W - 1) {1'b0}};
+      mt_cross_i_reg <= {H_W{1'b0}};
+      mt_cross_q_reg <= {H_W{1'b0}};
+      mt_low_i_reg <= {H_W{1'b0}};
+      mt_low_q_reg <= {H_W{1'b0}};
+      mt_high2_i_reg <= {(H_W - 1) {1'b0}};
+      mt_high2_q_reg <= {(H_W - 1) {1'b0}};
+      mt_cross_top_i_reg <= 16'sd0;
+      mt_cross_top_q_reg <= 16'sd0;
+      mt_lower_i_reg <= {(H_W + 1) {1'b0}};
+      mt_lower_q_reg <= {(H_W + 1) {1'b0}};
+      mt_upper_i_reg <= {(H_W - 1) {1'b0}};
+      mt_upper_q_reg <= {(H_W - 1) {1'b0}};
+      mt_lower_sum_reg <= {(H_W + 1) {1'b0}};
       mt_metric_reg <= {M_W{1'b0}};
       have_best_reg <= 1'b0;
       best_metric <= {M_W{1'b0}};
@@ -486,26 +537,52 @@ module itz_facq_rate #(
       end
 
       // Statistic of each hypothesis
+      // Every wide add is cut into 30-bit halves over two stages, because the adders of the
+      // synthesis flow ripple and a 60-bit carry chain does not fit in one cycle.
+      for (i = 1; i < 5; i = i + 1) begin
+        mt_valid_reg[i] <= mt_valid_reg[i-1];
+        mt_edge_reg[i]  <= mt_edge_reg[i-1];
+      end
       mt_valid_reg[0] <= metric_valid;
-      mt_edge_reg[0]  <= metric_edge;
-      mt_c_i_reg      <= metric_c_i;
-      mt_c_q_reg      <= metric_c_q;
-      mt_valid_reg[1] <= mt_valid_reg[0];
-      mt_edge_reg[1]  <= mt_edge_reg[0];
-      mt_square_i_reg <= square_c(mt_c_i_reg);
-      mt_square_q_reg <= square_c(mt_c_q_reg);
-      mt_valid_reg[2] <= mt_valid_reg[1];
-      mt_edge_reg[2]  <= mt_edge_reg[1];
-      mt_metric_reg   <= {1'b0, mt_square_i_reg} + {1'b0, mt_square_q_reg};
+      mt_edge_reg[0] <= metric_edge;
+      mt_c_i_reg <= metric_c_i;
+      mt_c_q_reg <= metric_c_q;
+
+      // Square each sum as halves h and l: h^2 2^30 + h l 2^16 + l^2
+      mt_high_i_reg <= square_high(mt_c_i_reg[C_W-1:H_W/2]);
+      mt_high_q_reg <= square_high(mt_c_q_reg[C_W-1:H_W/2]);
+      mt_cross_i_reg <= cross_product(mt_c_i_reg);
+      mt_cross_q_reg <= cross_product(mt_c_q_reg);
+      mt_low_i_reg <= mt_c_i_reg[H_W/2-1:0] * mt_c_i_reg[H_W/2-1:0];
+      mt_low_q_reg <= mt_c_q_reg[H_W/2-1:0] * mt_c_q_reg[H_W/2-1:0];
+
+      // Add the lower 30 bits of each square
+      mt_lower_i_reg <= {1'b0, mt_low_i_reg} + {1'b0, mt_cross_i_reg[13:0], 16'd0};
+      mt_lower_q_reg <= {1'b0, mt_low_q_reg} + {1'b0, mt_cross_q_reg[13:0], 16'd0};
+      mt_high2_i_reg <= mt_high_i_reg;
+      mt_high2_q_reg <= mt_high_q_reg;
+      mt_cross_top_i_reg <= mt_cross_i_reg[H_W-1:14];
+      mt_cross_top_q_reg <= mt_cross_q_reg[H_W-1:14];
+
+      // Upper halves of the squares and the lower half of their sum
+      mt_upper_i_reg <= upper_half(mt_high2_i_reg, mt_cross_top_i_reg, mt_lower_i_reg[H_W]);
+      mt_upper_q_reg <= upper_half(mt_high2_q_reg, mt_cross_top_q_reg, mt_lower_q_reg[H_W]);
+      mt_lower_sum_reg <= {1'b0, mt_lower_i_reg[H_W-1:0]} + {1'b0, mt_lower_q_reg[H_W-1:0]};
+
+      // Upper half of the sum
+      mt_metric_reg <= {
+        {1'b0, mt_upper_i_reg} + {1'b0, mt_upper_q_reg} + {{(H_W - 1) {1'b0}}, mt_lower_sum_reg[H_W]},
+        mt_lower_sum_reg[H_W-1:0]
+      };
       if (idle) begin
         have_best_reg <= 1'b0;
         best_metric   <= {M_W{1'b0}};
-      end else if (mt_valid_reg[2] && (!have_best_reg || (mt_metric_reg > best_metric))) begin
+      end else if (mt_valid_reg[4] && (!have_best_reg || metric_greater)) begin
         have_best_reg <= 1'b1;
         best_metric <= mt_metric_reg;
         best_tap <= tap;
         best_bin <= bin;
-        best_edge <= mt_edge_reg[2];
+        best_edge <= mt_edge_reg[4];
         best_rate <= bin_rate;
       end
     end
