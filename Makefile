@@ -23,14 +23,14 @@ ci:
 
 # Model-side targets: detection statistics and false-alarm rate
 # Detection points that miss the 0.5 dB limit, listed in doc/known_issues.rst
-KNOWN_DETECTION := fine_T500_NB1_hd,fine_T500_NB1_terr,fine_T100_NB1_hd,fine_T20_NB20_hd,fine_T20_NB20_terr
+KNOWN_DETECTION :=
 
 models:
-	$(PYTHON) dv/model/targets/detection.py --quick --known $(KNOWN_DETECTION)
+	$(PYTHON) dv/model/targets/detection.py --quick --known "$(KNOWN_DETECTION)"
 	$(PYTHON) dv/model/targets/false_alarm.py --quick
 
 models-full:
-	$(PYTHON) dv/model/targets/detection.py --known $(KNOWN_DETECTION)
+	$(PYTHON) dv/model/targets/detection.py --known "$(KNOWN_DETECTION)"
 	$(PYTHON) dv/model/targets/false_alarm.py
 
 # Lint both builds with Verilator and slang

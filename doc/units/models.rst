@@ -389,94 +389,90 @@ requirement is 0.5 dB.
    * - Point
      - Pd 0.5, double precision
      - Loss at Pd 0.5
-     - Loss at Pd 0.9
+     - Loss at Pd 0.9, or below the ceiling
      - Result
    * - ``fine_T20_NB1_hd``
      - 35.02 dB-Hz
-     - +0.02 dB
-     - +0.09 dB
+     - -0.02 dB
+     - +0.06 dB
      - passes
    * - ``fine_T20_NB1_terr``
      - 35.21 dB-Hz
-     - +0.06 dB
+     - +0.05 dB
      - +0.07 dB
      - passes
    * - ``fine_T20_NB20_hd``
-     - 35.90 dB-Hz
-     - +0.08 dB
-     - not measurable
-     - fails
+     - 35.95 dB-Hz
+     - -0.03 dB
+     - +0.05 dB (at Pd 0.63)
+     - passes
    * - ``fine_T20_NB20_terr``
-     - 35.15 dB-Hz
-     - -0.01 dB
-     - not measurable
-     - fails
+     - 35.13 dB-Hz
+     - +0.01 dB
+     - +0.03 dB (at Pd 0.64)
+     - passes
    * - ``fine_T100_NB1_hd``
      - 36.28 dB-Hz
-     - +0.32 dB
-     - +1.17 dB
-     - fails
+     - +0.05 dB
+     - +0.29 dB
+     - passes
    * - ``fine_T100_NB1_terr``
      - 34.39 dB-Hz
-     - +0.03 dB
-     - +0.01 dB
+     - +0.02 dB
+     - -0.02 dB
      - passes
    * - ``fine_T100_NB20_hd``
      - 29.69 dB-Hz
-     - -0.06 dB
-     - +0.13 dB
+     - -0.03 dB
+     - +0.09 dB
      - passes
    * - ``fine_T100_NB20_terr``
      - 28.50 dB-Hz
-     - +0.04 dB
-     - -0.06 dB
+     - +0.00 dB
+     - +0.00 dB
      - passes
    * - ``fine_T500_NB1_hd``
      - 37.20 dB-Hz
-     - +1.60 dB
-     - not measurable (bit-accurate Pd 0.63 at 40.18 dB-Hz)
-     - fails
+     - -0.04 dB
+     - -0.02 dB
+     - passes
    * - ``fine_T500_NB1_terr``
      - 35.74 dB-Hz
-     - +1.28 dB
-     - not measurable (bit-accurate crossing about 41.5 dB-Hz)
-     - fails
+     - +0.03 dB
+     - +0.07 dB
+     - passes
    * - ``fine_T500_NB20_hd``
      - 26.45 dB-Hz
-     - +0.01 dB
+     - -0.01 dB
      - +0.01 dB
      - passes
    * - ``fine_T500_NB20_terr``
      - 25.54 dB-Hz
-     - +0.03 dB
-     - +0.03 dB
+     - +0.02 dB
+     - +0.02 dB
      - passes
 
-The binomial spread of a loss is 0.2 to 0.3 dB (one sigma) at most points
-and 0.7 to 0.9 dB at ``fine_T100_NB20_hd``, whose Pd curve is shallow, so
-200 trials resolve the 0.5 dB limit only roughly. ``detection.py --quick``
-took 1 min 13 s at a load average of about 8. It fails at
-``fine_T500_NB1_terr`` (0.94 dB), and its other fine points lie within
-0.22 dB.
+The binomial spread of a loss is 0.2 to 0.4 dB (one sigma) at most points
+and 0.7 to 1.0 dB at ``fine_T100_NB20_hd`` and ``fine_T20_NB20``, whose Pd
+curves are shallow, so 200 trials resolve the 0.5 dB limit only roughly. In
+``detection.py --quick`` every fine point run lies within 0.13 dB.
 
-Known issues of the fine stage:
+Notes on the fine stage:
 
 - At ``NB = 1`` the polarity-1 job is the polarity-0 spectrum moved by
-  ``Nf / 2``, so the two peaks are equal in exact arithmetic. The rounding
-  of the block floating-point transform decides between them, and the
-  bit-accurate model often takes the 500 Hz alias. In 40 trials of
-  ``fine_T500_NB1_hd`` at 37.27 dB-Hz the models decided 13 trials
-  differently, and 9 of these were the alias. This is the loss at ``fine_T500_NB1_hd``,
-  ``fine_T500_NB1_terr`` and part of ``fine_T100_NB1_hd``. With the
-  polarity-1 peak forced to zero at ``NB = 1`` in a copy of the model, the
-  losses drop to +0.03 and +0.07 dB at ``fine_T500_NB1_terr`` and to +0.26
-  and +0.88 dB at ``fine_T100_NB1_hd``. The rest of the loss at
-  ``fine_T100_NB1_hd`` is not explained.
+  ``Nf / 2``. Both models run polarity 0 alone there, because the rounding
+  of the block floating-point transform used to decide between the two equal
+  peaks and often took the 500 Hz alias (9 of 40 trials of
+  ``fine_T500_NB1_hd`` at 37.27 dB-Hz). The ``nb_1_alias`` case of the
+  ``facq`` unit test holds two such trials.
+- At ``T = 100`` and ``NB = 1`` adjacent rate bins can differ by less than
+  the step of a coherent sum shifted right by 6 bits, so a statistic formed
+  from the shifted sum picked its rate bin from rounding (+0.88 dB at Pd 0.9
+  at ``fine_T100_NB1_hd``). The statistic is now formed from the whole sum.
 - At ``T = 20`` and ``NB = 20`` there is one block, and data whose product
   signs do not change hide the edge. A wrong edge puts a data transition
-  inside the residual window, so the Doppler is wrong as well. The
-  double-precision model stays at a Pd of about 0.7 up to 70 dB-Hz (0.71 in
-  the high-dynamic build and 0.68 in the terrestrial build, 200 trials), so
-  Pd 0.9 cannot be measured at these points.
+  inside the residual window, so the Doppler is wrong as well. Both models
+  level off at a Pd of about 0.7, so the run compares them below their
+  ceilings (see above).
 - At ``NB = 1`` with a data sign on every dump, the Doppler has an
   ambiguity of 500 Hz in both models. The runs use constant data there.
