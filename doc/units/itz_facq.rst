@@ -530,6 +530,10 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
      - 8.184 Msps (``HZ_TO_NCO`` above 2^48), 35 dB-Hz, two candidates
      - fine start values against the Dispatch formulas, records and
        handovers against the model
+   * - ``nb_1_alias``
+     - NB = 1, 42 dB-Hz, constant data, two candidates drawn from a seed of
+       their own, where running both polarities picks the 500 Hz alias
+     - as the target, and records and handovers against the model
 
 Every compared candidate passes in these runs, so no fail record is compared
 with the model. Late and aborted records and the rate-stage cells other than
