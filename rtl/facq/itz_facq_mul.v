@@ -18,11 +18,19 @@ module itz_facq_mul (
   localparam [1:0] FIN_IDLE = 2'd0;
   localparam [1:0] FIN_LOW = 2'd1;
   localparam [1:0] FIN_HIGH = 2'd2;
+  localparam [1:0] PREP_IDLE = 2'd0;
+  localparam [1:0] PREP_LOW = 2'd1;
+  localparam [1:0] PREP_HIGH = 2'd2;
 
   reg busy_reg;
   reg upper_reg;
   reg negate_reg;
   reg [1:0] finish_reg;
+  reg [1:0] prepare_reg;
+  reg [64:0] a_reg;
+  reg [64:0] b_reg;
+  reg carry_a_reg;
+  reg carry_b_reg;
   reg [WIDTH-1:0] multiplicand_reg;
   reg [WIDTH:0] high_reg;
   reg [WIDTH-1:0] low_reg;
@@ -30,8 +38,12 @@ module itz_facq_mul (
   reg carry_reg;
   reg [COUNT_W-1:0] count_reg;
 
-  wire [WIDTH-1:0] a_magnitude = a[64] ? (~a[WIDTH-1:0] + 1'b1) : a[WIDTH-1:0];
-  wire [WIDTH-1:0] b_magnitude = b[64] ? (~b[WIDTH-1:0] + 1'b1) : b[WIDTH-1:0];
+  wire [HALF:0] a_low = a_reg[64] ? ({1'b0, ~a_reg[HALF-1:0]} + 1'b1) : {1'b0, a_reg[HALF-1:0]};
+  wire [HALF:0] b_low = b_reg[64] ? ({1'b0, ~b_reg[HALF-1:0]} + 1'b1) : {1'b0, b_reg[HALF-1:0]};
+  wire [HALF-1:0] a_high = a_reg[64] ? (~a_reg[WIDTH-1:HALF] + {{(HALF - 1) {1'b0}}, carry_a_reg}) :
+      a_reg[WIDTH-1:HALF];
+  wire [HALF-1:0] b_high = b_reg[64] ? (~b_reg[WIDTH-1:HALF] + {{(HALF - 1) {1'b0}}, carry_b_reg}) :
+      b_reg[WIDTH-1:HALF];
   wire [WIDTH-1:0] addend = low_reg[0] ? multiplicand_reg : {WIDTH{1'b0}};
   wire [HALF:0] low_sum = {1'b0, high_reg[HALF-1:0]} + {1'b0, addend[HALF-1:0]};
   wire [WIDTH-HALF:0] high_part = high_reg[WIDTH:HALF] + {1'b0, addend[WIDTH-1:HALF]} +
@@ -41,9 +53,9 @@ module itz_facq_mul (
   wire [WIDTH+1:0] negated_low = {1'b0, ~magnitude[WIDTH:0]} + 1'b1;
   wire [WIDTH:0] negated_high = ~{2'b00, magnitude[2*WIDTH-1:WIDTH+1]} + {{WIDTH{1'b0}}, carry_reg};
 
-  assign busy = busy_reg || (finish_reg != FIN_IDLE);
+  assign busy = busy_reg || (finish_reg != FIN_IDLE) || (prepare_reg != PREP_IDLE);
 
-  // Shift and add one multiplier bit every two cycles
+  // Take the operand magnitudes in two halves, then shift and add one multiplier bit every two cycles
   // The accumulator add is split in two 32-bit halves, and the final negate in two halves, so
   // that no cycle holds an add wider than 33 bits.
   always @(posedge clk) begin
@@ -51,6 +63,11 @@ module itz_facq_mul (
       busy_reg <= 1'b0;
       upper_reg <= 1'b0;
       finish_reg <= FIN_IDLE;
+      prepare_reg <= PREP_IDLE;
+      a_reg <= 65'd0;
+      b_reg <= 65'd0;
+      carry_a_reg <= 1'b0;
+      carry_b_reg <= 1'b0;
       done <= 1'b0;
       negate_reg <= 1'b0;
       multiplicand_reg <= {WIDTH{1'b0}};
@@ -63,12 +80,23 @@ module itz_facq_mul (
     end else begin
       done <= 1'b0;
       if (start && !busy) begin
+        a_reg <= a;
+        b_reg <= b;
+        negate_reg <= a[64] ^ b[64];
+        prepare_reg <= PREP_LOW;
+      end else if (prepare_reg == PREP_LOW) begin
+        multiplicand_reg[HALF-1:0] <= a_low[HALF-1:0];
+        low_reg[HALF-1:0] <= b_low[HALF-1:0];
+        carry_a_reg <= a_low[HALF];
+        carry_b_reg <= b_low[HALF];
+        prepare_reg <= PREP_HIGH;
+      end else if (prepare_reg == PREP_HIGH) begin
+        multiplicand_reg[WIDTH-1:HALF] <= a_high;
+        low_reg[WIDTH-1:HALF] <= b_high;
+        prepare_reg <= PREP_IDLE;
         busy_reg <= 1'b1;
         upper_reg <= 1'b0;
-        negate_reg <= a[64] ^ b[64];
-        multiplicand_reg <= a_magnitude;
         high_reg <= {(WIDTH + 1) {1'b0}};
-        low_reg <= b_magnitude;
         count_reg <= {COUNT_W{1'b0}};
       end else if (busy_reg && !upper_reg) begin
         sum_low_reg <= low_sum[HALF-1:0];
