@@ -225,11 +225,17 @@ whole path.
 Tracking and fine-acquisition units
 -----------------------------------
 
-The remaining units were synthesized the same way. The figures for
-``itz_facq`` are for its final RTL, after its multipliers, the residual
-stage, the requantizer and the slot read addresses were pipelined. Its margin
-is thin and runs from the ``smp_count`` input through a 48-bit compare to the
-slot intake register, so it may not survive placement.
+The remaining units were synthesized the same way. The flow maps adders as
+ripple carry chains of about 42 ps a bit at the slow corner, so a 48-bit add
+or the final add of a 24 x 24 product fills most of a cycle. In ``itz_facq``
+the rate threshold product, the 60-bit cell statistic, its compares and the
+operand negation of the sequential multiplier are therefore split into halves
+over two stages, and no carry chain of the processing engine is longer than
+40 bits. The worst path of the unit runs from the ``smp_count`` input through
+a 48-bit compare to the slot intake registers. Its slack moved between -58
+and +251 ps in three runs whose intake logic was the same, so it needs a
+stage of its own before layout. The worst path of the processing engine
+keeps 461 ps (``time_rate_reg`` of the result conversion).
 
 .. list-table::
    :header-rows: 1
@@ -255,7 +261,7 @@ slot intake register, so it may not survive placement.
      - 1,090
      - -49
    * - ``itz_facq``
-     - not recorded
-     - 8
-     - 860
+     - 46,850
+     - 251
+     - 958
      - -40
