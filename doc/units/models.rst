@@ -242,7 +242,7 @@ about 0.1 dB (one sigma) at 200 trials.
      - ``detection.py --quick --leave-out-fine``
    * - Fine trials
      - 95% of 200
-     - 191 (95.5%), 200 passed both tests
+     - 192 (96.0%), 200 passed both tests
      - ``fine_trials.py``
    * - Fine trials, code error within 0.25 chip
      - none (not in the requirement)
