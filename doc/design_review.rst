@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
-could show. A second reading of the plan added cases R1 to R5. Each row gives
+could show. A second reading of the plan added cases R1 to R5, and a review
+of the landed RTL and of its known issues added cases C1 to C12. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -123,7 +124,7 @@ open, and stands in the known issues of the README.
      - major
      - The residual FFT runs with both data sequences and keeps the larger
        peak.
-     - ``facq`` unit test with ``+trials=200`` (random data needs the second sequence in about half the trials). No directed case isolates it.
+     - ``facq`` unit test with ``+trials=200`` (random data needs the second sequence in about half the trials). No directed case isolates it. At N_B = 1 the second sequence is not run (C8).
    * - R3
      - A stop or overrun left a host commit pending for ever, so the
        channel's registers refused every write.
@@ -145,3 +146,63 @@ open, and stands in the known issues of the README.
      - Each ring has its own four-entry replay buffer, and every B response
        releases its shared AXI slot.
      - ``host`` unit test (error in the middle of outstanding records, restart) and ``top:dma_err``
+   * - C1
+     - A stop from a channel's previous use that arrived after the channel was claimed again aborted the new fine candidate.
+     - major
+     - A fine slot takes stops and dumps of its channel only after the tracking unit's active bit for that channel has gone low and high again since the slot opened. A channel is started again only after its previous use has stopped.
+     - ``facq`` unit test (``stale_stop``, and ``revoke_at_grant`` for a release between claim and fine start). ``stale_stop`` fails on the old design (the second candidate is aborted).
+   * - C2
+     - A failed fine candidate waited for the loop engine's stop before it returned its channel, so it would hang if that stop never came.
+     - major
+     - The channel is returned right after the candidate's record, checked by the owner tag.
+     - ``facq`` unit test (``fail_loop_busy``), which fails on the old design (channel not returned within 5,000 cycles).
+   * - C3
+     - The handover switch boundary was predicted as the dump sample plus one integration, which can be one sample off.
+     - major
+     - Each dump carries the 64-bit code fraction, and the loop engine picks the switch sample exactly from it without a divide.
+     - ``loop`` unit test (``switch``, on a block edge and one sample after one), which fails on the old design (wrong carrier frequency at the switch).
+   * - C4
+     - All five taps used the prompt's secondary-code chip, so taps within two chips of a period edge correlated with the wrong chip.
+     - major
+     - Each tap uses the secondary chip of the code period its own chip lies in.
+     - ``trk`` unit test (``secedge``, C/A and 4,092-chip BOC codes with a 25-chip secondary code, widest spacing), which fails on the old design (24 tap mismatches).
+   * - C5
+     - RAMs were read at never-written addresses (coarse accumulator and staging table, code RAM, loop commit and handover words, symbol-sync state and mask), and silicon powers up with random contents.
+     - major
+     - Empty code slots and unwritten secondary rows read as zero, loop request words are taken only under their pending flag, symbol-sync reads are gated by reset flags. The coarse accumulator and staging reads are shown harmless in the ``itz_cacq`` document.
+     - ``code`` unit test (reads before the first load) and ``loop`` unit test (``guard``), both failing on the old design. Open: a read-before-write checker in every top-level test, see below.
+   * - C6
+     - The lanes carried 115 bits of NCO state per dump that no unit used, under lint waivers.
+     - minor
+     - The fields are replaced by the 64-bit code fraction that C3 uses, and the waivers are removed.
+     - ``make lint`` (the old design with the waivers removed fails with five UNUSEDSIGNAL warnings) and the ``trk`` unit test, which compares the fraction of every dump.
+   * - C7
+     - Symbol sync never rechecked a declared bit edge or secondary-code lock.
+     - major
+     - Counting continues after sync. A loss is declared by the rule in the ``itz_sync`` document, reported in ``CH_STATUS`` bits 11 to 13 and interrupt source 17, and the channel resynchronizes.
+     - ``sync`` unit test (bit edge moved while tracking, secondary code slipped by seven chips), which fails on the old design (no symbols on the new edge).
+   * - C8
+     - Fine detection at N_B = 1 lost 1.3 to 1.6 dB at T = 500 ms, because block floating-point rounding chose between two equal peaks of the second data sequence.
+     - major
+     - At N_B = 1 only the first data sequence is evaluated, in the model and the RTL, and the rate statistic is formed from the whole coherent sum.
+     - ``facq`` unit test (``nb_1_alias``), which fails on the old design (both candidates 500 Hz off), and the fine points of ``dv/model/targets/detection.py``.
+   * - C9
+     - Four files were well past 600 lines of logic.
+     - minor
+     - ``itz_facq.v``, ``itz_facq_engine.v``, ``itz_loop_engine.v`` and ``itz_host.v`` are split along their natural boundaries.
+     - No behaviour change. The unit suites of ``facq``, ``loop`` and ``host`` pass unchanged.
+   * - C10
+     - The rate-of-rate term of the high-dynamic carrier NCO had no effect, because each update set the rate from the third integrator again.
+     - major
+     - A fourth integrator estimates the jerk, and the jerk is carried forward into the rate.
+     - ``loop`` unit test (``jerk``, 500 Hz/s and 100 Hz/s^2, the high-dynamic rms phase error must be below half the terrestrial one), which fails on the old design (5.73 degrees in both builds).
+   * - C11
+     - Fine acquisition placed the start code phase correctly only for 2.048 Msps C/A candidates, because the candidate record carried neither the resampled rate nor the code length.
+     - major
+     - The candidate record carries the code increment, code length, BOC flag, sideband mode and offset. A candidate that cannot be handed over is retired with status 5 in its one record.
+     - ``facq`` unit test (``ca_4096``, ``boc_4096``, ``not_handed_over``) and ``cacq`` unit test, each failing on the old design. Open: 4,092-chip codes are retired with status 5 until the fine stages take 4 ms dumps.
+   * - C12
+     - A BOC(1,1) channel handed over with the largest code error of its coarse cell could lock on a side peak.
+     - major
+     - Narrow early-late discriminator with bump-jumping on the very-early and very-late taps, specified in the ``itz_loop`` document.
+     - ``loop`` unit test (``boc``, starts at plus and minus 0.125 and 0.5625 chip and through a fine handover), which fails on the old design (stays on the side peak).
