@@ -1,0 +1,196 @@
+"""Bit-accurate tracking lane in fine mode"""
+
+import math
+
+import numpy as np
+
+from . import facq
+
+M32 = (1 << 32) - 1
+M64 = (1 << 64) - 1
+M96 = (1 << 96) - 1
+
+# Fine start of the loop engine: 1 chip early-late, 2 chips very-early-very-late
+FINE_SPACING = 64 | 128 << 8
+AIDING = 713968589
+
+
+def _table(scale):
+    values = []
+    for p in range(64):
+        angle = 2.0 * math.pi * (p + 0.5) / 64
+        values.append((int(math.copysign(math.floor(abs(scale * math.cos(angle)) + 0.5), math.cos(angle))),
+                       int(math.copysign(math.floor(abs(scale * math.sin(angle)) + 0.5), math.sin(angle)))))
+    return np.array([c for c, _ in values], dtype=np.int64), np.array([s for _, s in values], dtype=np.int64)
+
+
+COS_T, SIN_T = _table(15)
+
+
+def sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def mul(a, b, shift=0):
+    """Loop-engine product: a as 48-bit and b as 32-bit signed, floor shift, low 64 bits."""
+    return sext((sext(a, 48) * sext(b, 32)) >> shift, 64)
+
+
+def fine_code_freq(carr_freq, nom_code_freq):
+    """Carrier-aided code rate that the loop engine adds to a fine start."""
+    return (nom_code_freq + mul(sext(carr_freq, 64) >> 24, AIDING, 16)) & M64
+
+
+class Code:
+    def __init__(self, chips, boc=False, sec_len=0, sec_mask=0):
+        self.chips = np.asarray(chips, dtype=np.int64) & 1
+        self.length = len(self.chips)
+        self.boc = int(bool(boc))
+        self.sec_len = sec_len if sec_len > 1 else 0
+        self.sec_mask = sec_mask
+
+
+def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code_freq, spacing=FINE_SPACING,
+              carr_phase=0, sec=0, int_len=1):
+    """Open-loop channel from sample `start`: every dump of the next `count` samples.
+
+    `samples` is the front-end output (n, 2) counted from enable. The NCOs carry no rate or jerk,
+    which is the state of a fine-mode channel. Returns a list of dumps, each with the boundary sample
+    and the five taps as [I, Q] pairs.
+    """
+    n = np.arange(count + 1, dtype=object)
+    freq = carr_freq & M64
+    carr_low = ((carr_phase & M32) << 32) & M64
+    carr = [(carr_low + int(k) * freq) & M64 for k in n[:-1]]
+    index = np.array([c >> 58 for c in carr], dtype=np.int64)
+
+    # code NCO, 64-bit fraction with carries into the chip count
+    phase0 = (code_frac & M32) << 32
+    total = [phase0 + int(k) * code_freq for k in n]
+    carries = np.array([t >> 64 for t in total], dtype=np.int64)
+    visible = np.array([(t >> 57) & 127 for t in total], dtype=np.int64)
+    chips = code_chip + carries
+    periods = chips // code.length
+    boundaries = np.nonzero(periods[1:] > periods[:-1])[0] + 1
+    full = (periods[boundaries] % int_len) == 0
+    boundaries = boundaries[full]
+
+    # wipe-off and taps
+    block = np.asarray(samples[start:start + count], dtype=np.int64)
+    c = COS_T[index]
+    s = SIN_T[index]
+    yi = block[:, 0] * c + block[:, 1] * s
+    yq = block[:, 1] * c - block[:, 0] * s
+    if code.sec_len:
+        sec_index = (sec + periods[:-1]) % code.sec_len
+        sec_bits = np.array([(code.sec_mask >> int(x)) & 1 for x in range(code.sec_len)], dtype=np.int64)[sec_index]
+    else:
+        sec_bits = np.zeros(count, dtype=np.int64)
+    base = chips[:-1] * 128 + visible[:-1]
+    s1 = spacing & 0xFF
+    s2 = (spacing >> 8) & 0xFF
+    edges = np.concatenate([[0], boundaries, [count]])
+    dumps = []
+    sums = []
+    for offset in (-s2, -s1, 0, s1, s2):
+        position = base + offset
+        chip = code.chips[np.mod(position >> 7, code.length)]
+        sub = (position >> 6) & 1
+        sign = 1 - 2 * (chip ^ (code.boc & sub) ^ sec_bits)
+        cum_i = np.concatenate([[0], np.cumsum(sign * yi)])
+        cum_q = np.concatenate([[0], np.cumsum(sign * yq)])
+        sums.append((cum_i[edges[1:-1]] - cum_i[edges[:-2]], cum_q[edges[1:-1]] - cum_q[edges[:-2]]))
+    for d, k in enumerate(boundaries):
+        taps = [[int(sums[t][0][d]), int(sums[t][1][d])] for t in range(5)]
+        dumps.append({"sample": start + int(k), "taps": taps, "first": start + int(edges[d])})
+    return dumps
+
+
+def fine_dumps(samples, candidate, code, hz_to_nco, nom_code_freq, depth):
+    """Kept fine-mode dumps R(0) .. R(depth-1) of one candidate, shape (3, depth, 2), and the first sample of R(0)."""
+    start = facq.dispatch(candidate, hz_to_nco, nom_code_freq)
+    carr = start["carr"]
+    code_freq = fine_code_freq(carr, nom_code_freq)
+    fine_start = candidate["fine_start"]
+    periods = depth + 2
+    count = int(math.ceil(periods * code.length * 2.0 ** 64 / code_freq)) + 1
+    if fine_start + count > len(samples):
+        raise ValueError(f"fine start {fine_start} needs {count} samples, the file has {len(samples) - fine_start}")
+    dumps = correlate(samples, fine_start, count, code, carr, start["code_chip"], start["code_frac"], code_freq)
+
+    # the first dump is partial unless the fine start is a code epoch
+    kept = dumps if start["epoch_start"] else dumps[1:]
+    kept = kept[:depth]
+    if len(kept) < depth:
+        raise ValueError(f"{len(kept)} fine dumps, {depth} needed")
+    values = np.array([[d["taps"][tap] for d in kept] for tap in (1, 2, 3)], dtype=np.int64)
+    return values, kept[0]["first"], {"carr": carr, "code_freq": code_freq, "dispatch": start,
+                                      "samples": [d["sample"] for d in kept]}
+
+
+def process(samples, candidate, code, registers, sequence, high_dynamic=True, channel=facq.NO_CHANNEL):
+    """Model handover record of a candidate processed with the signal from `samples`."""
+    t, nb, nb0, log2_nf = facq.config(registers["fa_cfg"])
+    depth = t + 2 * nb - 1
+    values, reference, info = fine_dumps(samples, candidate, code, registers["hz_to_nco"],
+                                         registers["nom_code_freq"], depth)
+    doppler = sext(candidate["doppler_hz"], 32)
+    result = facq.fine_acquisition(values, registers["fa_cfg"], registers["rate_thr"], registers["res_thr"],
+                                   doppler, high_dynamic)
+    record = facq.pass_record(result, candidate, sequence, channel, reference)
+    info.update(reference=reference, depth=depth, dumps=values)
+    return record, result, info
+
+
+def self_test(verbose=True):
+    """Per-sample reading of the NCO and correlator equations against the vector form."""
+    rng = np.random.default_rng(31)
+    chips = rng.integers(0, 2, size=1023)
+    samples = rng.integers(-7, 8, size=(30000, 2))
+    for boc in (False, True):
+        code = Code(chips, boc, 25 if boc else 0, 0x1234567 if boc else 0)
+        freq = int(rng.integers(0, 1 << 62))
+        code_freq = int(round(1.023e6 / 8.184e6 * 2.0 ** 64)) + int(rng.integers(-1 << 40, 1 << 40))
+        chip0, frac0, start = 700, int(rng.integers(0, 1 << 32)), 123
+        got = correlate(samples, start, 20000, code, freq, chip0, frac0, code_freq, sec=3)
+        carr = 0
+        phase = frac0 << 32
+        chip = chip0
+        sec = 3
+        acc = [[0, 0] for _ in range(5)]
+        want = []
+        for k in range(20000):
+            p = (carr >> 58) & 63
+            i_value, q_value = (int(x) for x in samples[start + k])
+            yi = i_value * int(COS_T[p]) + q_value * int(SIN_T[p])
+            yq = q_value * int(COS_T[p]) - i_value * int(SIN_T[p])
+            x = 128 * chip + (phase >> 57)
+            for tap, offset in enumerate((-128, -64, 0, 64, 128)):
+                position = x + offset
+                neg = int(chips[(position >> 7) % 1023])
+                if boc:
+                    neg ^= (position >> 6) & 1
+                    neg ^= (0x1234567 >> sec) & 1
+                sign = -1 if neg else 1
+                acc[tap][0] += sign * yi
+                acc[tap][1] += sign * yq
+            carr = (carr + freq) & M64
+            phase += code_freq
+            if phase >> 64:
+                phase &= M64
+                chip += 1
+                if chip == 1023:
+                    chip = 0
+                    if boc:
+                        sec = (sec + 1) % 25
+                    want.append({"sample": start + k + 1, "taps": acc})
+                    acc = [[0, 0] for _ in range(5)]
+        if [(d["sample"], d["taps"]) for d in got] != [(d["sample"], d["taps"]) for d in want]:
+            raise AssertionError(f"lane model differs from the per-sample reading (boc {boc})")
+    if verbose:
+        print(f"lane self-test: dumps of a C/A and a BOC channel match the per-sample equations")
+
+
+if __name__ == "__main__":
+    self_test()
