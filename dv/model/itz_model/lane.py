@@ -113,20 +113,21 @@ def fine_dumps(samples, candidate, code, hz_to_nco, nom_code_freq, depth):
     carr = start["carr"]
     code_freq = fine_code_freq(carr, nom_code_freq)
     fine_start = candidate["fine_start"]
-    periods = depth + 2
+    periods = depth + 4
     count = int(math.ceil(periods * code.length * 2.0 ** 64 / code_freq)) + 1
     if fine_start + count > len(samples):
         raise ValueError(f"fine start {fine_start} needs {count} samples, the file has {len(samples) - fine_start}")
     dumps = correlate(samples, fine_start, count, code, carr, start["code_chip"], start["code_frac"], code_freq)
 
     # the first dump is partial unless the fine start is a code epoch
-    kept = dumps if start["epoch_start"] else dumps[1:]
-    kept = kept[:depth]
+    later = dumps if start["epoch_start"] else dumps[1:]
+    kept = later[:depth]
     if len(kept) < depth:
         raise ValueError(f"{len(kept)} fine dumps, {depth} needed")
     values = np.array([[d["taps"][tap] for d in kept] for tap in (1, 2, 3)], dtype=np.int64)
     return values, kept[0]["first"], {"carr": carr, "code_freq": code_freq, "dispatch": start,
-                                      "samples": [d["sample"] for d in kept]}
+                                      "samples": [d["sample"] for d in kept],
+                                      "next": [d["sample"] for d in later[depth:]]}
 
 
 def process(samples, candidate, code, registers, sequence, high_dynamic=True, channel=facq.NO_CHANNEL):
