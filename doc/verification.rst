@@ -145,6 +145,95 @@ Tests
 
 The terrestrial build runs ``regs`` and ``acq_r8``. Both pass.
 
+End-to-end tests
+----------------
+
+The end-to-end tests drive a generated signal through every unit and compare
+what reaches memory with the models. ``dv/tb/top/gen_e2e.py`` writes the
+vectors. It runs the front end, resampler and coarse search models, then the
+fine-mode lane model ``dv/model/itz_model/lane.py``, which correlates the
+front-end samples from the fine start of each candidate with the NCO and
+correlator arithmetic of the ``itz_trk`` unit document (taps at -1/2, 0 and
++1/2 chip, 1-period dumps, carrier-aided code rate from the loop engine's
+step 6) and gives the kept dumps R(0) to R(D-1). ``facq.py`` then gives the
+handover record of every candidate, for each build. The fine thresholds come
+from a false-alarm probability of 10^-3 with the chi-square rule of the
+``itz_facq`` unit document (``stats.fine_threshold``), over ``3 (NB0 + 1) NB``
+rate cells and ``6 Nf`` residual cells. The tests use T = 20 ms and N_B = 20,
+which gives one block per edge hypothesis, so sign selection does not raise
+the noise-only statistic and the chi-square value holds as it is. The short
+record also keeps the fine collection at 59 dumps, which is what a test can
+simulate in a few minutes.
+
+The samples are strobed every 12 cycles, the closest spacing the front end
+accepts, because the design sees only sample indices. Records reach memory
+through 20 % AXI backpressure on every channel. The channel field of a
+processed record is not compared, because the specification does not say which
+free channel a claim is granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``e2e_ca``
+     - C/A signal at 45 dB-Hz with Doppler, Doppler rate, carrier-aided code
+       Doppler, data bits and noise, plus a second PRN, 8.184 Msps. Snapshot
+       of 4 blocks, 41 hypotheses, fine start inside the sample file. The
+       handover record bit for bit against the model, and against the truth:
+       bit edge, reference sample, Doppler at the window centre within half
+       a residual bin. The rate is printed and not compared, because a
+       20 ms record cannot resolve it. The channel reaches track mode and
+       PLL lock, three epochs give epoch and channel records, and the code
+       phase and Doppler of each are compared with the truth within 0.2 chip
+       and 5 Hz (the specification states no accuracy, so these bounds are
+       loose). A release of the channel closes its symbol group, and the
+       navigation record carries the fine-acquisition edge flag and symbols
+       whose signs follow the generated bits up to one common sign
+     - requirement of bit-identical acquisition results, closed-loop
+       tracking, records of all three rings
+     - RESULT_CA
+   * - ``e2e_noise``
+     - The coarse threshold is lowered until noise hypotheses become
+       candidates (3 candidates). Every handover record bit for bit against
+       the model, the noise candidates end failed and the signal candidate
+       passes
+     - chi-square fine thresholds at the top
+     - RESULT_NOISE
+   * - ``e2e_search_fine``
+     - A 64-point search with no fine thresholds gives 9 candidates. Eight
+       are processed with T = 20 ms, N_B = 1, NB0 = 64 and Nf = 1,024 and one
+       retires late. The target search (N = 2,048, K = 10, 41 hypotheses,
+       one mask) starts in the cycle after the first fine FFT job is
+       accepted, so the residual jobs of the eight candidates share the FFT
+       with it. ``SRCH_CYCLES`` against 2,000,000, the fine jobs accepted
+       during the search (counted by a probe bound to ``itz_fft``), and the
+       records of the first search against the model
+     - design-review row 11
+     - RESULT_SF
+   * - ``e2e_ho_edge``
+     - Two acquisitions (T = 20 ms, N_B = 1, constant data). In the first
+       the handover follows the last collected dump. In the second the
+       strobes stop one sample before the block that completes the next
+       fine dump until the handover is accepted, so the handover arrives
+       just before that dump. In both, an epoch latched in the integration
+       before the expected switch boundary must show fine mode and the fine
+       start frequency, and one latched 300 samples after it must show track
+       mode and exactly the handover frequency extrapolated with the
+       handover rate
+     - design-review row 3
+     - RESULT_HO
+   * - ``e2e_repeat_fast``, ``e2e_repeat_slow``
+     - The ``repeat`` scenario, one run each from reset, with the first and
+       the second host timing of ``repeat``. The eight processed records
+       against the lane and fine models over the same sample stream
+     - design-review row 5
+     - RESULT_REP
+
+
 Measured figures
 ----------------
 

@@ -8,6 +8,7 @@
 
   longint e2e_value[string];
   logic [255:0] e2e_records[int];
+  logic [255:0] e2e_late[int];
   int e2e_bits[longint];
 
   // Read "key value" lines with signed values
@@ -290,7 +291,7 @@
 
           // Three epochs, one tick between two strobes each
           for (int tick = 0; tick < 3; tick++) begin
-            wait (longint'(samples_sent) == e2e($sformatf("tick%0d", tick)));
+            while (!(longint'(samples_sent) == e2e($sformatf("tick%0d", tick)))) @(posedge clk);
             repeat (5) @(posedge clk);
             pulse_epoch_tick();
             ring_wait(0, 2 * (tick + 1), 200_000, index);
@@ -309,7 +310,7 @@
           end
 
           // Release the channel, which closes its partial symbol group
-          wait (longint'(samples_sent) >= e2e("release"));
+          while (!(longint'(samples_sent) >= e2e("release"))) @(posedge clk);
           apb_write(channel < 32 ? REG_OWN_RELEASE_LO : REG_OWN_RELEASE_HI, 32'(1) << (channel % 32));
           ring_wait(1, 1, 400_000, index);
           $display("[%0t] navigation ring write index %0d after the release", $time, index[16:0]);
@@ -323,7 +324,7 @@
         done = 1'b1;
       end
     join_any
-    wait (done);
+    while (!(done)) @(posedge clk);
     disable fork;
     mem.aw_stall_pct = 0;
     mem.w_stall_pct = 0;
@@ -353,7 +354,7 @@
         done = 1'b1;
       end
     join_any
-    wait (done);
+    while (!(done)) @(posedge clk);
     disable fork;
   endtask
 
@@ -362,7 +363,6 @@
   task automatic test_e2e_search_fine();
     logic [31:0] data;
     logic [31:0] index;
-    logic [255:0] late_records[int];
     int candidates;
     int late_count = 0;
     int processed_count = 0;
@@ -372,18 +372,9 @@
     bit done = 1'b0;
     e2e_setup(1'b0);
     candidates = int'(e2e("candidates"));
-    begin
-      int fd = $fopen({vec_dir, "/e2e_late_", e2e_build(), ".hex"}, "r");
-      int code;
-      int k = 0;
-      logic [255:0] value;
-      if (fd == 0) $fatal(1, "cannot open the late records");
-      while (!$feof(fd)) begin
-        code = $fscanf(fd, "%h\n", value);
-        if (code == 1) late_records[k++] = value;
-      end
-      $fclose(fd);
-    end
+    e2e_load_records({vec_dir, "/e2e_late_", e2e_build(), ".hex"});
+    e2e_late = e2e_records;
+    e2e_load_records({vec_dir, "/e2e_records_", e2e_build(), ".hex"});
     fork
       drive_samples(sample_i.size());
       begin
@@ -401,7 +392,7 @@
         if (data[15:8] != 8'(candidates)) fail($sformatf("%0d candidates queued, model %0d", data[15:8], candidates));
 
         // Capture the target snapshot at a fixed sample, the model tag holds for one sample either way
-        wait (longint'(samples_sent) == e2e("capture_go"));
+        while (!(longint'(samples_sent) == e2e("capture_go"))) @(posedge clk);
         apb_script({vec_dir, "/capture2.apb"});
         do begin
           repeat (1000) @(posedge clk);
@@ -412,7 +403,7 @@
                  samples_sent);
 
         // Start the target search as soon as the first fine job is accepted
-        wait (e2e_probe_pkg::fine_jobs > 0);
+        while (!(e2e_probe_pkg::fine_jobs > 0)) @(posedge clk);
         jobs_at_go = e2e_probe_pkg::fine_jobs;
         apb_script({vec_dir, "/search2.apb"});
         go_cycle = cycle;
@@ -447,8 +438,8 @@
           end
           if (record[10:8] == 3'd2) begin
             late_count++;
-            if (record !== late_records[candidate_index])
-              fail($sformatf("late record of candidate %0d: model %h observed %h", candidate_index, late_records[candidate_index], record));
+            if (record !== e2e_late[candidate_index])
+              fail($sformatf("late record of candidate %0d: model %h observed %h", candidate_index, e2e_late[candidate_index], record));
           end else begin
             processed_count++;
             if (masked !== e2e_records[candidate_index])
@@ -463,7 +454,7 @@
         done = 1'b1;
       end
     join_any
-    wait (done);
+    while (!(done)) @(posedge clk);
     disable fork;
     mem.aw_stall_pct = 0;
     mem.w_stall_pct = 0;
@@ -501,13 +492,13 @@
         if (pause) begin
           drive_samples(hold);
           $display("[%0t] strobes held at sample %0d", $time, samples_sent);
-          wait (e2e_probe_pkg::handovers > handovers_before);
+          while (!(e2e_probe_pkg::handovers > handovers_before)) @(posedge clk);
           repeat (100) @(posedge clk);
         end
         drive_samples(sample_i.size());
       end
       begin
-        wait (e2e_probe_pkg::handovers > handovers_before);
+        while (!(e2e_probe_pkg::handovers > handovers_before)) @(posedge clk);
         ho_sample = longint'(samples_sent);
         $display("[%0t] handover accepted at sample %0d, %0d samples after the block that ends the dump at %0d",
                  $time, ho_sample, ho_sample - 512 * ((collect_end + 511) / 512), collect_end);
@@ -520,7 +511,7 @@
           for (int tick = 0; tick < 2; tick++) begin
             logic [255:0] record;
             logic [63:0] want;
-            wait (longint'(samples_sent) == ticks[tick]);
+            while (!(longint'(samples_sent) == ticks[tick])) @(posedge clk);
             repeat (5) @(posedge clk);
             pulse_epoch_tick();
             ring_wait(0, 2 * (tick + 1), 200_000, index);
@@ -544,7 +535,7 @@
         done = 1'b1;
       end
     join_any
-    wait (done);
+    while (!(done)) @(posedge clk);
     disable fork;
   endtask
 
