@@ -277,11 +277,12 @@ def build_search_fine(out_dir, name, seed=14):
     cfg = search_config(first, 0, 0, fine_start, snap, 1)
     candidates = cacq.coarse_search(snap["samples"], code, siggen.CA_LEN, False, cfg)["candidates"]
 
-    # second snapshot for the target search, its go at a sample where one sample later gives the same tag
+    # Place the second go where one sample earlier or later gives the same tag, because the resampler
+    # may take the sample strobed just before the write after it
     words2 = target["blocks"] * (1 << target["log2n"]) // fe.WORD_SAMPLES
     go = 20_000
-    while rsmp.capture(samples, rs_shift, 0, rs_rate, go, words2)["tag_sample"] != \
-            rsmp.capture(samples, rs_shift, 0, rs_rate, go + 2, words2)["tag_sample"]:
+    while rsmp.capture(samples, rs_shift, 0, rs_rate, go - 1, words2)["tag_sample"] != \
+            rsmp.capture(samples, rs_shift, 0, rs_rate, go + 1, words2)["tag_sample"]:
         go += 1
     snap2 = rsmp.capture(samples, rs_shift, 0, rs_rate, go, words2)
     cfg2 = search_config(target, 6 * 256, gen_top_acq.DEDUP, count + 1_000_000, snap2, 2)
