@@ -8,7 +8,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 -
 UNITS := fe rsmp code fft cacq facq trk loop sync meas host
 TOP_TESTS := top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_err top:cancel \
              top:stop_restart top:late top:repeat top_terr:regs top_terr:acq_r8
-TOP_TESTS += top:e2e_ca top_terr:e2e_ca top:e2e_noise top:e2e_search_fine
+TOP_TESTS += top:e2e_ca top_terr:e2e_ca top:e2e_noise top:e2e_search_fine top:e2e_ho_edge \
+             top:e2e_repeat_fast top:e2e_repeat_slow
 TESTS ?= $(UNITS) $(TOP_TESTS)
 
 # Units whose mutants run in CI

@@ -139,9 +139,10 @@ Tests
      - ``late`` twice in one simulation, the second time with a different
        APB polling interval and 40 % AXI backpressure. All records of
        the two runs must be identical, including the eight processed ones
-     - design-review row 5 (timing independence only, not the comparison
-       with the model)
-     - fails, reported as a known issue
+     - design-review row 5 (timing independence only, the comparison with
+       the model is in ``e2e_repeat_fast`` and ``e2e_repeat_slow``)
+     - passes. Both runs continue the sample file with one shift-register
+       stream, and the 15 records are identical
 
 The terrestrial build runs ``regs`` and ``acq_r8``. Both pass.
 
@@ -202,7 +203,7 @@ free channel a claim is granted.
        the model, the noise candidates end failed and the signal candidate
        passes
      - chi-square fine thresholds at the top
-     - RESULT_NOISE
+     - passes
    * - ``e2e_search_fine``
      - A 64-point search with no fine thresholds gives 9 candidates. Eight
        are processed with T = 20 ms, N_B = 1, NB0 = 64 and Nf = 1,024 and one
@@ -230,8 +231,8 @@ free channel a claim is granted.
      - The ``repeat`` scenario, one run each from reset, with the first and
        the second host timing of ``repeat``. The eight processed records
        against the lane and fine models over the same sample stream
-     - design-review row 5
-     - RESULT_REP
+     - design-review row 5, including the comparison with the model
+     - ``e2e_repeat_fast`` passes (8 of 8 records equal to the model)
 
 
 Measured figures
@@ -355,11 +356,3 @@ Known issues
        the release behaviour above, no host action reaches a stop with a
        commit pending, so the cancellation of design-review row R3 is not
        exercised at the top level.
-   * - ``repeat``
-     - The seven late records are identical in the two runs, but all eight
-       processed records differ (bit edge, code phase, residual statistic,
-       Doppler and rate), with the same samples and registers and only the
-       APB polling interval and the AXI backpressure changed. The second
-       run also starts after a reset from RAM contents that the first run
-       left, so either timing or a RAM read before its write changes the
-       fine result. Design-review row 5 is not met.

@@ -154,7 +154,7 @@
         fail($sformatf("handover record of candidate %0d: model %h observed %h (channel field ignored)", candidate_index,
                        e2e_records[candidate_index], record));
       else
-        $display("[%0t] candidate %0d status %0d on channel %0d agreeing the model: %h", $time, candidate_index,
+        $display("[%0t] candidate %0d status %0d on channel %0d matches the model: %h", $time, candidate_index,
                  record[10:8], record[21:16], record);
       if (record[10:8] <= 3'd1 && record[21:16] >= 6'd48)
         fail($sformatf("processed record of candidate %0d names channel %0d", candidate_index, record[21:16]));
@@ -179,10 +179,10 @@
     real truth_rate = real'(e2e("truth_rate_mhz")) / 1000.0;
     if (record[10:8] != 3'd0) fail($sformatf("signal candidate ended with status %0d", record[10:8]));
     if (bit_edge != int'(e2e({"truth_edge_", build})))
-      fail($sformatf("bit bit_edge %0d, truth %0d", bit_edge, e2e({"truth_edge_", build})));
+      fail($sformatf("bit edge %0d, truth %0d", bit_edge, e2e({"truth_edge_", build})));
     if (record[64+:48] != 48'(e2e({"reference_", build})))
       fail($sformatf("reference sample %0d, the first sample of R(0) is %0d", record[64+:48], e2e({"reference_", build})));
-    $display("[%0t] signal: bit_edge %0d, Doppler at the window centre %0.2f Hz (truth %0.2f), rate %0.1f Hz/s (truth %0.1f)",
+    $display("[%0t] signal: bit edge %0d, Doppler at the window centre %0.2f Hz (truth %0.2f), rate %0.1f Hz/s (truth %0.1f)",
              $time, bit_edge, doppler_centre, truth_centre, rate, truth_rate);
     if (doppler_centre - truth_centre > half_bin || truth_centre - doppler_centre > half_bin)
       fail($sformatf("Doppler %0.2f Hz, truth %0.2f Hz, more than half a residual bin (%0.2f Hz) apart",
@@ -273,8 +273,8 @@
           fail("no passed record of the signal candidate, tracking not checked");
         end else begin
 
-          // Wait for track mode and PLL lock
-          while (longint'(samples_sent) < e2e("tick0")) begin
+          // Wait for track mode and PLL lock, stop polling a little before the first tick
+          while (longint'(samples_sent) < e2e("tick0") - 2000) begin
             repeat (5000) @(posedge clk);
             apb_read(ch_reg(channel, CH_STATUS), data);
             if (lock_sample < 0 && data[7:6] == 2'd2 && data[8]) begin
@@ -291,7 +291,7 @@
 
           // Three epochs, one tick between two strobes each
           for (int tick = 0; tick < 3; tick++) begin
-            while (!(longint'(samples_sent) == e2e($sformatf("tick%0d", tick)))) @(posedge clk);
+            while (longint'(samples_sent) < e2e($sformatf("tick%0d", tick))) @(posedge clk);
             repeat (5) @(posedge clk);
             pulse_epoch_tick();
             ring_wait(0, 2 * (tick + 1), 200_000, index);
@@ -445,7 +445,7 @@
             if (masked !== e2e_records[candidate_index])
               fail($sformatf("record of candidate %0d: model %h observed %h (channel field ignored)", candidate_index,
                              e2e_records[candidate_index], record));
-            else $display("[%0t] candidate %0d status %0d agreeing the model", $time, candidate_index, record[10:8]);
+            else $display("[%0t] candidate %0d status %0d matches the model", $time, candidate_index, record[10:8]);
           end
         end
         $display("[%0t] %0d processed and %0d late records", $time, processed_count, late_count);
@@ -511,7 +511,7 @@
           for (int tick = 0; tick < 2; tick++) begin
             logic [255:0] record;
             logic [63:0] want;
-            while (!(longint'(samples_sent) == ticks[tick])) @(posedge clk);
+            while (longint'(samples_sent) < ticks[tick]) @(posedge clk);
             repeat (5) @(posedge clk);
             pulse_epoch_tick();
             ring_wait(0, 2 * (tick + 1), 200_000, index);
