@@ -196,7 +196,11 @@ free channel a claim is granted.
        whose signs follow the generated bits up to one common sign
      - requirement of bit-identical acquisition results, closed-loop
        tracking, records of all three rings
-     - RESULT_CA
+     - handover record equal to the model and within the truth bounds.
+       Tracking not shown: at the first epoch the channel was in track mode
+       without PLL lock (``CH_STATUS`` 0x001900a1, C/N0 25 dB-Hz), and a
+       polling fault of the test then stopped the epochs. The fault is
+       fixed and the case was not run again (see `Known issues`_)
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
@@ -214,7 +218,8 @@ free channel a claim is granted.
        during the search (counted by a probe bound to ``itz_fft``), and the
        records of the first search against the model
      - design-review row 11
-     - RESULT_SF
+     - passes, ``SRCH_CYCLES`` 1,748,686 with 44 fine jobs accepted during
+       the search
    * - ``e2e_ho_edge``
      - Two acquisitions (T = 20 ms, N_B = 1, constant data). In the first
        the handover follows the last collected dump. In the second the
@@ -226,7 +231,9 @@ free channel a claim is granted.
        mode and exactly the handover frequency extrapolated with the
        handover rate
      - design-review row 3
-     - RESULT_HO
+     - the first case passes (handover 306 samples after the block that
+       ends the last collected dump, frequency exact after the switch). The
+       second case was running when this was written
    * - ``e2e_repeat_fast``, ``e2e_repeat_slow``
      - The ``repeat`` scenario, one run each from reset, with the first and
        the second host timing of ``repeat``. The eight processed records
@@ -254,6 +261,11 @@ Measured figures
      - 1,476,547
      - ``build/top/obj/Vtb_itz_gnss +test=search_time +real_rate`` run in a
        directory filled by ``dv/tb/top/gen_vectors.py <dir> search_time``
+   * - ``search_cycles_with_fine``, target search with the residual jobs of
+       eight candidates on the FFT
+     - at most 2,000,000
+     - 1,748,686
+     - ``scripts/run_tests.sh top:e2e_search_fine``
    * - ``search_cycles``, 4 blocks (``acq_r8``, ``acq_r32``)
      - none
      - 592,772 and 592,970
@@ -313,19 +325,11 @@ Not covered yet
 
 These items of the test plan have no top-level test yet:
 
-- ``fine``: handover records of processed candidates compared bit for bit
-  with the model, and the same run with different APB timing (design-review
-  row 5). It needs the fine-mode dumps of the real signal from a tracking
-  model at the top level.
-- ``track``: closed-loop tracking to PLL lock, measurement records against
-  the generator truth, and navigation symbols. The loop coefficient
-  registers have no unit document to program them from.
+- Closed-loop tracking to PLL lock, measurement records against the
+  generator truth and navigation symbols. ``e2e_ca`` checks them, but has
+  not passed yet.
 - A commit of the integration length alone on a locked channel
   (design-review row 1), which needs ``track``.
-- The search time with fine acquisition running (design-review row 11).
-  The fine stage sends FFT jobs only after T + 2 N_B - 1 dumps, so the two
-  overlap only after about 20 ms of samples, which is too long for the test
-  time.
 - Time marks, full rings (measurement drop, navigation wait, acquisition
   hold), ring index wrap, and AGC statistics.
 
@@ -350,6 +354,14 @@ Known issues
        specification lists release as a stop reason that cancels the
        commit. A free channel that still runs can also be claimed by fine
        acquisition.
+   * - ``e2e_ca``
+     - About 40 ms after the handover the tracked channel is in track mode
+       without PLL lock and reports a C/N0 of 25 dB-Hz for a 45 dB-Hz
+       signal. The handover carried a rate of +500 Hz/s against a true
+       105.7 Hz/s, because a 20 ms record cannot resolve the rate. Whether
+       the loop settings of the test, the rate error or the design keeps the
+       loop from locking has not been found. The run was also stopped by a
+       fault of the test, which has been fixed since.
    * - ``cancel``
      - A commit written right after a stop command is refused with
        ``pslverr``. The specification lists no such refusal. With this and
