@@ -167,7 +167,12 @@ record also keeps the fine collection at 59 dumps, which is what a test can
 simulate in a few minutes.
 
 The samples are strobed every 12 cycles, the closest spacing the front end
-accepts, because the design sees only sample indices. Records reach memory
+accepts, because the design sees only sample indices. Even so the cases run
+longer than the 5-minute aim: ``e2e_noise`` took 388 CPU seconds (27 minutes
+of wall time at a load average above 20), ``e2e_search_fine`` 242 s and each
+``e2e_repeat`` case about 160 s. ``e2e_ca`` drives about 14 million cycles
+(59 ms of fine collection and 70 ms of tracking at 8.184 Msps), about 13 CPU
+minutes at the measured rate. Records reach memory
 through 20 % AXI backpressure on every channel. The channel field of a
 processed record is not compared, because the specification does not say which
 free channel a claim is granted.
