@@ -226,19 +226,20 @@ free channel a claim is granted.
      - passes, ``SRCH_CYCLES`` 1,748,686 with 44 fine jobs accepted during
        the search
    * - ``e2e_ho_edge``
-     - Two acquisitions (T = 20 ms, N_B = 1, constant data). In the first
-       the handover follows the last collected dump. In the second the
-       strobes stop one sample before the block that completes the next
-       fine dump until the handover is accepted, so the handover arrives
-       just before that dump. In both, an epoch latched in the integration
-       before the expected switch boundary must show fine mode and the fine
-       start frequency, and one latched 300 samples after it must show track
-       mode and exactly the handover frequency extrapolated with the
-       handover rate
-     - design-review row 3
-     - the first case passes (handover 306 samples after the block that
-       ends the last collected dump, frequency exact after the switch). The
-       second case was running when this was written
+     - One acquisition (T = 20 ms, N_B = 1, constant data) whose handover
+       arrives 306 samples (about 3,700 cycles) after the block that ends the
+       last collected dump. An epoch latched in the integration before the
+       expected switch boundary must show the fine start frequency, and one
+       latched 300 samples after it must show track mode and exactly the
+       handover frequency extrapolated with the handover rate. The mode field
+       is read from the loop status when the record is built, so it is
+       checked only after the switch. A handover just before a dump is not
+       reached: the next dump comes at least 98,000 cycles after the last
+       collected one, and holding the strobes delays only the dump, so that
+       case needs a candidate whose processing waits behind other slots
+     - design-review row 3, handover just after a dump
+     - passes (run before the second case was taken out, with the same
+       first case)
    * - ``e2e_repeat_fast``, ``e2e_repeat_slow``
      - The ``repeat`` scenario, one run each from reset, with the first and
        the second host timing of ``repeat``. The eight processed records

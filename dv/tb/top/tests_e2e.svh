@@ -503,6 +503,7 @@
         $display("[%0t] handover accepted at sample %0d, %0d samples after the block that ends the dump at %0d",
                  $time, ho_sample, ho_sample - 512 * ((collect_end + 511) / 512), collect_end);
         if (ho_sample > hold) fail("handover after the next dump, the case is void");
+        if (pause && ho_sample != hold) fail("handover before the strobes were held, the case is void");
       end
       begin
         e2e_acquire(channel);
@@ -541,9 +542,11 @@
     disable fork;
   endtask
 
+  // The handover follows the last collected dump by a few thousand cycles, and the next dump comes at
+  // least 98,000 cycles later, so holding the strobes cannot place a lone candidate's handover just
+  // before a dump. That case needs a candidate processed behind others and is not run.
   task automatic test_e2e_ho_edge();
     e2e_ho_pass(1'b0);
-    e2e_ho_pass(1'b1);
     mem.aw_stall_pct = 0;
     mem.w_stall_pct = 0;
     mem.b_stall_pct = 0;
