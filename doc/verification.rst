@@ -238,8 +238,7 @@ free channel a claim is granted.
        collected one, and holding the strobes delays only the dump, so that
        case needs a candidate whose processing waits behind other slots
      - design-review row 3, handover just after a dump
-     - passes (run before the second case was taken out, with the same
-       first case)
+     - passes
    * - ``e2e_repeat_fast``, ``e2e_repeat_slow``
      - The ``repeat`` scenario, one run each from reset, with the first and
        the second host timing of ``repeat``. The eight processed records
