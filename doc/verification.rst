@@ -201,11 +201,11 @@ free channel a claim is granted.
        whose signs follow the generated bits up to one common sign
      - requirement of bit-identical acquisition results, closed-loop
        tracking, records of all three rings
-     - handover record equal to the model and within the truth bounds.
-       Tracking not shown: at the first epoch the channel was in track mode
-       without PLL lock (``CH_STATUS`` 0x001900a1, C/N0 25 dB-Hz), and a
-       polling fault of the test then stopped the epochs. The fault is
-       fixed and the case was not run again (see `Known issues`_)
+     - fails. The handover record equals the model and lies within the
+       truth bounds. In track mode the code phase at the three epochs is
+       within 0.009 chip of the truth, but the PLL does not lock, the
+       Doppler error is 27, 10 and 6 Hz and no navigation record is written
+       after the release (see `Known issues`_)
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
@@ -360,9 +360,10 @@ Known issues
        commit. A free channel that still runs can also be claimed by fine
        acquisition.
    * - ``e2e_ca``
-     - About 40 ms after the handover the tracked channel is in track mode
-       without PLL lock and reports a C/N0 of 25 dB-Hz for a 45 dB-Hz
-       signal. The handover carried a rate of +500 Hz/s against a true
+     - From the handover to the last epoch (about 65 ms) the tracked channel
+       is in track mode without PLL lock and reports a C/N0 of 25 dB-Hz for
+       a 45 dB-Hz signal. No navigation record reaches the ring within
+       400,000 cycles of the release, which was not analysed further. The handover carried a rate of +500 Hz/s against a true
        105.7 Hz/s, because a 20 ms record cannot resolve the rate, so the
        frequency at the switch was about 21 Hz off. A closed loop built in
        Python from ``loop_model.py``, the lane equations and the same
@@ -371,7 +372,7 @@ Known issues
        the failure is not shown to be in the design. The tracking span, the
        coefficient set at 8.184 Msps and the rate error are open. The run was
        also stopped by a polling fault of the test, which has been fixed
-       since.
+       since, and the rerun gives the result above.
    * - ``cancel``
      - A commit written right after a stop command is refused with
        ``pslverr``. The specification lists no such refusal. With this and
