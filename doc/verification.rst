@@ -363,16 +363,16 @@ Known issues
      - From the handover to the last epoch (about 65 ms) the tracked channel
        is in track mode without PLL lock and reports a C/N0 of 25 dB-Hz for
        a 45 dB-Hz signal. No navigation record reaches the ring within
-       400,000 cycles of the release, which was not analysed further. The handover carried a rate of +500 Hz/s against a true
-       105.7 Hz/s, because a 20 ms record cannot resolve the rate, so the
+       400,000 cycles of the release, which was not analysed further. The
+       handover carried a rate of +500 Hz/s against a true 105.7 Hz/s, because a 20 ms record cannot resolve the rate, so the
        frequency at the switch was about 21 Hz off. A closed loop built in
        Python from ``loop_model.py``, the lane equations and the same
        coefficient set behaves alike (no lock in 70 dumps, C/N0 estimate 26
        to 28 dB-Hz, lock flickering after about 90 dumps in a longer run), so
        the failure is not shown to be in the design. The tracking span, the
-       coefficient set at 8.184 Msps and the rate error are open. The run was
-       also stopped by a polling fault of the test, which has been fixed
-       since, and the rerun gives the result above.
+       coefficient set at 8.184 Msps and the rate error are open. A polling
+       fault of the test stopped the first run before its epochs, and the
+       rerun after the fix gives the result above.
    * - ``cancel``
      - A commit written right after a stop command is refused with
        ``pslverr``. The specification lists no such refusal. With this and
