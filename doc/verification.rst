@@ -139,11 +139,113 @@ Tests
      - ``late`` twice in one simulation, the second time with a different
        APB polling interval and 40 % AXI backpressure. All records of
        the two runs must be identical, including the eight processed ones
-     - design-review row 5 (timing independence only, not the comparison
-       with the model)
-     - fails, reported as a known issue
+     - design-review row 5 (timing independence only, the comparison with
+       the model is in ``e2e_repeat_fast`` and ``e2e_repeat_slow``)
+     - passes. Both runs continue the sample file with one shift-register
+       stream, and the 15 records are identical
 
 The terrestrial build runs ``regs`` and ``acq_r8``. Both pass.
+
+End-to-end tests
+----------------
+
+The end-to-end tests drive a generated signal through every unit and compare
+what reaches memory with the models. ``dv/tb/top/gen_e2e.py`` writes the
+vectors. It runs the front end, resampler and coarse search models, then the
+fine-mode lane model ``dv/model/itz_model/lane.py``, which correlates the
+front-end samples from the fine start of each candidate with the NCO and
+correlator arithmetic of the ``itz_trk`` unit document (taps at -1/2, 0 and
++1/2 chip, 1-period dumps, carrier-aided code rate from the loop engine's
+step 6) and gives the kept dumps R(0) to R(D-1). ``facq.py`` then gives the
+handover record of every candidate, for each build. The fine thresholds come
+from a false-alarm probability of 10^-3 with the chi-square rule of the
+``itz_facq`` unit document (``stats.fine_threshold``), over ``3 (NB0 + 1) NB``
+rate cells and ``6 Nf`` residual cells. The tests use T = 20 ms and N_B = 20,
+which gives one block per edge hypothesis, so sign selection does not raise
+the noise-only statistic and the chi-square value holds as it is. The short
+record also keeps the fine collection at 59 dumps, which is what a test can
+simulate in a few minutes.
+
+The samples are strobed every 12 cycles, the closest spacing the front end
+accepts, because the design sees only sample indices. Even so the cases run
+longer than the 5-minute aim: ``e2e_noise`` took 388 CPU seconds (27 minutes
+of wall time at a load average above 20), ``e2e_search_fine`` 242 s and each
+``e2e_repeat`` case about 160 s. ``e2e_ca`` drives about 14 million cycles
+(59 ms of fine collection and 70 ms of tracking at 8.184 Msps), about 13 CPU
+minutes at the measured rate. Records reach memory
+through 20 % AXI backpressure on every channel. The channel field of a
+processed record is not compared, because the specification does not say which
+free channel a claim is granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``e2e_ca``
+     - C/A signal at 45 dB-Hz with Doppler, Doppler rate, carrier-aided code
+       Doppler, data bits and noise, plus a second PRN, 8.184 Msps. Snapshot
+       of 4 blocks, 41 hypotheses, fine start inside the sample file. The
+       handover record bit for bit against the model, and against the truth:
+       bit edge, reference sample, Doppler at the window centre within half
+       a residual bin. The rate is printed and not compared, because a
+       20 ms record cannot resolve it. The channel reaches track mode and
+       PLL lock, three epochs give epoch and channel records, and the code
+       phase and Doppler of each are compared with the truth within 0.2 chip
+       and 5 Hz (the specification states no accuracy, so these bounds are
+       loose). A release of the channel closes its symbol group, and the
+       navigation record carries the fine-acquisition edge flag and symbols
+       whose signs follow the generated bits up to one common sign
+     - requirement of bit-identical acquisition results, closed-loop
+       tracking, records of all three rings
+     - fails. The handover record equals the model and lies within the
+       truth bounds. In track mode the code phase at the three epochs is
+       within 0.009 chip of the truth, but the PLL does not lock, the
+       Doppler error is 27, 10 and 6 Hz and no navigation record is written
+       after the release (see `Known issues`_)
+   * - ``e2e_noise``
+     - The coarse threshold is lowered until noise hypotheses become
+       candidates (3 candidates). Every handover record bit for bit against
+       the model, the noise candidates end failed and the signal candidate
+       passes
+     - chi-square fine thresholds at the top
+     - passes
+   * - ``e2e_search_fine``
+     - A 64-point search with no fine thresholds gives 9 candidates. Eight
+       are processed with T = 20 ms, N_B = 1, NB0 = 64 and Nf = 1,024 and one
+       retires late. The target search (N = 2,048, K = 10, 41 hypotheses,
+       one mask) starts in the cycle after the first fine FFT job is
+       accepted, so the residual jobs of the eight candidates share the FFT
+       with it. ``SRCH_CYCLES`` against 2,000,000, the fine jobs accepted
+       during the search (counted by a probe bound to ``itz_fft``), and the
+       records of the first search against the model
+     - design-review row 11
+     - passes, ``SRCH_CYCLES`` 1,748,686 with 44 fine jobs accepted during
+       the search
+   * - ``e2e_ho_edge``
+     - One acquisition (T = 20 ms, N_B = 1, constant data) whose handover
+       arrives 306 samples (about 3,700 cycles) after the block that ends the
+       last collected dump. An epoch latched in the integration before the
+       expected switch boundary must show the fine start frequency, and one
+       latched 300 samples after it must show track mode and exactly the
+       handover frequency extrapolated with the handover rate. The mode field
+       is read from the loop status when the record is built, so it is
+       checked only after the switch. A handover just before a dump is not
+       reached: the next dump comes at least 98,000 cycles after the last
+       collected one, and holding the strobes delays only the dump, so that
+       case needs a candidate whose processing waits behind other slots
+     - design-review row 3, handover just after a dump
+     - passes
+   * - ``e2e_repeat_fast``, ``e2e_repeat_slow``
+     - The ``repeat`` scenario, one run each from reset, with the first and
+       the second host timing of ``repeat``. The eight processed records
+       against the lane and fine models over the same sample stream
+     - design-review row 5, including the comparison with the model
+     - ``e2e_repeat_fast`` passes (8 of 8 records equal to the model)
+
 
 Measured figures
 ----------------
@@ -164,6 +266,11 @@ Measured figures
      - 1,476,547
      - ``build/top/obj/Vtb_itz_gnss +test=search_time +real_rate`` run in a
        directory filled by ``dv/tb/top/gen_vectors.py <dir> search_time``
+   * - ``search_cycles_with_fine``, target search with the residual jobs of
+       eight candidates on the FFT
+     - at most 2,000,000
+     - 1,748,686
+     - ``scripts/run_tests.sh top:e2e_search_fine``
    * - ``search_cycles``, 4 blocks (``acq_r8``, ``acq_r32``)
      - none
      - 592,772 and 592,970
@@ -223,19 +330,11 @@ Not covered yet
 
 These items of the test plan have no top-level test yet:
 
-- ``fine``: handover records of processed candidates compared bit for bit
-  with the model, and the same run with different APB timing (design-review
-  row 5). It needs the fine-mode dumps of the real signal from a tracking
-  model at the top level.
-- ``track``: closed-loop tracking to PLL lock, measurement records against
-  the generator truth, and navigation symbols. The loop coefficient
-  registers have no unit document to program them from.
+- Closed-loop tracking to PLL lock, measurement records against the
+  generator truth and navigation symbols. ``e2e_ca`` checks them, but has
+  not passed yet.
 - A commit of the integration length alone on a locked channel
   (design-review row 1), which needs ``track``.
-- The search time with fine acquisition running (design-review row 11).
-  The fine stage sends FFT jobs only after T + 2 N_B - 1 dumps, so the two
-  overlap only after about 20 ms of samples, which is too long for the test
-  time.
 - Time marks, full rings (measurement drop, navigation wait, acquisition
   hold), ring index wrap, and AGC statistics.
 
@@ -278,17 +377,23 @@ Known issues
        specification lists release as a stop reason that cancels the
        commit. A free channel that still runs can also be claimed by fine
        acquisition.
+   * - ``e2e_ca``
+     - From the handover to the last epoch (about 65 ms) the tracked channel
+       is in track mode without PLL lock and reports a C/N0 of 25 dB-Hz for
+       a 45 dB-Hz signal. No navigation record reaches the ring within
+       400,000 cycles of the release, which was not analysed further. The
+       handover carried a rate of +500 Hz/s against a true 105.7 Hz/s, because a 20 ms record cannot resolve the rate, so the
+       frequency at the switch was about 21 Hz off. A closed loop built in
+       Python from ``loop_model.py``, the lane equations and the same
+       coefficient set behaves alike (no lock in 70 dumps, C/N0 estimate 26
+       to 28 dB-Hz, lock flickering after about 90 dumps in a longer run), so
+       the failure is not shown to be in the design. The tracking span, the
+       coefficient set at 8.184 Msps and the rate error are open. A polling
+       fault of the test stopped the first run before its epochs, and the
+       rerun after the fix gives the result above.
    * - ``cancel``
      - A commit written right after a stop command is refused with
        ``pslverr``. The specification lists no such refusal. With this and
        the release behaviour above, no host action reaches a stop with a
        commit pending, so the cancellation of design-review row R3 is not
        exercised at the top level.
-   * - ``repeat``
-     - The seven late records are identical in the two runs, but all eight
-       processed records differ (bit edge, code phase, residual statistic,
-       Doppler and rate), with the same samples and registers and only the
-       APB polling interval and the AXI backpressure changed. The second
-       run also starts after a reset from RAM contents that the first run
-       left, so either timing or a RAM read before its write changes the
-       fine result. Design-review row 5 is not met.
