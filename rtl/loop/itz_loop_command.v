@@ -112,6 +112,7 @@ module itz_loop_command #(
   localparam [`ITZ_FLD_W-1:0] JERK_FIELD = (HIGH_DYNAMIC != 0) ? (`ITZ_FLD_W'd1 << `ITZ_FLD_CARR_JERK) :
       `ITZ_FLD_W'd0;
 
+  reg        [  63:0] nom_code_freq_reg;
   reg signed [  63:0] dll_corr_reg;
   reg signed [  63:0] drift_reg;
   reg signed [  65:0] rest_reg;
@@ -119,7 +120,7 @@ module itz_loop_command #(
   reg                 switch_early_reg;
   reg        [SW-1:0] switch_reg;
 
-  wire       [  63:0] res_reg          [0:15];
+  wire       [  63:0] res_reg           [0:15];
 
   genvar g;
   generate
@@ -181,6 +182,12 @@ module itz_loop_command #(
       default: begin
       end
     endcase
+  end
+
+  // Register the nominal code rate
+  // The 64-bit sum with a product does not fit one cycle behind the input delay.
+  always @(posedge clk) begin
+    nom_code_freq_reg <= cfg_nom_code_freq;
   end
 
   // Command fields
@@ -333,7 +340,7 @@ module itz_loop_command #(
 
         // Carrier-aided code terms
         S_CODE_SUM: begin
-          c_code_freq_reg <= cfg_nom_code_freq + res_reg[8];
+          c_code_freq_reg <= nom_code_freq_reg + res_reg[8];
         end
 
         S_CODE_OUT: begin
@@ -345,7 +352,7 @@ module itz_loop_command #(
 
         S_START_SET: begin
           if (!(kind == `ITZ_LOOP_JOB_START && c_mode_reg == MODE_HOLD)) begin
-            c_code_freq_reg <= cfg_nom_code_freq + res_reg[8];
+            c_code_freq_reg <= nom_code_freq_reg + res_reg[8];
           end
           c_code_rate_reg <= res_reg[9][31:0];
           c_code_jerk_reg <= (HIGH_DYNAMIC != 0) ? res_reg[10][31:0] : 32'd0;

@@ -134,6 +134,7 @@ module itz_loop_filter #(
   reg        [28:0] mag_vl_reg;
   reg        [28:0] mag_pr_reg;
   reg signed [63:0] noise_reg;
+  reg        [63:0] pow_window_reg;
   reg signed [11:0] log_ps_reg;
   reg signed [11:0] log_pn_reg;
   reg               ps_zero_reg;
@@ -287,6 +288,13 @@ module itz_loop_filter #(
   wire [31:0] phase_jump_mag = phase_jump[31] ? -phase_jump : phase_jump;
   wire signed [63:0] cn0_scaled = $signed(res_reg[R_AUX]) + 64'sd124928;
   wire signed [63:0] cn0_db = cn0_scaled >>> 12;
+
+  // Register the window power
+  // The shift follows a configuration input, and with the 64-bit noise subtraction behind it the
+  // path missed a cycle. cn0_pow settles in S_T_SUMS, long before S_T_CN0A reads the register.
+  always @(posedge clk) begin
+    pow_window_reg <= pow_window;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -456,7 +464,7 @@ module itz_loop_filter #(
         S_T_CN0A: begin
           case (sub)
             3'd0: begin
-              noise_reg <= $signed(pow_window) - $signed(res_reg[R_AUX]);
+              noise_reg <= $signed(pow_window_reg) - $signed(res_reg[R_AUX]);
             end
             3'd1: begin
               ps_zero_reg <= (res_reg[R_AUX] == 64'd0);
