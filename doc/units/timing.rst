@@ -135,9 +135,10 @@ Results
 The figures below are for the ``HIGH_DYNAMIC=1`` build unless a row says
 otherwise, and come from ``scripts/synth.sh itz_<unit> rtl/<unit>/<unit>.f ""
 <nickname>`` (``"HIGH_DYNAMIC 0"`` as the third argument for the terrestrial
-build). Of the units in the table, only ``itz_host`` has the parameter. Area
-includes the macros. Hold slack is given before hold repair, with ideal
-clocks, so negative values at the fast corner (BC) are expected at this stage.
+build). Of the units in the table, ``itz_host``, ``itz_trk`` and ``itz_loop``
+have the parameter. Area includes the macros. Hold slack is given before hold
+repair, with ideal clocks, so negative values at the fast corner (BC) are
+expected at this stage.
 
 .. list-table::
    :header-rows: 1
@@ -164,17 +165,17 @@ clocks, so negative values at the fast corner (BC) are expected at this stage.
      - -43
      - ``cfg_shift`` input to the requantized sample
    * - ``itz_code``
-     - 17,169
-     - 16,048
-     - 863
-     - 1,249
+     - 17,556
+     - 16,096
+     - 861
+     - 1,245
      - -49
      - ``wr_slot`` input to the slot length flops
    * - ``itz_cacq``
-     - 130,376
-     - 98,772
-     - 389
-     - 856
+     - 130,317
+     - 98,939
+     - 298
+     - 866
      - -52
      - ``fft_job_log2n`` flops through the snapshot address adder to ``snap_rd_addr``
    * - ``itz_fft``
@@ -184,6 +185,27 @@ clocks, so negative values at the fast corner (BC) are expected at this stage.
      - 802
      - -39
      - twiddle register into a butterfly product
+   * - ``itz_trk``
+     - 244,675
+     - 36,961
+     - 334
+     - 626
+     - -16
+     - ``cmd_ch`` input through the lane select to ``cmd_ready``
+   * - ``itz_loop``
+     - 60,342
+     - 16,115
+     - 291
+     - 668
+     - -52
+     - ``cfg_loop_coef`` input (lock filter shift) to the lock filter
+   * - ``itz_sync``
+     - 29,107
+     - 10,889
+     - 551
+     - 1,096
+     - -49
+     - channel register through the slot decode to ``wr_slot_reg``
    * - ``itz_meas``
      - 7,805
      - 1,089
@@ -208,10 +230,67 @@ clocks, so negative values at the fast corner (BC) are expected at this stage.
 
 An OpenSTA run of ``report_checks -from [all_registers] -to [all_registers]``
 on the same netlists shows that the widest register-to-register paths are the
-18 x 18 products of the spectrum product feeder in ``itz_cacq`` (582 ps slack)
-and of the butterfly in ``itz_fft`` (639 ps slack), each in a stage of its
-own. The rounded sum of the spectrum products in ``itz_cacq`` is a
-three-operand add, which arrives at 1,503 ps and keeps 781 ps of slack.
+Doppler register of the stage in ``itz_cacq`` (581 ps slack), the 18 x 18
+products of its spectrum product feeder (605 ps) and the butterfly product of
+``itz_fft`` (639 ps), each multiplier in a stage of its own. The rounded sum
+of the spectrum products in ``itz_cacq`` is a three-operand add, which arrives
+at 1,503 ps and keeps 781 ps of slack.
+
+Margin for layout
+-----------------
+
+Wires will take about a tenth of the period in layout. Every path with less
+than 235 ps of setup slack at the slow corner after synthesis is therefore
+given another register in the RTL, with no relaxed clock and no timing
+exception. The units below were synthesized again after their last RTL
+change, each with ``scripts/synth.sh itz_<unit> rtl/<unit>/<unit>.f ""
+<nickname>``. A unit whose worst path kept the margin was left unchanged, and
+its one run gives both columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup slack before (ps)
+     - WC setup slack after (ps)
+     - Change
+   * - ``itz_loop``
+     - -73
+     - 291
+     - C/N0 window power and nominal code rate registered
+   * - ``itz_trk``
+     - 334
+     - 334
+     - none
+   * - ``itz_sync``
+     - 551
+     - 551
+     - none
+   * - ``itz_code``
+     - 861
+     - 861
+     - none
+   * - ``itz_cacq``
+     - 298
+     - 298
+     - none
+
+Before the change ``itz_loop`` had 60,817 cells, 16,118 um2, 675 ps of BC
+setup slack and -52 ps of BC hold slack. Its worst path ran from the
+``cfg_loop_coef`` input through the C/N0 window shift and the 64-bit noise
+subtraction, and the 64-bit sum of ``cfg_nom_code_freq`` with the code aiding
+product had -3 ps. Both operands are now taken from a register.
+
+``itz_facq_dispatch`` and ``itz_facq_buffer`` were synthesized on their own,
+each from a file list that holds the module and the modules it instantiates
+(``rtl/facq/itz_facq_mul.v`` and ``rtl/lib/itz_ram_1r1w.v``). The dispatch
+has 737 ps of WC setup slack (``revoke_ch`` input to ``start_revoked``) and
+the buffer 561 ps (``rd_slot`` input to ``rd_data``). Both are paths from
+port to port, whose true slack depends on the neighbouring unit.
+
+The worst paths of ``itz_cacq``, ``itz_trk`` and ``itz_loop`` also end or
+start at a port and run against the 706 ps external delay. Their margin in
+the whole design is known only from the top-level synthesis.
 
 Paths between units
 -------------------
@@ -225,11 +304,11 @@ whole path.
 Tracking and fine-acquisition units
 -----------------------------------
 
-The remaining units were synthesized the same way. The figures for
-``itz_facq`` are for its final RTL, after its multipliers, the residual
-stage, the requantizer and the slot read addresses were pipelined. Its margin
-is thin and runs from the ``smp_count`` input through a 48-bit compare to the
-slot intake register, so it may not survive placement.
+``itz_facq`` was synthesized the same way. The figures are for its final
+RTL, after its multipliers, the residual stage, the requantizer and the slot
+read addresses were pipelined. Its margin is thin and runs from the
+``smp_count`` input through a 48-bit compare to the slot intake register, so
+it may not survive placement.
 
 .. list-table::
    :header-rows: 1
@@ -239,21 +318,6 @@ slot intake register, so it may not survive placement.
      - WC setup slack (ps)
      - BC setup slack (ps)
      - BC hold slack (ps)
-   * - ``itz_trk``
-     - 37,325
-     - 324
-     - 618
-     - -13
-   * - ``itz_loop``
-     - 13,997
-     - 100
-     - 691
-     - -52
-   * - ``itz_sync``
-     - 10,749
-     - 499
-     - 1,090
-     - -49
    * - ``itz_facq``
      - not recorded
      - 8
