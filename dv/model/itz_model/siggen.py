@@ -99,6 +99,27 @@ class Signal:
         carrier_cycles = self.doppler_hz * t + 0.5 * self.rate_hz_s * t * t
         return self.code_phase_chips + self.chip_rate * (t + carrier_cycles / L1_HZ)
 
+    def carrier_cycles(self, t):
+        """Carrier phase in cycles at times t, without data or code."""
+        return self.carrier_phase_cycles + self.doppler_hz * t + 0.5 * self.rate_hz_s * t * t
+
+    def doppler_at(self, t):
+        return self.doppler_hz + self.rate_hz_s * t
+
+    def time_of_chip(self, chips):
+        """Time at which the code phase reaches a chip count (inverse of chips_at)."""
+        t = (chips - self.code_phase_chips) / self.chip_rate
+        for _ in range(4):
+            rate = self.chip_rate * (1.0 + self.doppler_at(t) / L1_HZ)
+            t -= (self.chips_at(t) - chips) / rate
+        return t
+
+    def bit_at_period(self, period):
+        """Data bit (0 or 1) of a code period, 0 when the signal has no data."""
+        if self.bits is None:
+            return 0
+        return int(self.bits[((period + self.bit_offset_periods) // BIT_PERIODS) % len(self.bits)])
+
     def baseband(self, t):
         """Unit-power complex baseband at times t, without the IF."""
         chips = self.chips_at(t)
@@ -113,8 +134,7 @@ class Signal:
         if self.bits is not None:
             index = np.floor_divide(period + self.bit_offset_periods, BIT_PERIODS)
             value = value * (1.0 - 2.0 * self.bits[index % len(self.bits)])
-        phase = self.carrier_phase_cycles + self.doppler_hz * t + 0.5 * self.rate_hz_s * t * t
-        return value * np.exp(2j * np.pi * phase)
+        return value * np.exp(2j * np.pi * self.carrier_cycles(t))
 
     def truth(self, rate_sps):
         return {
