@@ -722,6 +722,44 @@ Word Bits       Field
 3    [63:0]     carrier frequency (Doppler) at S_e, 2^-64 cycle per sample
 ==== ========== ===================================================
 
+Measurement accuracy
+^^^^^^^^^^^^^^^^^^^^
+
+The bounds below hold for a channel started by the host in track mode that
+reports PLL lock, on a signal with constant Doppler rate, while its start
+values were within 0.05 cycle of carrier phase, 0.5 Hz, 2 Hz/s and 0.05 chip
+of the signal. The carrier phase of a record (cycle count and fraction) is
+compared with the change of the signal's carrier phase since the channel's
+first sample, plus the fraction of the signal's phase at that sample. The loop
+removes the start error, so a slipped cycle shows as an error of a whole
+cycle. ``B_p``, ``B_f`` and ``B_d`` are the PLL, FLL and DLL bandwidths
+of the channel's coefficient set (``w_p = B_p / 0.7845`` and ``w_f = B_f /
+0.53`` as in the ``itz_loop`` unit document), ``T`` the integration time,
+``d`` the early-late spacing in chips, and ``c`` the C/N0 as a ratio after an
+implementation loss of 2 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Standard deviation
+     - Bound
+   * - carrier phase
+     - ``s_c = sqrt(B_p / c (1 + 1 / (2 T c))) / 2 pi`` cycle
+     - ``5 s_c + 1/128`` cycle
+   * - code phase
+     - ``s_k = sqrt(B_d d / (2 c) (1 + 2 / ((2 - d) T c)))`` chip
+     - ``5 s_k + 1/128`` chip, plus ``e_0 exp(-4 B_d t)`` for a start error
+       ``e_0`` at time ``t`` after the start
+   * - Doppler
+     - ``s_f = sqrt((2.4 w_p sqrt(s_d^2 + s_c^2))^2 + 2 (1.414 w_f s_d)^2)``
+       Hz with ``s_d = sqrt(1 / (2 T c) (1 + 1 / (2 T c))) / 2 pi``
+     - ``5 s_f + 0.05`` Hz
+
+The Doppler field is the NCO frequency, which holds the proportional term of
+the last update, so its spread is that of one discriminator output
+(``s_d``) times the proportional gains.
+
 Time mark record (type 0x03)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
