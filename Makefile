@@ -8,6 +8,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 -
 UNITS := fe rsmp code fft cacq facq trk loop sync meas host
 TOP_TESTS := top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_err top:cancel \
              top:stop_restart top:late top:repeat top_terr:regs top_terr:acq_r8
+TOP_TESTS += top:track_lock_r8 top:track_lock_r32 top:track_code_wrap top:track_stop top:track_reassign \
+             top:track_commit_len top:track_commit_race top_terr:track_lock_r8
 TESTS ?= $(UNITS) $(TOP_TESTS)
 
 # Units whose mutants run in CI

@@ -1,7 +1,306 @@
 #!/usr/bin/env python3
 """Vectors of the top-level tracking tests"""
 
+import math
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "loop"))
+
+from itz_model import fe, siggen, track  # noqa: E402
+import loop_model  # noqa: E402
+
+# Register offsets
+FE_CFG = 0x020
+FE_IF_FREQ = 0x024
+NOM_CODE_FREQ = 0x0C4
+SYNC_CFG = 0x0F0
+COEF_SET = 0x100
+CODE_SLOT = 0x200
+CODE_GEN = 0x20C
+OWN_CLAIM = 0xF00
+
+MODE_TRACK = 2
+MODE_HOLD = 3
+SPACING = 0x8040
+SPACING_CHIPS = 1.0
+
+# Input quantization: FE_CFG bit mode, requantization shift, noise in input LSB
+QUANT = {2: (0, 4, 1.0), 3: (1, 6, 2.0), 4: (2, 7, 3.5)}
+
+# Signals: PRN, Doppler (Hz), rate (Hz/s), C/N0 (dB-Hz)
+SIGNALS = [(5, 2500.0, 40.0, 49.0), (12, -1200.0, -25.0, 47.0), (19, 400.0, 60.0, 50.0), (26, -3100.0, -10.0, 48.0),
+           (8, 1700.0, 15.0, 48.0), (31, -2200.0, 30.0, 49.0), (2, 3300.0, -35.0, 48.0), (15, -400.0, 20.0, 47.0)]
+
+# Start errors of the host starts
+ERRORS = [dict(carrier_cycles=0.02, doppler_hz=0.3, rate_hz_s=1.0, code_chips=0.02),
+          dict(carrier_cycles=-0.03, doppler_hz=-0.4, rate_hz_s=-1.5, code_chips=-0.015),
+          dict(carrier_cycles=0.01, doppler_hz=0.2, rate_hz_s=2.0, code_chips=0.01),
+          dict(carrier_cycles=-0.02, doppler_hz=-0.2, rate_hz_s=-1.0, code_chips=-0.02)]
+
+# Loop bandwidths (Hz) and integration of coefficient set 0
+LOOP = dict(pll_bw=30.0, fll_bw=5.0, dll_bw=5.0, t=0.001)
+
+# Test settings. Every case strobes 8.184 Msps samples every 12 cycles instead of every 52: tracking does not
+# depend on the strobe cadence, and the shorter run keeps each case near 5 minutes at about 17,000 cycles per
+# second. The 32.736 Msps case strobes at the real rate.
+CASES = {
+    "track_lock_r8": dict(rate=8.184e6, bits=4, seed=21, signals=[0, 1, 2, 3], channels=[3, 17, 30, 46],
+                          run_ms=48.0, epochs_ms=[10.0, 20.0, 30.0, 40.0], nav=True, strobe=12.0),
+    "track_lock_r32": dict(rate=32.736e6, bits=2, seed=22, signals=[0, 2, 3], channels=[1, 24, 47],
+                           run_ms=12.0, epochs_ms=[6.0, 9.0, 11.5], nav=False, strobe=425.0 / 32.736),
+    "track_code_wrap": dict(rate=8.184e6, bits=3, seed=23, signals=[1, 4], channels=[6, 33], run_ms=44.0,
+                            nav=False, strobe=12.0, hold=True, first_edge_ms=0.5),
+    "track_stop": dict(rate=8.184e6, bits=4, seed=24, signals=[0, 1, 2, 3, 4, 5], channels=[2, 9, 15, 28, 36, 44],
+                       run_ms=16.5, epochs_ms=[13.0, 16.0], nav=False, strobe=12.0, aligned=True),
+    "track_reassign": dict(rate=8.184e6, bits=4, seed=25, signals=[0, 1, 2, 3, 4, 5, 6, 7],
+                           channels=[2, 9, 15, 28, 36, 44], run_ms=16.5, epochs_ms=[13.0, 16.0], nav=False,
+                           strobe=12.0, aligned=True),
+    "track_commit_len": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=50.0,
+                             epochs_ms=[5.0, 31.0, 47.0], nav=False, strobe=12.0, pll_bw=10.0, no_data=True),
+    "track_commit_race": dict(rate=8.184e6, bits=4, seed=27, signals=[3], channels=[12], run_ms=26.0, nav=False,
+                              strobe=12.0),
+}
+
+START_MS = 0.25
+BLOCK = 512
+# Stop and restart cases: the aligned dump batch, the restart sample
+BATCH_MS = 5.0
+RESTART_MS = 7.0
+# Commit of the integration length
+COMMIT_MS = 6.0
+# First bit edge with a transition, after PLL lock is expected
+FIRST_EDGE_MS = 5.5
+
+
+def ms_sample(ms, rate):
+    return int(round(ms * 1e-3 * rate))
+
+
+def make_signals(case, rng):
+    rate = case["rate"]
+    signals = []
+    for order, index in enumerate(case["signals"]):
+        prn, doppler, dop_rate, cn0 = SIGNALS[index]
+        if case.get("hold"):
+            dop_rate = 0.0
+        code = siggen.ca_code(prn)
+        if case.get("aligned"):
+            # Put every code period boundary near one sample, so the dumps of all channels meet in one block
+            code_phase = (1023.0 - 0.2 * order) % 1023.0
+        else:
+            code_phase = float(rng.uniform(0, 1023))
+        signal = siggen.Signal(code, doppler_hz=doppler, rate_hz_s=dop_rate, code_phase_chips=code_phase,
+                               carrier_phase_cycles=float(rng.uniform()), cn0_dbhz=cn0)
+        if not case.get("no_data"):
+            # Bit edge at the first code period after FIRST_EDGE_MS, with transitions at the first two edges
+            period = int(math.floor(signal.chips_at(case.get("first_edge_ms", FIRST_EDGE_MS) * 1e-3) / 1023.0)) + 1
+            signal.bit_offset_periods = (siggen.BIT_PERIODS - period % siggen.BIT_PERIODS) % siggen.BIT_PERIODS
+            bits = rng.integers(0, 2, size=16)
+            bits[1] = 1 - bits[0]
+            bits[2] = 1 - bits[1]
+            signal.bits = bits
+        signal.prn = prn
+        signals.append(signal)
+    return signals
+
+
+def apb_lines(writes):
+    return "".join(f"{address:04x} {data & 0xFFFFFFFF:08x}\n" for address, data in writes)
+
+
+def coefficient_writes(rate, case, coef_set=0, lock_shift=2):
+    pll_bw = case.get("pll_bw", LOOP["pll_bw"])
+    regs = loop_model.loop_coefficients(rate, LOOP["t"], pll_bw=pll_bw, fll_bw=LOOP["fll_bw"],
+                                        dll_bw=LOOP["dll_bw"], spacing=SPACING_CHIPS)
+    # Slip at 1/8 cycle, code lock at 35 dB-Hz, PLL lock at 0.5. C/N0 over 16 dumps, lock filter shift 2
+    regs[6] = (32 << 24) | (35 << 16) | 16384
+    regs[7] = (lock_shift << 4) | 4
+    return [(COEF_SET + 0x20 * coef_set + 4 * k, value) for k, value in enumerate(regs)]
+
+
+def measurement_lines(channels, epochs, case, elapsed_from, rate, bound_of):
+    lines = []
+    for index, sample in enumerate(epochs):
+        lines.append(f"epoch {index} {sample}\n")
+        for channel in channels(sample):
+            code, carrier, freq = channel.expected(sample)
+            bound = bound_of(channel, sample)
+            code_tol, carrier_tol, freq_tol = track.tolerance_words(bound, rate)
+            elapsed = (sample - elapsed_from(channel)) / rate
+            code_tol = int(track.code_bound(bound["code_chips"], channel.errors.get("code_chips", 0.0),
+                                            LOOP["dll_bw"], elapsed) * track.CODE_UNITS)
+            lines.append(f"meas {index} {channel.number} {code:x} {code_tol:x} {carrier:x} {carrier_tol:x} "
+                         f"{freq:x} {freq_tol:x}\n")
+    return lines
+
 
 def main(out_dir, name):
-    print(f"gen_track: test {name} needs no vectors")
+    if name not in CASES:
+        print(f"gen_track: test {name} needs no vectors")
+        return 0
+    case = CASES[name]
+    rate = case["rate"]
+    rng = np.random.default_rng(case["seed"])
+    signals = make_signals(case, rng)
+    bits_mode, fe_shift, noise_lsb = QUANT[case["bits"]]
+    if_hz_word = track.if_word(0.6e6, rate)
+    if_hz = if_hz_word * rate / 2.0 ** 32
+    run_samples = ms_sample(case["run_ms"], rate)
+    start = ms_sample(START_MS, rate)
+    print(f"gen_track: {name}, {rate / 1e6:.3f} Msps, {case['bits']}-bit input, {len(signals)} signals, "
+          f"{run_samples} samples")
+
+    # Samples in pieces to bound the memory
+    with open(os.path.join(out_dir, "samples.txt"), "w") as handle:
+        piece = 1 << 18
+        for first in range(0, run_samples, piece):
+            count = min(piece, run_samples - first)
+            fe_i, fe_q, _ = siggen.generate(signals, rate, count, bits=case["bits"], if_hz=if_hz,
+                                            seed=case["seed"], noise_lsb=noise_lsb, start=first)
+            handle.write("".join(f"{i & 15:x} {q & 15:x}\n" for i, q in zip(fe_i, fe_q)))
+            if first == 0:
+                out = fe.front_end(fe_i[:65536], fe_q[:65536], bits_mode, fe_shift, if_hz_word)
+                print(f"gen_track: front-end output rms {out.std():.2f}, peak {np.abs(out).max()}")
+
+    # Global setup, one code slot per signal
+    nominal = track.nominal_code_freq(rate)
+    soft_shift = 6 if rate < 16e6 else 8
+    setup = [(FE_CFG, bits_mode | fe_shift << 4), (FE_IF_FREQ, if_hz_word),
+             (NOM_CODE_FREQ, nominal & track.M32), (NOM_CODE_FREQ + 4, nominal >> 32),
+             (SYNC_CFG, 1 | 1 << 6 | soft_shift << 8)]
+    setup += coefficient_writes(rate, case)
+    setup += coefficient_writes(rate, case, coef_set=1, lock_shift=1)
+    for slot, signal in enumerate(signals, start=1):
+        setup += [(CODE_SLOT, slot), (CODE_GEN, 1 << 31 | siggen.g2_state_word(siggen.g2_initial_state(signal.prn)))]
+    claim = sum(1 << ch for ch in case["channels"])
+    setup += [(OWN_CLAIM, claim & track.M32), (OWN_CLAIM + 4, claim >> 32)]
+    with open(os.path.join(out_dir, "setup.apb"), "w") as handle:
+        handle.write(apb_lines(setup))
+
+    # Host starts
+    hold = case.get("hold", False)
+    channels = []
+    starts = []
+    for order, number in enumerate(case["channels"]):
+        errors = {} if hold else ERRORS[order % len(ERRORS)]
+        signal = signals[order]
+        first = start
+        if hold:
+            # Hold at the true terms from a bit edge, so 20 ms integrations keep whole bits
+            edge = [s for s, _ in track.Channel(number, signal, order + 1, rate, 0, {}).bit_edges(1, run_samples)]
+            first = edge[0]
+        channel = track.Channel(number, signal, order + 1, rate, first, errors)
+        channels.append(channel)
+        if hold:
+            code_freq = track.code_freq_word(signal.chip_rate * (1.0 + signal.doppler_hz / siggen.L1_HZ), rate)
+            starts += channel.start_registers(MODE_HOLD, 20, SPACING, 1, code_freq=code_freq)
+        else:
+            starts += channel.start_registers(MODE_TRACK, 1, SPACING, 0)
+    with open(os.path.join(out_dir, "start.apb"), "w") as handle:
+        handle.write(apb_lines(starts))
+
+    lines = [f"param rate_sps {int(rate)}\n", f"param strobe_milli {int(round(case['strobe'] * 1000))}\n", f"param run_samples {run_samples}\n",
+             f"param nav {int(case['nav'])}\n", f"param channels {len(channels)}\n",
+             f"param start {start}\n"]
+    for channel in channels:
+        lines.append(f"chan {channel.number} {channel.signal.prn} {channel.slot} {channel.start}\n")
+        print(f"gen_track: channel {channel.number} PRN {channel.signal.prn} Doppler {channel.signal.doppler_hz} Hz "
+              f"rate {channel.signal.rate_hz_s} Hz/s C/N0 {channel.signal.cn0_dbhz} dB-Hz, start {channel.start}")
+
+    def bound_of(channel, sample=0):
+        if name == "track_commit_len" and channel is channels[0] and sample > ms_sample(COMMIT_MS, rate):
+            # The set is made for 1 ms, so after the length-only commit only continuity is bounded: no slipped
+            # cycle, the code phase kept, and the frequency within the pull of the proportional term
+            return {"carrier_cycles": 0.125, "code_chips": 0.1, "doppler_hz": 10.0}
+        return track.bounds(channel.signal.cn0_dbhz, case.get("pll_bw", LOOP["pll_bw"]), LOOP["fll_bw"],
+                            LOOP["dll_bw"], LOOP["t"], SPACING_CHIPS)
+
+    for channel in channels:
+        bound = bound_of(channel)
+        print(f"gen_track: channel {channel.number} bounds carrier {bound['carrier_cycles']:.4f} cycle, code "
+              f"{bound['code_chips']:.4f} chip, Doppler {bound['doppler_hz']:.3f} Hz")
+
+    if hold:
+        lines += code_wrap_lines(channels, rate, run_samples)
+    elif case.get("aligned"):
+        lines += restart_lines(name, case, channels, signals, rate, bound_of, out_dir)
+    else:
+        epochs = [epoch_sample(ms, rate, k) for k, ms in enumerate(case.get("epochs_ms", []))]
+        lines += measurement_lines(lambda sample: channels, epochs, case, lambda channel: channel.start, rate,
+                                   bound_of)
+        if case["nav"]:
+            stop = ms_sample(case["run_ms"] - 1.0, rate)
+            lines.append(f"param stop_sample {stop}\n")
+            for channel in channels:
+                for sample, bit in channel.bit_edges(channel.start, stop):
+                    lines.append(f"edge {channel.number} {sample} {bit}\n")
+        if name == "track_commit_len":
+            lines.append(f"param commit_sample {ms_sample(COMMIT_MS, rate)}\n")
+            channel = channels[0]
+            for period in range(channel.period_at(ms_sample(COMMIT_MS, rate)), channel.period_at(run_samples) + 1):
+                lines.append(f"boundary {channel.number} {channel.boundary_sample(period)}\n")
+
+    with open(os.path.join(out_dir, "track.txt"), "w") as handle:
+        handle.write("".join(lines))
+    print(f"gen_track: {len(lines)} lines of expectations")
     return 0
+
+
+def epoch_sample(ms, rate, index):
+    """Epoch sample near a time, at a different place in its sample block each time."""
+    sample = ms_sample(ms, rate)
+    return sample - sample % BLOCK + (37 + 131 * index) % BLOCK
+
+
+def code_wrap_lines(channels, rate, run_samples):
+    """Epochs one sample before, at and after code period ends inside 20 ms integrations."""
+    epochs = []
+    for order, channel in enumerate(channels):
+        first_period = channel.period_at(channel.start)
+        for step, offset in enumerate(range(3 + order, 40, 4)):
+            boundary = channel.boundary_sample(first_period + offset)
+            if boundary < run_samples - 4096:
+                epochs.append(boundary + (-1, 0, 1)[step % 3])
+    epochs.sort()
+    lines = [f"epoch {index} {sample}\n" for index, sample in enumerate(epochs)]
+    # Exact hold-mode NCO terms of each channel
+    for channel in channels:
+        signal = channel.signal
+        carr = track.freq_word(channel.start_doppler, rate)
+        code_freq = track.code_freq_word(signal.chip_rate * (1.0 + signal.doppler_hz / siggen.L1_HZ), rate)
+        lines.append(f"hold {channel.number} {channel.start} {channel.start_code:x} {channel.start_phase:x} "
+                     f"{carr:x} {code_freq:x}\n")
+    return lines
+
+
+def restart_lines(name, case, channels, signals, rate, bound_of, out_dir):
+    """Restart plan of the stop and reassign cases and the expectations after it."""
+    restart = ms_sample(RESTART_MS, rate)
+    lines = [f"param batch_sample {ms_sample(BATCH_MS, rate)}\n", f"param restart_sample {restart}\n"]
+    after = []
+    writes = []
+    for order, channel in enumerate(channels):
+        if name == "track_reassign":
+            # Every channel moves to another signal, two of them to signals no channel tracked before
+            source = (order + 2) % len(signals)
+        else:
+            source = order
+        signal = signals[source]
+        moved = track.Channel(channel.number, signal, source + 1, rate, restart, ERRORS[(order + 1) % len(ERRORS)])
+        after.append(moved)
+        writes += moved.start_registers(MODE_TRACK, 1, SPACING, 0)
+        lines.append(f"restart {moved.number} {signal.prn} {moved.slot} {restart}\n")
+    with open(os.path.join(out_dir, "restart.apb"), "w") as handle:
+        handle.write(apb_lines(writes))
+    epochs = [epoch_sample(ms, rate, k) for k, ms in enumerate(case["epochs_ms"])]
+    lines += measurement_lines(lambda sample: after, epochs, case, lambda channel: channel.start, rate, bound_of)
+    return lines
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1], sys.argv[2]))

@@ -20,4 +20,5 @@ dv/tb/code/bind_itz_code.sv
 dv/tb/fft/tb_fft_bind.sv
 dv/tb/top/bind_top.sv
 dv/tb/top/itz_axi_mem.sv
+dv/tb/top/track_probe.sv
 dv/tb/top/tb_itz_gnss.sv
