@@ -10,9 +10,11 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "loop"))
+sys.path.insert(0, os.path.join(HERE, "..", "trk"))
 
 from itz_model import fe, siggen, track  # noqa: E402
 import loop_model  # noqa: E402
+import trk_model  # noqa: E402
 
 # Register offsets
 FE_CFG = 0x020
@@ -62,7 +64,7 @@ CASES = {
                            strobe=12.0, aligned=True),
     "track_commit_len": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=50.0,
                              epochs_ms=[5.0, 31.0, 47.0], nav=False, strobe=12.0, pll_bw=10.0, no_data=True),
-    "track_commit_race": dict(rate=8.184e6, bits=4, seed=27, signals=[3], channels=[12], run_ms=26.0, nav=False,
+    "track_commit_race": dict(rate=8.184e6, bits=4, seed=27, signals=[3], channels=[12], run_ms=34.0, nav=False,
                               strobe=12.0),
 }
 
@@ -123,19 +125,25 @@ def coefficient_writes(rate, case, coef_set=0, lock_shift=2):
     return [(COEF_SET + 0x20 * coef_set + 4 * k, value) for k, value in enumerate(regs)]
 
 
-def measurement_lines(channels, epochs, case, elapsed_from, rate, bound_of):
+def measurement_lines(channels, epochs, case, rate, bound_of, exact):
+    """Truth with bounds and the model's record words. Before the loops settle only continuity is bounded."""
     lines = []
+    pll_bw = case.get("pll_bw", LOOP["pll_bw"])
     for index, sample in enumerate(epochs):
         lines.append(f"epoch {index} {sample}\n")
         for channel in channels(sample):
             code, carrier, freq = channel.expected(sample)
-            bound = bound_of(channel, sample)
+            elapsed = (sample - channel.start) / rate
+            bound = dict(bound_of(channel, sample))
+            bound["code_chips"] = track.code_bound(bound["code_chips"], channel.errors.get("code_chips", 0.0),
+                                                   LOOP["dll_bw"], elapsed)
+            if elapsed < 1.0 / pll_bw:
+                bound = {"carrier_cycles": 0.25, "code_chips": 0.25, "doppler_hz": 25.0}
             code_tol, carrier_tol, freq_tol = track.tolerance_words(bound, rate)
-            elapsed = (sample - elapsed_from(channel)) / rate
-            code_tol = int(track.code_bound(bound["code_chips"], channel.errors.get("code_chips", 0.0),
-                                            LOOP["dll_bw"], elapsed) * track.CODE_UNITS)
+            model = exact(channel).get(sample)
+            model_words = f" {model[0]:x} {model[1]:x} {model[2]:x}" if model else ""
             lines.append(f"meas {index} {channel.number} {code:x} {code_tol:x} {carrier:x} {carrier_tol:x} "
-                         f"{freq:x} {freq_tol:x}\n")
+                         f"{freq:x} {freq_tol:x}{model_words}\n")
     return lines
 
 
@@ -156,6 +164,7 @@ def main(out_dir, name):
           f"{run_samples} samples")
 
     # Samples in pieces to bound the memory
+    packed = []
     with open(os.path.join(out_dir, "samples.txt"), "w") as handle:
         piece = 1 << 18
         for first in range(0, run_samples, piece):
@@ -163,9 +172,14 @@ def main(out_dir, name):
             fe_i, fe_q, _ = siggen.generate(signals, rate, count, bits=case["bits"], if_hz=if_hz,
                                             seed=case["seed"], noise_lsb=noise_lsb, start=first)
             handle.write("".join(f"{i & 15:x} {q & 15:x}\n" for i, q in zip(fe_i, fe_q)))
+            packed.append(front_end_samples(fe_i, fe_q, case, if_hz_word))
             if first == 0:
                 out = fe.front_end(fe_i[:65536], fe_q[:65536], bits_mode, fe_shift, if_hz_word)
                 print(f"gen_track: front-end output rms {out.std():.2f}, peak {np.abs(out).max()}")
+
+    samples = np.concatenate(packed)
+    # The terrestrial testbench runs this generator in its own folder
+    high_dynamic = os.path.basename(os.path.dirname(os.path.abspath(out_dir))) != "top_terr"
 
     # Global setup, one code slot per signal
     nominal = track.nominal_code_freq(rate)
@@ -228,11 +242,17 @@ def main(out_dir, name):
     if hold:
         lines += code_wrap_lines(channels, rate, run_samples)
     elif case.get("aligned"):
-        lines += restart_lines(name, case, channels, signals, rate, bound_of, out_dir)
+        lines += restart_lines(name, case, channels, signals, rate, bound_of, out_dir, samples, high_dynamic)
     else:
         epochs = [epoch_sample(ms, rate, k) for k, ms in enumerate(case.get("epochs_ms", []))]
-        lines += measurement_lines(lambda sample: channels, epochs, case, lambda channel: channel.start, rate,
-                                   bound_of)
+        # The commit's boundary is known only in the run, so the committed channel is modelled up to it
+        exact = {}
+        for channel in channels:
+            modelled = [sample for sample in epochs
+                        if name != "track_commit_len" or channel is not channels[0] or sample < ms_sample(COMMIT_MS, rate)]
+            exact[channel.number] = replay(samples, case, starts, channel, modelled, high_dynamic) if modelled else {}
+        lines += measurement_lines(lambda sample: channels, epochs, case, rate, bound_of,
+                                   lambda channel: exact[channel.number])
         if case["nav"]:
             stop = ms_sample(case["run_ms"] - 1.0, rate)
             lines.append(f"param stop_sample {stop}\n")
@@ -268,6 +288,8 @@ def code_wrap_lines(channels, rate, run_samples):
                 epochs.append(boundary + (-1, 0, 1)[step % 3])
     epochs.sort()
     lines = [f"epoch {index} {sample}\n" for index, sample in enumerate(epochs)]
+    lock_check = max(channel.boundary_sample(channel.period_at(channel.start) + 40) for channel in channels) + 2048
+    lines.append(f"param lock_check_sample {lock_check}\n")
     # Exact hold-mode NCO terms of each channel
     for channel in channels:
         signal = channel.signal
@@ -278,7 +300,7 @@ def code_wrap_lines(channels, rate, run_samples):
     return lines
 
 
-def restart_lines(name, case, channels, signals, rate, bound_of, out_dir):
+def restart_lines(name, case, channels, signals, rate, bound_of, out_dir, samples, high_dynamic):
     """Restart plan of the stop and reassign cases and the expectations after it."""
     restart = ms_sample(RESTART_MS, rate)
     lines = [f"param batch_sample {ms_sample(BATCH_MS, rate)}\n", f"param restart_sample {restart}\n"]
@@ -298,8 +320,56 @@ def restart_lines(name, case, channels, signals, rate, bound_of, out_dir):
     with open(os.path.join(out_dir, "restart.apb"), "w") as handle:
         handle.write(apb_lines(writes))
     epochs = [epoch_sample(ms, rate, k) for k, ms in enumerate(case["epochs_ms"])]
-    lines += measurement_lines(lambda sample: after, epochs, case, lambda channel: channel.start, rate, bound_of)
+    exact = {channel.number: replay(samples, case, writes, channel, epochs, high_dynamic) for channel in after}
+    lines += measurement_lines(lambda sample: after, epochs, case, rate, bound_of,
+                               lambda channel: exact[channel.number])
     return lines
+
+
+def front_end_samples(fe_i, fe_q, case, if_hz_word):
+    """Front-end output packed as the tracking model reads it (I in the upper nibble)."""
+    bits_mode, fe_shift, _ = QUANT[case["bits"]]
+    out = fe.front_end(fe_i, fe_q, bits_mode, fe_shift, if_hz_word)
+    return ((out[:, 0] & 15) << 4 | (out[:, 1] & 15)).astype(np.int64)
+
+
+def replay(samples, case, writes, channel, epochs, high_dynamic=True):
+    """Closed loop of one track-mode channel from the tracking and loop models, latched at the epochs."""
+    rate = case["rate"]
+    registers = dict(writes)
+    base = 0x1000 + 0x40 * channel.number
+    freq = registers[base + 0x0C] | registers[base + 0x10] << 32
+    coefficients = [value for _, value in coefficient_writes(rate, case)[:8]]
+    loop = loop_model.Channel(coefficients, track.nominal_code_freq(rate), high_dynamic)
+    loop.start(freq, loop_model.wrap(registers[base + 0x14], 32), 0, 1, MODE_TRACK)
+    state = trk_model.State(slot=0, int_len=1, spacing=registers[base + 0x08], carr_phase=registers[base + 0x24],
+                            carr_freq=freq, carr_rate=registers[base + 0x14], code_chip=registers[base + 0x20] & 0xFFF,
+                            code_frac=registers[base + 0x1C],
+                            code_freq=registers[base + 0x30] | registers[base + 0x34] << 32, mode=MODE_TRACK)
+    slots = {0: trk_model.Slot(channel.signal.code, 0, 0, 0)}
+    end = min(len(samples) - 1, max(epochs) + 20000)
+    sample = channel.start
+    pending = None
+    latches = {}
+    while sample < end:
+        segment = trk_model.Segment(state, slots[0], sample, min(20000, end - sample), samples, high_dynamic)
+        boundaries = [int(k) for k in segment.boundaries if k > 0]
+        stop = boundaries[0] if boundaries else segment.count
+        for epoch in epochs:
+            if sample <= epoch < sample + stop and epoch not in latches:
+                latched = segment.state_at(epoch - sample)
+                latches[epoch] = ((latched.chip << 32) | (latched.cphase >> 32), (latched.carr >> 32) & track.M64,
+                                  latched.freq)
+        if not boundaries:
+            break
+        taps = segment.acc(0, stop)
+        at_boundary = segment.state_at(stop)
+        if pending is not None:
+            at_boundary = trk_model.apply_update(at_boundary, pending, slots, high_dynamic)
+        pending = loop.dump(sample + stop, tuple(taps[2:8]))
+        sample += stop
+        state = at_boundary
+    return latches
 
 
 if __name__ == "__main__":

@@ -15,6 +15,10 @@
     logic [63:0] carr_tol;
     logic [63:0] freq;
     logic [63:0] freq_tol;
+    bit has_model;
+    logic [63:0] model_code;
+    logic [63:0] model_carr;
+    logic [63:0] model_freq;
   } track_meas_t;
 
   typedef struct {
@@ -64,9 +68,11 @@
         "restart": if ($sscanf(line, "restart %d %d %d %d", ch, prn, slot, sample) == 4) track_restart_chans.push_back(ch);
         "epoch": if ($sscanf(line, "epoch %d %d", ch, sample) == 2) track_epochs.push_back(sample);
         "meas": begin
-          if ($sscanf(line, "meas %d %d %h %h %h %h %h %h", entry.epoch, entry.ch, entry.code, entry.code_tol,
-                      entry.carr, entry.carr_tol, entry.freq, entry.freq_tol) == 8)
-            track_expect.push_back(entry);
+          int fields = $sscanf(line, "meas %d %d %h %h %h %h %h %h %h %h %h", entry.epoch, entry.ch, entry.code,
+                               entry.code_tol, entry.carr, entry.carr_tol, entry.freq, entry.freq_tol,
+                               entry.model_code, entry.model_carr, entry.model_freq);
+          entry.has_model = (fields == 11);
+          if (fields == 8 || fields == 11) track_expect.push_back(entry);
           else $fatal(1, "unparsed line in track.txt: %s", line);
         end
         "hold": begin
@@ -184,6 +190,14 @@
                          epoch, ch, carr_cycles, $signed(record[191:160]), $signed(want.carr[63:32])));
         if ((freq_error < 0 ? -freq_error : freq_error) > longint'(want.freq_tol))
           fail($sformatf("epoch %0d channel %0d Doppler off by %0.3f Hz", epoch, ch, freq_hz));
+        if (want.has_model) begin
+          if (record[107:64] !== want.model_code[43:0] || record[191:128] !== want.model_carr ||
+              record[255:192] !== want.model_freq)
+            fail($sformatf("epoch %0d channel %0d record chip %0d frac %h carrier %h freq %h, model chip %0d frac %h carrier %h freq %h",
+                           epoch, ch, record[107:96], record[95:64], record[191:128], record[255:192],
+                           want.model_code[43:32], want.model_code[31:0], want.model_carr, want.model_freq));
+          else $display("[%0t] track: epoch %0d channel %0d record equal to the closed-loop model", $time, epoch, ch);
+        end
         if (!record[16] || record[21:20] != 2'd2 || !record[17] || record[19])
           fail($sformatf("epoch %0d channel %0d record flags valid %b mode %0d PLL lock %b slip %b", epoch, ch,
                          record[16], record[21:20], record[17], record[19]));
@@ -412,6 +426,7 @@
         end
 
         // Two whole 20 ms integrations have been correlated across code period ends
+        wait (longint'(samples_sent) >= track_get("lock_check_sample"));
         track_poll_lock(track_chans);
         foreach (track_chans[k]) begin
           apb_read(ch_reg(track_chans[k], CH_STATUS), data);
