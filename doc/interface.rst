@@ -726,9 +726,12 @@ Measurement accuracy
 ^^^^^^^^^^^^^^^^^^^^
 
 The bounds below hold for a channel started by the host in track mode that
-reports PLL lock, on a signal with constant Doppler rate, while its start
-values were within 0.05 cycle of carrier phase, 0.5 Hz, 2 Hz/s and 0.05 chip
-of the signal. The carrier phase of a record (cycle count and fraction) is
+reports PLL lock, on a signal with constant Doppler rate, from ``1 / B_p``
+after its first sample on (33 ms for a 30 Hz PLL), when its start values were
+within 0.05 cycle of carrier phase, 0.5 Hz, 2 Hz/s and 0.05 chip of the
+signal. Before that the start errors are still being removed, and a carrier
+phase error of 0.048 cycle 6 ms after a start with a 0.03 cycle error is
+normal. The carrier phase of a record (cycle count and fraction) is
 compared with the change of the signal's carrier phase since the channel's
 first sample, plus the fraction of the signal's phase at that sample. The loop
 removes the start error, so a slipped cycle shows as an error of a whole
