@@ -47,9 +47,10 @@ ERRORS = [dict(carrier_cycles=0.02, doppler_hz=0.3, rate_hz_s=1.0, code_chips=0.
 # Loop bandwidths (Hz) and integration of coefficient set 0
 LOOP = dict(pll_bw=30.0, fll_bw=5.0, dll_bw=5.0, t=0.001)
 
-# Test settings. Every case strobes 8.184 Msps samples every 12 cycles instead of every 52: tracking does not
-# depend on the strobe cadence, and the shorter run keeps each case near 5 minutes at about 17,000 cycles per
-# second. The 32.736 Msps case strobes at the real rate.
+# Test settings, sized for about 5 minutes at 17,000 simulated cycles per second. The 8.184 Msps cases strobe
+# every 12 cycles instead of every 52, because tracking does not depend on the strobe cadence. Runs last 12 to
+# 50 ms, with a 30 Hz PLL, a 5 Hz DLL and C/N0 of 47 to 50 dB-Hz, so lock comes within a few milliseconds. The
+# 32.736 Msps case strobes at the real rate and stops after 12 ms, before its first navigation symbol (45 ms).
 CASES = {
     "track_lock_r8": dict(rate=8.184e6, bits=4, seed=21, signals=[0, 1, 2, 3], channels=[3, 17, 30, 46],
                           run_ms=48.0, epochs_ms=[10.0, 20.0, 30.0, 40.0], nav=True, strobe=12.0),
@@ -341,18 +342,21 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True):
     freq = registers[base + 0x0C] | registers[base + 0x10] << 32
     coefficients = [value for _, value in coefficient_writes(rate, case)[:8]]
     loop = loop_model.Channel(coefficients, track.nominal_code_freq(rate), high_dynamic)
-    loop.start(freq, loop_model.wrap(registers[base + 0x14], 32), 0, 1, MODE_TRACK)
+    # The start takes the host's code frequency and the aided code rate, because no register holds a code rate
+    _, code_rate, _ = loop.start(freq, loop_model.wrap(registers[base + 0x14], 32), 0, 1, MODE_TRACK)
+    code_freq = registers[base + 0x30] | registers[base + 0x34] << 32
     state = trk_model.State(slot=0, int_len=1, spacing=registers[base + 0x08], carr_phase=registers[base + 0x24],
                             carr_freq=freq, carr_rate=registers[base + 0x14], code_chip=registers[base + 0x20] & 0xFFF,
-                            code_frac=registers[base + 0x1C],
-                            code_freq=registers[base + 0x30] | registers[base + 0x34] << 32, mode=MODE_TRACK)
+                            code_frac=registers[base + 0x1C], code_freq=code_freq, code_rate=code_rate,
+                            mode=MODE_TRACK)
     slots = {0: trk_model.Slot(channel.signal.code, 0, 0, 0)}
-    end = min(len(samples) - 1, max(epochs) + 20000)
+    end = min(len(samples) - 1, max(epochs) + int(2.5e-3 * rate))
     sample = channel.start
     pending = None
     latches = {}
     while sample < end:
-        segment = trk_model.Segment(state, slots[0], sample, min(20000, end - sample), samples, high_dynamic)
+        segment = trk_model.Segment(state, slots[0], sample, min(int(2.5e-3 * rate), end - sample), samples,
+                                    high_dynamic)
         boundaries = [int(k) for k in segment.boundaries if k > 0]
         stop = boundaries[0] if boundaries else segment.count
         for epoch in epochs:

@@ -68,10 +68,14 @@
         "restart": if ($sscanf(line, "restart %d %d %d %d", ch, prn, slot, sample) == 4) track_restart_chans.push_back(ch);
         "epoch": if ($sscanf(line, "epoch %d %d", ch, sample) == 2) track_epochs.push_back(sample);
         "meas": begin
+          // Read the model words when the line has them, the scan gives -1 when it runs out of input
           int fields = $sscanf(line, "meas %d %d %h %h %h %h %h %h %h %h %h", entry.epoch, entry.ch, entry.code,
                                entry.code_tol, entry.carr, entry.carr_tol, entry.freq, entry.freq_tol,
                                entry.model_code, entry.model_carr, entry.model_freq);
           entry.has_model = (fields == 11);
+          if (!entry.has_model)
+            fields = $sscanf(line, "meas %d %d %h %h %h %h %h %h", entry.epoch, entry.ch, entry.code,
+                             entry.code_tol, entry.carr, entry.carr_tol, entry.freq, entry.freq_tol);
           if (fields == 8 || fields == 11) track_expect.push_back(entry);
           else $fatal(1, "unparsed line in track.txt: %s", line);
         end
