@@ -142,8 +142,93 @@ Tests
      - design-review row 5 (timing independence only, not the comparison
        with the model)
      - fails, reported as a known issue
+   * - ``track_lock_r8``
+     - four C/A signals (PRN 5, 12, 19 and 26) with Doppler from -3.1 to
+       +2.5 kHz, Doppler rate from -25 to +60 Hz/s, data bits and C/N0 of 47
+       to 50 dB-Hz at 8.184 Msps (4-bit input) strobed every 12 cycles.
+       Channels 3, 17, 30 and 46 are started by the host in track mode with
+       start errors up to 0.03 cycle, 0.4 Hz, 2 Hz/s and 0.02 chip on loop
+       set 0 (30 Hz PLL, 5 Hz FLL, 5 Hz DLL, 1 ms). PLL lock
+       (``CH_STATUS[8]``), four epochs whose records equal the closed-loop
+       model bit for bit and match the generator truth, and, after a stop
+       closes the partial groups, the navigation symbols against the
+       generated bits
+     - closed-loop tracking, measurement accuracy, navigation symbols
+     - passes
+   * - ``track_lock_r32``
+     - three of the signals at 32.736 Msps (2-bit input) for 12 ms, PLL lock
+       and three epochs against the model and the truth. Navigation symbols
+       are not checked, because the first complete symbol needs about 45 ms
+       (19 million cycles)
+     - as above at the highest rate
+     - passes
+   * - ``track_code_wrap``
+     - two hold-mode channels with 20-period integrations started on a bit
+       edge (3-bit input), 19 epochs one sample before, at and after code
+       period ends, most of them inside an integration. Every record equals
+       the NCO arithmetic of the ``itz_trk`` unit document, and both
+       channels show PLL lock after two 20 ms integrations
+     - code wrap inside a long integration
+     - passes
+   * - ``track_stop``
+     - six track-mode channels whose code periods end within 8 samples of
+       each other, so their dumps meet in the FIFO. Once the loop engine
+       has answered the first dump of a batch, the channels are stopped one
+       by one. A probe on the dump FIFO and the update port shows where each
+       channel's dump was at its stop. The channels are restarted 2 ms
+       later, then PLL lock, two epochs against the model and the truth, and
+       no overrun. The model starts each channel afresh from its restart, so
+       any state kept from before the stop shows as a mismatch
+     - design-review row 2 (dump in the FIFO and in the loop engine)
+     - passes, with the known issue on channel-command waits
+   * - ``track_reassign``
+     - as ``track_stop``, but the six channels are released in one
+       ``OWN_RELEASE`` write, claimed again and started on other signals,
+       two of them not tracked before. A stale update would carry a Doppler
+       at least 1 kHz off
+     - design-review row 2 (reassignment)
+     - passes
+   * - ``track_commit_len``
+     - two channels without data bits on a 10 Hz PLL set. On the locked
+       channel 9 a write of ``CH_MODE`` byte 1 alone (20 code periods, loop
+       set unchanged) is committed. ``CH_COMMIT_AT`` must be a code period
+       end of the signal, PLL lock must hold on every status read until the
+       end (two 20 ms integrations), and the epoch records of the committed
+       channel must keep the code phase and the cycle count (bounds of 1/4
+       chip and 1/4 cycle, because the set is made for 1 ms). The other
+       channel's records equal the model
+     - design-review row 1
+     - passes
+   * - ``track_commit_race``
+     - a hold-mode channel with 1 ms integrations and eleven commits of
+       carrier phase step, code phase step, carrier frequency and code
+       frequency, each command written from 24 cycles before to 24 cycles
+       after the dump of a boundary (timed from the lane dispatch seen by
+       the probe). ``CH_COMMIT_AT`` must be a code period end, and an epoch
+       after it must equal the NCO arithmetic with every field applied there
+     - commit racing a dump boundary
+     - passes, with the known issue on channel-command waits
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass.
+The terrestrial build runs ``regs``, ``acq_r8`` and ``track_lock_r8``.
+All three pass.
+
+The tracking vectors come from ``dv/tb/top/gen_track.py``, which writes the
+samples of ``dv/model/itz_model/siggen.py``, the register scripts and the
+expected records. Each track-mode channel is run in closed loop through the
+front-end model, the lane model ``dv/tb/trk/trk_model.py`` and the loop model
+``dv/tb/loop/loop_model.py`` on the same samples, and its records must equal
+that model bit for bit. They must also match the generator truth
+(``dv/model/itz_model/track.py``) within the bounds of the interface
+specification (section Measurement accuracy) once ``1 / B_p`` has passed
+since the start. Before that, only continuity is checked (1/4 cycle, 1/4 chip
+and 25 Hz), because the start errors are still being removed. The
+8.184 Msps cases strobe every 12 cycles instead of every 52, because tracking
+does not depend on the strobe cadence and the shorter run keeps each case
+near 5 minutes of CPU time. The loops are wider (30 Hz PLL, 5 Hz DLL), the
+C/N0 higher and the runs shorter (12 to 50 ms) than in service for the same
+reason. The probe ``dv/tb/top/track_probe.sv`` is bound to ``itz_trk`` and
+counts dumps pushed and taken and updates sent, with the channel of each
+update.
 
 Measured figures
 ----------------
@@ -176,8 +261,21 @@ Measured figures
      - 7 late and 8 processed, one per candidate
      - 7 and 8
      - ``scripts/run_tests.sh top:late``
+   * - PLL lock after a host start, 8.184 Msps, 30 Hz PLL
+       (``track_lock_ms``)
+     - none
+     - 2.6 to 3.3 ms
+     - ``scripts/run_tests.sh top:track_lock_r8``
+   * - record errors against the truth 40 ms after the start, four channels
+     - bounds of the interface specification (0.025 to 0.033 cycle, 0.044
+       to 0.060 chip, 6.9 to 9.8 Hz)
+     - at most 0.0032 cycle, 0.0165 chip and 2.8 Hz
+     - ``scripts/run_tests.sh top:track_lock_r8``
 
-A top-level test simulates about 17,000 cycles per CPU second.
+A top-level test simulates about 17,000 cycles per CPU second. The
+tracking tests took 99 to 276 s of CPU time each (``track_lock_r8`` 276 s,
+``track_code_wrap`` 246 s), and 490 to 1,070 s of wall time with the
+machine fully loaded.
 On the shared machine (load average near 18) the acquisition tests took
 670 to 730 s of wall time each, above the 5-minute aim.
 
@@ -217,6 +315,16 @@ Cover points
      - ``stop_restart``
    * - all 48 channels active
      - ``load``
+   * - stop and release with one dump in the loop engine and others in the
+       FIFO (probe)
+     - ``track_stop``, ``track_reassign``
+   * - commit written within a few cycles of its channel's dump
+     - ``track_commit_race``
+   * - epoch one sample before, at and after a code period end inside a
+       20 ms integration
+     - ``track_code_wrap``
+   * - PLL lock and navigation symbols of host-started channels
+     - ``track_lock_r8``
 
 Not covered yet
 ---------------
@@ -227,11 +335,10 @@ These items of the test plan have no top-level test yet:
   with the model, and the same run with different APB timing (design-review
   row 5). It needs the fine-mode dumps of the real signal from a tracking
   model at the top level.
-- ``track``: closed-loop tracking to PLL lock, measurement records against
-  the generator truth, and navigation symbols. The loop coefficient
-  registers have no unit document to program them from.
-- A commit of the integration length alone on a locked channel
-  (design-review row 1), which needs ``track``.
+- Navigation symbols at 32.736 Msps, tracking at C/N0 below 46 dB-Hz, BOC
+  signals, secondary codes and code phase steps with a negative chip count
+  at the top level. The C/N0 field of the records is printed but not
+  checked.
 - The search time with fine acquisition running (design-review row 11).
   The fine stage sends FFT jobs only after T + 2 N_B - 1 dumps, so the two
   overlap only after about 20 ms of samples, which is too long for the test
@@ -274,3 +381,12 @@ Known issues
        run also starts after a reset from RAM contents that the first run
        left, so either timing or a RAM read before its write changes the
        fine result. Design-review row 5 is not met.
+   * - ``track_stop``, ``track_commit_race``
+     - A ``CH_CTRL`` write waits up to 143 cycles while the loop engine runs
+       a job of that channel: a stop of channel 2 while its dump is in the
+       engine (143 cycles), and commits written from 1 cycle before to 10
+       cycles after the channel's dump (56 to 85 cycles). The interface
+       specification bounds channel commands to 16 cycles. The ``itz_loop``
+       unit document holds ``commit_ready`` low for the channel whose job is
+       in the engine, and a track update takes 152 cycles. The tests print
+       ``KNOWN``.
