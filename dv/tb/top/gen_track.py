@@ -173,7 +173,7 @@ def main(out_dir, name):
             fe_i, fe_q, _ = siggen.generate(signals, rate, count, bits=case["bits"], if_hz=if_hz,
                                             seed=case["seed"], noise_lsb=noise_lsb, start=first)
             handle.write("".join(f"{i & 15:x} {q & 15:x}\n" for i, q in zip(fe_i, fe_q)))
-            packed.append(front_end_samples(fe_i, fe_q, case, if_hz_word))
+            packed.append(front_end_samples(fe_i, fe_q, case, if_hz_word, first))
             if first == 0:
                 out = fe.front_end(fe_i[:65536], fe_q[:65536], bits_mode, fe_shift, if_hz_word)
                 print(f"gen_track: front-end output rms {out.std():.2f}, peak {np.abs(out).max()}")
@@ -327,10 +327,10 @@ def restart_lines(name, case, channels, signals, rate, bound_of, out_dir, sample
     return lines
 
 
-def front_end_samples(fe_i, fe_q, case, if_hz_word):
+def front_end_samples(fe_i, fe_q, case, if_hz_word, first_index):
     """Front-end output packed as the tracking model reads it (I in the upper nibble)."""
     bits_mode, fe_shift, _ = QUANT[case["bits"]]
-    out = fe.front_end(fe_i, fe_q, bits_mode, fe_shift, if_hz_word)
+    out = fe.front_end(fe_i, fe_q, bits_mode, fe_shift, if_hz_word, first_index)
     return ((out[:, 0] & 15) << 4 | (out[:, 1] & 15)).astype(np.int64)
 
 
