@@ -209,8 +209,10 @@ Tests
      - commit racing a dump boundary
      - passes, with the known issue on channel-command waits
 
-The terrestrial build runs ``regs``, ``acq_r8`` and ``track_lock_r8``.
-All three pass.
+The terrestrial build runs ``regs``, ``acq_r8`` and ``track_lock_r8``. The
+first two pass. ``track_lock_r8`` was last run on a build without the code
+phase allowance below and failed on the 1-unit code difference alone, with
+every other field of its 16 records equal to the model.
 
 The tracking vectors come from ``dv/tb/top/gen_track.py``, which writes the
 samples of ``dv/model/itz_model/siggen.py``, the register scripts and the
