@@ -21,4 +21,5 @@ dv/tb/fft/tb_fft_bind.sv
 dv/tb/top/bind_top.sv
 dv/tb/top/e2e_probe.sv
 dv/tb/top/itz_axi_mem.sv
+dv/tb/top/track_probe.sv
 dv/tb/top/tb_itz_gnss.sv
