@@ -5,14 +5,15 @@ BUILD ?= build
 PYTHON ?= python3
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --x-assign unique --x-initial unique
-UNITS := fe rsmp code fft cacq facq trk loop sync meas host
-TOP_TESTS := top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_err top:cancel \
-             top:stop_restart top:late top:repeat top_terr:regs top_terr:acq_r8
-TOP_TESTS += top:e2e_ca top_terr:e2e_ca top:e2e_noise top:e2e_search_fine top:e2e_ho_edge \
+UNITS := trk facq fe rsmp code fft cacq loop sync meas host
+# Longest cases first, so that the side-by-side run ends with short ones
+TOP_TESTS := top:e2e_ca top_terr:e2e_ca top:e2e_noise top:e2e_search_fine top:e2e_ho_edge \
              top:e2e_repeat_fast top:e2e_repeat_slow
 TOP_TESTS += top:track_lock_r8 top:track_lock_r32 top:track_code_wrap top:track_stop top:track_reassign \
              top:track_commit_len top:track_commit_race top_terr:track_lock_r8
-TESTS ?= $(UNITS) $(TOP_TESTS)
+TOP_TESTS += top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_err top:cancel \
+             top:stop_restart top:late top:repeat top_terr:regs top_terr:acq_r8
+TESTS ?= $(TOP_TESTS) $(UNITS)
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= fe rsmp code fft cacq facq trk loop sync meas host

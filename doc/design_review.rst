@@ -27,7 +27,7 @@ open, and stands in the known issues of the README.
      - ``itz_loop`` is the only source of channel changes and merges stop,
        host commit, handover and loop output in that order into one update per
        dump. A handover loads the loop state. Commits carry a field mask.
-     - ``loop`` unit test (stop, commit, handover and dump on one channel, commit plus handover on one dump). Open: a commit of the integration length alone on a locked channel has no top-level test yet.
+     - ``loop`` unit test (stop, commit, handover and dump on one channel, commit plus handover on one dump), ``top:track_commit_len`` (a commit of the integration length alone on a locked channel keeps lock and takes effect at a code-period end) and ``top:track_commit_race``. Open: the top-level handover test checks the frequency after the switch (``top:e2e_ho_edge``) but not the first closed-loop values against the model.
    * - 2
      - A channel stopped or reassigned with a dump in flight never received
        the update that the dispatch interlock waits for, so it never ran again
@@ -35,14 +35,14 @@ open, and stands in the known issues of the README.
      - critical
      - Every dump is answered by exactly one update, a null one when stale.
        Stop and mode change bump the generation at the next block boundary.
-     - ``trk`` unit test (``control``: stop and restart with a dump in the FIFO and with an update outstanding), ``top:stop_restart``, and the scheduler proof ``dv/formal/trk`` with the interlock
+     - ``trk`` unit test (``control``: stop and restart with a dump in the FIFO and with an update outstanding), ``top:stop_restart``, ``top:track_stop`` and ``top:track_reassign`` (dumps in the FIFO and in the loop engine at the stop, restarted channels equal to a fresh closed-loop model), and the scheduler proof ``dv/formal/trk`` with the interlock
    * - 3
      - Handover values extrapolated to a boundary the lane had already passed
        were applied one boundary late.
      - major
      - Every update applies at the boundary after the dump that produced it,
        and handover values are extrapolated to exactly that boundary.
-     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model). Open: a handover arriving just before and just after a dump is not a directed case yet.
+     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model, and ``switch``) and ``top:e2e_ho_edge`` (a handover 306 samples after a dump, frequency exact after the switch). Open: a handover just before a dump is not reached at the top level.
    * - 4
      - Candidates queued behind eight busy fine slots started 0.5 s after the
        snapshot with the coarse Doppler, and the residual aliased by 1 kHz.
@@ -55,7 +55,7 @@ open, and stands in the known issues of the README.
        model could match two runs of the same samples.
      - major
      - Start sample from the search command, carried in the record.
-     - ``top:repeat``. Open: fails, the processed records differ between the two runs (known issues).
+     - ``top:repeat`` (records identical in both runs), ``top:e2e_repeat_fast`` and ``top:e2e_repeat_slow`` (all 8 processed records equal to the model under either host timing).
    * - 6
      - The channel pool register had two writers, so a read-modify-write by
        firmware raced a claim or a return.
@@ -99,7 +99,7 @@ open, and stands in the known issues of the README.
      - major
      - Coarse search priority, a waiting fine job after at most four search
        jobs.
-     - ``fft`` unit test (a fine job waits behind at most four search jobs). Open: the search time with fine acquisition running is not measured.
+     - ``fft`` unit test (a fine job waits behind at most four search jobs) and ``top:e2e_search_fine`` (1,748,686 cycles with 44 fine jobs during the search).
    * - 12
      - Four single-port accumulator banks could not take four reads and four
        writes a cycle.

@@ -8,60 +8,78 @@ suite. Where it prints ``KNOWN``, the run reports it and does not fail.
 Features not built
 ------------------
 
-- AGC magnitude statistics are not built. ``agc_valid``, ``agc_i_hist`` and
-  ``agc_q_hist`` are held at zero and have no registers.
-- The candidate record carries neither the resampled rate nor the code
-  length, so fine acquisition computes the start code phase for 2.048 Msps
-  C/A candidates only. BOC candidates and 4.096 Msps snapshots cannot be
-  handed over correctly yet.
+- Fine acquisition retires candidates of codes other than 1,023 chips (the
+  4,092-chip BOC(1,1) memory codes) with status 5, because the rate and
+  residual stages take 1 ms dumps only. The record rule for 4 ms dumps is
+  written in ``doc/units/itz_facq.rst`` (R(n) buffer), but no stage uses it.
+  BOC candidates searched at fewer than four samples per chip are also
+  retired with status 5. A BOC(1,1) signal is therefore not carried through
+  fine acquisition and handover at the top level.
+- A fine start selects loop coefficient set 0, so set 0 gives the spacing
+  and bump-jumping of every handover. One configuration cannot hand over
+  BOC(1,1) and C/A channels correctly at the same time.
 
 Targets and tests not met
 -------------------------
 
-- Fine-acquisition detection statistics miss the 0.5 dB limit against the
-  double-precision model at five sweep points (``make models-full``):
-  T = 500 ms with N_B = 1 in both builds (1.60 and 1.28 dB at Pd 0.5), T = 100
-  ms with N_B = 1 in the high-dynamic build (1.17 dB at Pd 0.9), and T = 20 ms
-  with N_B = 20 in both builds, where neither model reaches Pd 0.9. At N_B = 1
-  the residual job of the second data sequence is the first one moved by
-  N_f/2, so block floating-point rounding decides between two equal peaks and
-  often picks the 500 Hz alias. Evaluating only the first sequence at N_B = 1
-  removes most of the loss in a probe of the model. At T = 20 ms and N_B = 20
-  a single bit block cannot reveal the bit edge when the data has no
-  transition. ``make models`` prints these points as ``KNOWN``.
-- The top-level fine path runs only on noise: in ``top:late`` and
-  ``top:repeat`` the fine start lies after the signal in the sample file, and
-  every processed noise candidate passes with the rate statistic saturated
-  (thresholds 0x400). The thresholds used there are working values, not
-  derived from a false-alarm rate.
-- The search time with fine acquisition running is not measured (design-review
-  row 11), because fine FFT jobs start only after T + 2 N_B - 1 dumps, which
-  is beyond the test time.
-- No top-level test of closed-loop tracking to lock, of measurement records
-  against the generator truth or of navigation symbols against the generated
-  bits exists yet, and none of a commit of the integration length alone on a
-  locked channel (design-review row 1). The loop engine reaches lock in its
-  own unit test with a behavioural correlator.
-- Handover records of processed candidates are compared bit for bit with the
-  model only in the ``facq`` unit test, where R(n) comes from the model. At
-  the top level they are checked for identity, channel and reference sample.
-- RTL branch coverage is 85.7 % against the 90 % target (line coverage is
-  97.5 %), measured by ``make ci``. No exclusion list exists yet, and the
+- Full-size synthesis misses timing at the slow corner (``make synth``, see
+  the README for the figures and the RTL state that was run). The worst
+  endpoints lie in the loop engine multiplier input and the fine dispatch
+  phase register. Both paths were pipelined since, and the units alone now
+  keep 291 ps (loop) and 737 ps (dispatch), but the whole design was not
+  synthesized again after those changes. The terrestrial build was not
+  synthesized at full size.
+- The full flat synthesis takes about 71 minutes, 56 of them in one ABC
+  mapping run over 726,041 cells. A hierarchical run maps each module on
+  its own, and its largest modules are the fine-acquisition engine and
+  residual stage, the FFT datapath and the coarse-search units, because
+  the flow builds their adders and multipliers as ripple chains.
+- Layout (``make pnr``) was not run. Timing is post-synthesis only, with
+  ideal clocks and no wire load (``doc/units/timing.rst``). The worst path
+  of ``itz_facq``, from ``smp_count`` to the slot intake registers, moved
+  between -58 and +251 ps in three unit runs with the same logic, so it
+  needs a stage of its own before layout.
+- ``top:e2e_ca``: from the handover to the last epoch (about 65 ms) the
+  tracked channel is in track mode without PLL lock, reports a C/N0 of 25
+  dB-Hz for a 45 dB-Hz signal, and no navigation record reaches the ring
+  after the release. The handover carried +500 Hz/s against a true 105.7
+  Hz/s, because a 20 ms record cannot resolve the rate, so the frequency at
+  the switch was about 21 Hz off. A closed loop built from the loop model
+  behaves alike, so the cause is not shown to be in the design. The
+  tracking checks print ``KNOWN``. The acquisition part (candidates and the
+  handover record bit for bit with the model) is checked and fails the test
+  when wrong.
+- A ``CH_CTRL`` write waits up to 143 cycles while the loop engine runs a
+  job of that channel, against the specification's 16-cycle bound for
+  forwarded accesses (``top:track_stop`` and ``top:track_commit_race`` print
+  ``KNOWN``). ``itz_host`` has no time-out.
+- ``OWN_RELEASE`` of a host channel with a commit pending frees the owner
+  but leaves the channel running with the commit pending, and no commit
+  interrupt is raised (``top:cancel`` prints ``KNOWN``).
+- Coarse-only records follow the ``itz_facq`` unit document (channel 63,
+  the fine start sample in word 1, the propagated code phase in word 2),
+  while the interface specification gives other values. The top-level
+  acquisition tests print ``KNOWN``.
+- Closed-loop measurement records match the lane and loop models except
+  for one unit of 2^-32 chip of code phase in one record per build, cause
+  not found. The tracking tests allow four units and print the difference.
+- A handover arriving just before a dump (design-review row 3) is not
+  reached at the top level. ``top:e2e_ho_edge`` covers a handover 306
+  samples after a dump.
+- The stale-stop, failed-return, revoke and 4.096 Msps handover cases are
+  tested in the ``facq`` unit test only, not at the top level.
+- ``top:late`` and ``top:repeat`` use working fine thresholds (0x400). The
+  end-to-end tests use the chi-square thresholds at Pfa 1e-3.
+- Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
+  records is not checked and reads 2 to 9 dB below the correlator C/N0 of
+  the generated signal.
+- RTL branch coverage was 85.7 % against the 90 % target in the last
+  measured run (line coverage 97.5 %). No exclusion list exists, and the
   test plan's cover points are listed in ``doc/verification.rst`` but not
   collected as coverage data.
-- The jerk (rate-of-rate) term of the high-dynamic build shows no benefit in
-  the closed-loop unit test (same phase error as the terrestrial build),
-  because each update sets the rate from the third integrator again. The loop
-  test prints ``KNOWN loop_jerk_benefit``.
-- Layout (``make pnr``) was not run. Timing is post-synthesis only, with
-  ideal clocks and no wire load (``doc/units/timing.rst``). The fine
-  acquisition unit has 8 ps of setup slack at the slow corner, which is
-  unlikely to survive placement.
-
-- Two of the 30 mutants survive and are listed in ``dv/mutants/known.tsv``:
-  M01 (``itz_facq``, no test revokes a channel between its claim and its fine
-  start) and M21 (``itz_trk_sched``, a reset value believed harmless whose
-  eqy proof stayed undecided). M08 is waived as proved equivalent with eqy.
+- One of the 30 mutants survives and is listed in ``dv/mutants/known.tsv``:
+  M21 (``itz_trk_sched``, a reset value believed harmless whose eqy proof
+  stayed undecided). M08 is waived as proved equivalent with eqy.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -70,37 +88,41 @@ Weaknesses found by reasoning or probes
   the model raises instead, so saturation is untested.
 - The rounded spectrum product can reach exactly 2^14 in theory, which is
   outside the FFT input bound. An assertion flags it and it was never seen.
-- The dump FIFO of the lanes carries the NCO state at each boundary (115 bits
-  an entry), which no unit at the top level uses.
-- All five taps use the prompt's secondary-code chip, so taps within two
-  chips of a period edge can use the wrong secondary chip.
-- After a mode change the update that answers the boundary dump is stale, so
-  one integration runs without a loop correction.
-- A handover switch boundary is predicted as the dump sample plus one
-  integration, which can be one sample off.
-- Symbol sync never re-checks a declared bit edge or secondary-code lock.
-- The APB 16-cycle bound relies on the latencies of ``itz_code`` and
-  ``itz_loop``, and ``itz_host`` has no time-out.
-- A failed fine candidate waits for the channel's stop before it returns the
-  channel, so it would hang if the loop engine never stopped it. A stop from a
-  channel's previous use that arrives after the channel was claimed again
-  aborts the new candidate.
+- After a mode change the update that answers the boundary dump is stale,
+  so one integration runs without a loop correction.
+- The exact handover switch assumes that no host commit changed the code
+  frequency or code phase of a fine channel at the two dumps before the
+  handover.
+- The jerk estimate of the high-dynamic loop settles in about 0.5 s and
+  saturates near 119 Hz/s^2 at 16.368 Msps.
+- A false loss of bit or secondary-code sync at low signal level is not
+  tested, and no false-loss rate is known. A moved bit edge is found only
+  after up to about 69 data transitions with a lead of 6.
+- Chips below a slot's length that were never written are returned as the
+  RAM holds them, so software must load every chip of a slot.
+- The loop engine still reads never-written commit and handover words, but
+  takes them only under their pending flag (``loop`` unit test ``guard``).
+  The coarse accumulator and staging reads are shown harmless in
+  ``doc/units/itz_cacq.rst``.
 - Fine acquisition assumes code error zero in the 200-trial target. A code
   error of a quarter chip gives 180 of 200 in the model
   (``fine_trials.py --code-error 0.25``).
+- The 2^20-sample AGC window is checked in the ``fe`` unit test with
+  constant full-scale input only. Random input is checked with windows of
+  2^8 and 2^9 samples.
+- ``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` saturate at 0xFFFF and are
+  cleared only by reset.
+- ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
+- ``itz_facq.rst`` and the ``facq`` testbench's ``KNOWN facq_model_match``
+  text still describe a model that leaves out the rate step. The model now
+  includes it and that line no longer fires.
 - The FFT hazard proof is bounded at depth 45, which covers only the first
   pass boundaries of a 64-point job. The epoch latch and update atomicity
   proof is bounded at depth 15 with reduced data widths. The measurement
   proof is bounded at depth 24.
-- Only ``itz_fe`` .. ``itz_host`` were synthesized one by one. The
-  synthesis of the whole design was not run to completion in this state.
-- A probe that bound a read-before-write checker to every RAM wrapper in
-  ``top:repeat`` flagged reads of never-written addresses in the coarse
-  accumulator banks and staging table, the code RAM, the loop engine's commit
-  and handover RAMs and the symbol-sync state and mask RAMs. Whether each read
-  is guarded was not analysed.
 - The stock ASAP7 macro models cannot be used for a gate-level simulation
   (they return X while idle), so that check needs models of its own and was
   not run.
 - The unit tests of ``trk`` (about 6 minutes) and ``facq`` (about 3 minutes)
-  run longer than the other unit tests.
+  and the top-level tracking and end-to-end tests (4 to 14 minutes each)
+  run longer than the other tests.
