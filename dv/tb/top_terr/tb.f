@@ -16,10 +16,13 @@ dv/sva/itz_loop_sva.sv
 dv/sva/itz_sync_sva.sv
 dv/sva/itz_meas_sva.sv
 dv/sva/itz_host_sva.sv
+dv/sva/itz_ram_rbw_sva.sv
 dv/tb/fe/bind_itz_fe.sv
 dv/tb/rsmp/bind_itz_rsmp.sv
 dv/tb/code/bind_itz_code.sv
 dv/tb/fft/tb_fft_bind.sv
 dv/tb/top/bind_top.sv
+dv/tb/top/bind_ram_rbw.sv
+dv/tb/top/bind_obs.sv
 dv/tb/top/itz_axi_mem.sv
 dv/tb/top/tb_itz_gnss.sv
