@@ -8,6 +8,9 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 -
 UNITS := fe rsmp code fft cacq facq trk loop sync meas host
 TOP_TESTS := top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_err top:cancel \
              top:stop_restart top:late top:repeat top_terr:regs top_terr:acq_r8
+TOP_TESTS += top:obs_boc16k_width top:obs_boc16k_power top:obs_boc_two top:obs_boc_ssb_lo top:obs_boc_ssb_hi \
+             top:obs_boc_dsb top:obs_ca_r32 top:obs_boc_r8 top:obs_boc_r32 top:obs_reset top:obs_irq \
+             top:obs_overrun top:obs_time_mark top:obs_agc top_terr:obs_boc_r8 top_terr:obs_reset
 TESTS ?= $(UNITS) $(TOP_TESTS)
 
 # Units whose mutants run in CI

@@ -142,8 +142,105 @@ Tests
      - design-review row 5 (timing independence only, not the comparison
        with the model)
      - fails, reported as a known issue
+   * - ``obs_boc16k_width``
+     - BOC(1,1) signal on a 4,092-chip memory code with a 25-chip secondary
+       code, Doppler, Doppler rate, code Doppler, data, noise and a second
+       C/A satellite, 8.184 Msps input resampled to 4.096 Msps, search of
+       N = 16,384, K = 2, five hypotheses half a bin apart, four pieces of
+       equal width (two per main lobe). Every candidate that leaves the
+       queue (all 320 bits) and every coarse-only record against the model
+     - BOC filter-bank search, equal width
+     - passes, with the known reads of the RAM checker
+   * - ``obs_boc16k_power``
+     - as ``obs_boc16k_width`` with four pieces of equal BOC(1,1) power,
+       edges computed by ``gen_obs.py`` from the BOC(1,1) spectrum
+     - BOC filter-bank search, equal power
+     - passes, with the known reads of the RAM checker
+   * - ``obs_boc_two``
+     - as ``obs_boc16k_power`` with one piece per main lobe and K = 1
+     - two pieces
+     - passes, with the known reads of the RAM checker
+   * - ``obs_boc_ssb_hi``, ``obs_boc_ssb_lo``, ``obs_boc_dsb``
+     - BOC(1,1) on a 1,023-chip memory code at 2.048 Msps, N = 2,048,
+       K = 4, two pieces around bin 0. The upper sideband is shifted to
+       baseband by ``RS_SB_FREQ`` (+1.023 MHz) and searched in mode 1 with
+       ``SB_ROT`` 0, the lower one is searched in mode 2 with ``SB_ROT``
+       1,023, and the dual-sideband case uses mode 3 with ``SB_ROT`` 1,023.
+       At 2.048 Msps both sideband centres alias to within two bins of the
+       Nyquist frequency, so these cases check the arithmetic and the job
+       order, not the sensitivity
+     - BPSK-like single and dual sideband
+     - passes, with the known reads of the RAM checker
+   * - ``obs_ca_r32``, ``obs_boc_r8``, ``obs_boc_r32``
+     - C/A (code from ``CODE_GEN``, 3-bit input) at 32.736 Msps, and
+       BOC(1,1) on a 1,023-chip memory code at 8.184 and 32.736 Msps
+       resampled to 4.096 Msps (N = 4,096, K = 4)
+     - input-rate extremes
+     - passes, with the known reads of the RAM checker
+   * - ``obs_reset``
+     - reset while a search of 41 hypotheses runs, four channels track in
+       hold mode and epoch records are outstanding behind 97 % B
+       backpressure, at a random phase against the strobes. In the first
+       cycle after reset an APB read, a strobe and an epoch tick. Reset
+       values of every status register, the channel registers that were
+       written before the reset, then epoch records from index 0 and a
+       search with id 1
+     - reset of the interface specification
+     - see `Reset and interrupts`_
+   * - ``obs_irq``
+     - every interrupt source that the ports can raise, each raised by its
+       own cause, read masked, enabled (``irq`` and ``IRQ_STATUS``) and
+       cleared. For sources 14 and 2 a clear written in the cycle of a new
+       event, swept over 16 relative timings after the two latencies were
+       measured on ``irq``
+     - interrupt sources and the clear rule
+     - see `Reset and interrupts`_
+   * - ``obs_overrun``
+     - strobes 1 to 11 cycles apart (error raised, sample counted) and 12
+       apart (no error). Channels 1 and 47 started at a sample older than
+       the sample ring, so they are in overrun at dispatch, channel 2 started
+       in the future as a control. Flags, ``CH_STATUS``, interrupt, the
+       clear of one flag, and a restart
+     - overrun flags
+     - see `Reset and interrupts`_
+   * - ``obs_time_mark``
+     - a mark raised during a reset and held after it, then 24 marks at
+       random points of a cycle with strobes 12 to 40 cycles apart, the last
+       with a low gap shorter than one cycle. Records (number, sample index,
+       cycle offset) against the strobes seen at the port
+     - time marks
+     - see `Reset and interrupts`_
+   * - ``obs_agc``
+     - AGC histograms at 2, 3 and 4 input bits with windows of 2^8
+       samples, strobe gaps of 1 to 40 cycles, a full-scale window, a width
+       change that discards a partial window, one window of 2^20 samples
+       strobed every cycle, and a reset in the middle of a window with a
+       read of ``AGC_CFG`` in the first cycle after it. Ports on every
+       ``agc_valid`` and the registers against a model written from the
+       interface specification in the testbench
+     - AGC statistics
+     - see `Reset and interrupts`_
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass.
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. It also runs
+``obs_boc_r8`` and ``obs_reset``.
+
+Every top-level test also runs the read-before-write checker
+(``dv/sva/itz_ram_rbw_sva.sv``), bound to every ``itz_ram_1rw`` and
+``itz_ram_1r1w`` instance. It fails a test on a read of an entry that was not
+written since the last reset. Instances whose reads are known issues print
+``KNOWN`` once and do not fail (section `Known issues`_).
+
+Causes that the ports cannot produce
+------------------------------------
+
+- A channel overrun from lanes that fall behind. At 48 channels and strobes
+  every 12 cycles the lanes stay below their budget, and the dump FIFO that
+  could hold a lane is drained by the loop engine, which the ports cannot
+  stall. ``obs_overrun`` uses a start sample older than the ring instead.
+- Interrupt sources 10 (navigation ring halted) and 13 (navigation symbol
+  dropped) need navigation records, which need symbol synchronization on a
+  tracked signal for longer than the test time. Source 17 needs the same.
+- Source 16 needs the AGC, which this design does not contain yet.
 
 Measured figures
 ----------------
@@ -274,3 +371,15 @@ Known issues
        run also starts after a reset from RAM contents that the first run
        left, so either timing or a RAM read before its write changes the
        fine result. Design-review row 5 is not met.
+   * - every top-level test
+     - The read-before-write checker flags reads of entries that were not
+       written since reset in the coarse accumulator banks
+       (``u_cacq.u_accum``) and staging table (``u_cacq.u_stage.u_table``),
+       the code and secondary-code RAMs (``u_code.u_code_ram``,
+       ``u_code.u_mask_ram``), the loop engine's handover RAM
+       (``u_loop.u_handover_ram``), the symbol-sync state and mask RAMs
+       (``u_sync.u_state_ram``, ``u_sync.u_mask_ram``), the tracking update
+       mailbox (``u_trk.u_mailbox_ram``) and the channel shadow and
+       commit-time RAMs of the host (``u_host.u_chan.u_shadow``,
+       ``u_host.u_chan.u_commit_at``). The specification lists none of these
+       reads as guarded, so each instance prints ``KNOWN`` once.

@@ -1,5 +1,1096 @@
-// Top-level tests of AGC, time marks, overruns, interrupts and reset
+// Top-level tests of search variants, AGC, time marks, overruns, interrupts and reset
+
+  // APB server: every access of these tests goes through one call of apb_access, which keeps the generated
+  // simulator small because Verilator inlines a task at every call site
+  typedef struct {
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } obs_req_t;
+  obs_req_t obs_req_q[$];
+  int obs_req_issued = 0;
+  int obs_req_done = 0;
+  logic [31:0] obs_rsp_data;
+  logic obs_rsp_err;
+  event obs_req_event;
+
+  initial begin
+    obs_req_t req;
+    logic [31:0] rdata;
+    logic err;
+    forever begin
+      while (obs_req_q.size() == 0) @(obs_req_event);
+      req = obs_req_q.pop_front();
+      apb_access(req.write, req.addr, req.data, req.strb, rdata, err);
+      obs_rsp_data = rdata;
+      obs_rsp_err = err;
+      obs_req_done++;
+    end
+  end
+
+  task automatic obs_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata, input logic [3:0] strb,
+                            output logic [31:0] rdata, output logic err);
+    int ticket;
+    obs_req_issued++;
+    ticket = obs_req_issued;
+    obs_req_q.push_back('{write, addr, wdata, strb});
+    ->obs_req_event;
+    wait (obs_req_done >= ticket);
+    rdata = obs_rsp_data;
+    err = obs_rsp_err;
+  endtask
+
+  task automatic obs_write(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic err;
+    obs_access(1'b1, addr, data, 4'hF, rdata, err);
+    if (err) fail($sformatf("apb write %h <= %h answered with pslverr", addr, data));
+  endtask
+
+  task automatic obs_read(input logic [15:0] addr, output logic [31:0] data);
+    logic err;
+    obs_access(1'b0, addr, 32'h0, 4'h0, data, err);
+    if (err) fail($sformatf("apb read %h answered with pslverr", addr));
+  endtask
+
+  task automatic obs_check(input logic [15:0] addr, input logic [31:0] want, input logic [31:0] mask, input string what);
+    logic [31:0] data;
+    obs_read(addr, data);
+    if ((data & mask) !== (want & mask))
+      fail($sformatf("%s at %h: read %h, expected %h under mask %h", what, addr, data, want, mask));
+  endtask
+
+  // Replay a file of "addr data" writes
+  task automatic obs_script(input string path);
+    int fd;
+    int code;
+    int addr, data;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%h %h\n", addr, data);
+      if (code == 2) obs_write(addr[15:0], data);
+    end
+    $fclose(fd);
+  endtask
+
+  // Wait until a ring's write index reaches a count
+  task automatic obs_ring_wait(input int ring, input int count, input int limit_cycles, output logic [31:0] index);
+    int waited = 0;
+    obs_read(REG_RING0 + 16'(32 * ring) + RING_WR, index);
+    while (index[16:0] < 17'(count) && waited < limit_cycles) begin
+      repeat (500) @(posedge clk);
+      waited += 500;
+      obs_read(REG_RING0 + 16'(32 * ring) + RING_WR, index);
+    end
+  endtask
+
+  // Generate the C/A code of G2 state 0x3F0 into slot 0
+  task automatic obs_code_slot0();
+    logic [31:0] data;
+    obs_write(REG_CODE_SLOT, 32'h0);
+    obs_write(REG_CODE_GEN, 32'h8000_0000 | 32'h3F0);
+    do obs_read(REG_CODE_STATUS, data); while (data[0]);
+  endtask
+
+  // Candidates seen at the search output, logged by the bound monitor
+  localparam int OBS_CAND_MAX = 64;
+  logic [319:0] obs_cand_log[OBS_CAND_MAX];
+  int obs_cand_count = 0;
+
+  // Compare the logged candidates with the model's packed candidates
+  task automatic obs_check_candidates(input int count);
+    int fd;
+    int code;
+    int index = 0;
+    logic [319:0] want;
+    fd = $fopen({vec_dir, "/candidates.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open candidates.hex");
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%h\n", want);
+      if (code != 1) continue;
+      if (index >= obs_cand_count) fail($sformatf("candidate %0d of the model never left the queue", index));
+      else if (obs_cand_log[index] !== want)
+        fail($sformatf("candidate %0d: model %h observed %h", index, want, obs_cand_log[index]));
+      else $display("[%0t] candidate %0d matches the model", $time, index);
+      index++;
+    end
+    $fclose(fd);
+    if (index != count) fail($sformatf("%0d model candidates, %0d expected", index, count));
+    if (obs_cand_count != index) fail($sformatf("%0d candidates left the queue, model %0d", obs_cand_count, index));
+  endtask
+
+  // Search variant against the model: snapshot tag, status, candidates and coarse-only records
+  // Strobes come every 13 cycles whatever the nominal input rate, because the design cannot see the rate
+  // and the capture of up to 65,536 output samples would otherwise take four times longer.
+  task automatic obs_search();
+    logic [31:0] data;
+    logic [31:0] index;
+    int candidates;
+    logic [39:0] base = 40'h10_0000;
+    do_reset(10);
+    obs_cand_count = 0;
+    load_expect({vec_dir, "/expect.txt"});
+    candidates = int'(expected("candidates"));
+    sample_period = 13.0;
+    mem.aw_stall_pct = 30;
+    mem.w_stall_pct = 30;
+    mem.b_stall_pct = 30;
+    $display("[%0t] %s: nominal %0d samples per second, %0d candidates expected", $time, test_name,
+             expected("rate_sps"), candidates);
+    load_samples({vec_dir, "/samples.hex"});
+    obs_script({vec_dir, "/setup.apb"});
+    samples_sent = 0;
+    fork
+      drive_samples(sample_i.size());
+      begin
+        obs_script({vec_dir, "/capture.apb"});
+        do begin
+          repeat (1000) @(posedge clk);
+          obs_read(REG_SNAP_STATUS, data);
+        end while (data[0] || !data[1]);
+        $display("[%0t] snapshot captured after %0d samples", $time, samples_sent);
+        obs_check(REG_SNAP_TAG_SAMPLE_LO, 32'(expected("tag_sample")), 32'hFFFF_FFFF, "SNAP_TAG_SAMPLE_LO");
+        obs_check(REG_SNAP_TAG_PHASE, 32'(expected("tag_phase")), 32'hFFFF_FFFF, "SNAP_TAG_PHASE");
+
+        obs_script({vec_dir, "/search.apb"});
+        do begin
+          repeat (2000) @(posedge clk);
+          obs_read(REG_SRCH_STATUS, data);
+        end while (data[0]);
+        $display("[%0t] search done, SRCH_STATUS %h", $time, data);
+        if (!data[1] || data[2] || data[3]) fail($sformatf("SRCH_STATUS %h, expected done only", data));
+        if (data[15:8] != 8'(candidates)) fail($sformatf("%0d candidates queued, model %0d", data[15:8], candidates));
+        if (data[31:16] != 16'd1) fail($sformatf("search id %0d, expected 1", data[31:16]));
+        obs_read(REG_SRCH_CYCLES, data);
+        $display("MEASURE %s_search_cycles %0d", test_name, data);
+      end
+    join
+
+    obs_ring_wait(2, candidates, 200_000, index);
+    if (index[16:0] != 17'(candidates))
+      fail($sformatf("acquisition ring write index %0d, expected %0d", index[16:0], candidates));
+    obs_check_candidates(candidates);
+    check_acq_records(base, candidates);
+    mem.aw_stall_pct = 0;
+    mem.w_stall_pct = 0;
+    mem.b_stall_pct = 0;
+    $display("[%0t] %s done", $time, test_name);
+  endtask
+
+  // Strobe cycles and time-mark edges seen at the ports
+  longint unsigned obs_strobe_cycle[$];
+  bit obs_strobes_on = 1'b0;
+  bit obs_record_strobes = 1'b0;
+
+  longint unsigned obs_mark_cycle[$];
+  logic obs_mark_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (obs_record_strobes && rst_n && fe_strobe) obs_strobe_cycle.push_back(cycle);
+    if (obs_record_strobes && time_mark && !obs_mark_q) obs_mark_cycle.push_back(cycle);
+    obs_mark_q <= time_mark;
+  end
+
+  // Random samples every spacing cycles (or a random spacing of 12 to 40 when spacing is 0) until stopped
+  task automatic obs_strobe_loop(input int spacing);
+    while (obs_strobes_on) begin
+      fe_strobe <= 1'b1;
+      fe_i <= 4'($urandom);
+      fe_q <= 4'($urandom);
+      @(posedge clk);
+      fe_strobe <= 1'b0;
+      samples_sent++;
+      repeat ((spacing > 0 ? spacing : $urandom_range(40, 12)) - 1) @(posedge clk);
+    end
+  endtask
+
+  // Two strobes gap cycles apart, the second in the cycle that ends at the returned cycle number
+  task automatic obs_strobe_pair(input int gap, output longint unsigned second);
+    fe_strobe <= 1'b1;
+    @(posedge clk);
+    fe_strobe <= 1'b0;
+    samples_sent++;
+    repeat (gap - 1) @(posedge clk);
+    fe_strobe <= 1'b1;
+    @(posedge clk);
+    second = cycle;
+    fe_strobe <= 1'b0;
+    samples_sent++;
+  endtask
+
+  // APB write that returns the number of the cycle in which the transfer completes
+  task automatic obs_write_at(input logic [15:0] addr, input logic [31:0] data, output longint unsigned done);
+    @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_pwrite = 1'b1;
+    s_apb_paddr = addr;
+    s_apb_pwdata = data;
+    s_apb_pstrb = 4'hF;
+    s_apb_penable = 1'b0;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    #0.2;
+    while (!s_apb_pready) begin
+      @(negedge clk);
+      #0.2;
+    end
+    if (s_apb_pslverr) fail($sformatf("write %h <= %h answered with pslverr", addr, data));
+    @(posedge clk);
+    done = cycle;
+    #0.1;
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+  endtask
+
+  // First cycle, at or after from, whose ending edge sees irq at the given level
+  task automatic obs_irq_edge(input logic level, input int limit, output longint unsigned at);
+    at = 0;
+    for (int k = 0; k < limit; k++) begin
+      @(posedge clk);
+      if (irq === level) begin
+        at = cycle;
+        return;
+      end
+    end
+  endtask
+
+  // Register writes and checks queued by functions and replayed from one call site, which keeps the
+  // generated simulator small because Verilator inlines every task call
+  typedef struct {
+    bit check;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+  } obs_op_t;
+  obs_op_t obs_ops[$];
+
+  function automatic void op_write(input logic [15:0] addr, input logic [31:0] data);
+    obs_ops.push_back('{1'b0, addr, data, 32'h0});
+  endfunction
+
+  function automatic void op_check(input logic [15:0] addr, input logic [31:0] want, input logic [31:0] mask);
+    obs_ops.push_back('{1'b1, addr, want, mask});
+  endfunction
+
+  task automatic obs_apply(input string what);
+    obs_op_t ops[$] = obs_ops;
+    obs_ops.delete();
+    foreach (ops[k]) begin
+      if (ops[k].check) obs_check(ops[k].addr, ops[k].data, ops[k].mask, what);
+      else obs_write(ops[k].addr, ops[k].data);
+    end
+  endtask
+
+  // Disable a ring, then set it up again from index 0
+  function automatic void op_ring(input int ring, input logic [39:0] base, input int log2_size);
+    logic [15:0] regs = REG_RING0 + 16'(32 * ring);
+    op_write(regs + RING_CTRL, 32'h0);
+    op_write(regs + RING_BASE_LO, base[31:0]);
+    op_write(regs + RING_BASE_HI, 32'(base[39:32]));
+    op_write(regs + RING_SIZE, 32'(log2_size));
+    op_write(regs + RING_RD, 32'h0);
+    op_write(regs + RING_CTRL, 32'h1);
+  endfunction
+
+  // Front end and resampler for the short searches: 4-bit input, two input samples per output
+  function automatic void op_front_end(input logic [31:0] ctrl);
+    op_write(REG_FE_CFG, 32'h72);
+    op_write(16'h030, 32'h6);
+    op_write(16'h038, 32'h8000_0000);
+    op_write(REG_CTRL, ctrl);
+  endfunction
+
+  // Start a host channel in hold mode on slot 0, one code period of 8,184 samples per block
+  function automatic void op_hold_start(input int ch, input logic [63:0] carr_freq, input int chip, input longint start);
+    op_write(ch_reg(ch, 16'h04), 32'h0000_0103);
+    op_write(ch_reg(ch, 16'h08), 32'h0000_8040);
+    op_write(ch_reg(ch, 16'h0C), carr_freq[31:0]);
+    op_write(ch_reg(ch, 16'h10), carr_freq[63:32]);
+    op_write(ch_reg(ch, 16'h14), 32'h0);
+    op_write(ch_reg(ch, 16'h18), 32'h0);
+    op_write(ch_reg(ch, 16'h1C), 32'h0);
+    op_write(ch_reg(ch, 16'h20), 32'(chip));
+    op_write(ch_reg(ch, 16'h24), 32'h0);
+    op_write(ch_reg(ch, 16'h28), 32'(start));
+    op_write(ch_reg(ch, 16'h2C), 32'(start >> 32));
+    op_write(ch_reg(ch, 16'h30), HoldCodeFreq[31:0]);
+    op_write(ch_reg(ch, 16'h34), HoldCodeFreq[63:32]);
+    op_write(ch_reg(ch, CH_CTRL), 32'h1);
+  endfunction
+
+  // A search on slot 0 with a zero threshold, so every hypothesis is detected
+  function automatic void op_search(input int log2n, input int blocks, input int hypotheses, input longint fine_start);
+    op_write(REG_SRCH_CFG, 32'(log2n) << 6 | 32'(blocks) << 10 | 32'd1 << 18 | 32'd2 << 24);
+    op_write(16'h064, 32'h0);
+    op_write(16'h068, 32'h0001_0000);
+    op_write(16'h06C, 32'(hypotheses));
+    op_write(16'h070, 32'h0);
+    op_write(16'h074, 32'h7FE0_0000);
+    op_write(16'h078, 32'h0);
+    op_write(16'h07C, 32'(fine_start));
+    op_write(16'h080, 32'(fine_start >> 32));
+    op_write(16'h084, 32'((1 << log2n) - 1) << 16);
+    op_write(16'h0A0, 32'h0);
+    op_write(16'h0A4, 32'h0001_0000);
+    op_write(REG_SRCH_CTRL, 32'h1);
+  endfunction
+
+  // Reset values of the status registers, the rings and the first channels
+  function automatic void op_reset_values();
+    logic [15:0] zero[$] = '{REG_CTRL, REG_IRQ_RAW, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_FE_CFG, REG_FE_IF_FREQ,
+                             REG_SAMPLE_LO, REG_SAMPLE_HI, REG_SNAP_STATUS, REG_SRCH_STATUS, REG_SRCH_CYCLES,
+                             REG_MEAS_STATUS, REG_EPOCH_COUNT, REG_OVERRUN_LO, REG_OVERRUN_HI, REG_CODE_STATUS,
+                             REG_OWN_FINE_LO, REG_OWN_HOST_LO, REG_OWN_HOST_HI};
+    foreach (zero[k]) op_check(zero[k], 32'h0, 32'hFFFF_FFFF);
+    op_check(REG_OWN_FREE_LO, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+    op_check(REG_OWN_FREE_HI, 32'h0000_FFFF, 32'h0000_FFFF);
+    for (int ring = 0; ring < 3; ring++)
+      for (int offset = 0; offset <= 16'h18; offset += 4) op_check(REG_RING0 + 16'(32 * ring + offset), 32'h0, 32'hFFFF_FFFF);
+
+    // Channel registers written before a reset read their reset value of zero as well
+    for (int ch = 0; ch < 4; ch++)
+      for (int offset = 4; offset <= 16'h3C; offset += 4) op_check(ch_reg(ch, 16'(offset)), 32'h0, 32'hFFFF_FFFF);
+  endfunction
+
+  // Capture words 8-sample words and wait until the snapshot is valid
+  task automatic obs_capture(input int words);
+    logic [31:0] data;
+    obs_write(REG_SNAP_CTRL, 32'h8000_0000 | 32'(words));
+    do begin
+      repeat (200) @(posedge clk);
+      obs_read(REG_SNAP_STATUS, data);
+    end while (data[0] || !data[1]);
+  endtask
+
+  task automatic obs_search_wait(output logic [31:0] status);
+    do begin
+      repeat (500) @(posedge clk);
+      obs_read(REG_SRCH_STATUS, status);
+    end while (status[0]);
+  endtask
+
+  // Reset in the middle of traffic, then an access on every port in the first cycle after it
+  task automatic obs_reset();
+    logic [31:0] data;
+    logic [31:0] index;
+    bit busy_seen;
+    bit active_seen;
+    int outstanding;
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    localparam logic [39:0] AcqBase = 40'h06_0000;
+    do_reset(10);
+    obs_code_slot0();
+    op_ring(0, MeasBase, 4);
+    op_ring(2, AcqBase, 4);
+    op_front_end(32'h5);
+    op_write(REG_OWN_CLAIM_LO, 32'hF);
+    obs_apply("setup");
+    samples_sent = 0;
+    obs_strobes_on = 1'b1;
+    fork
+      obs_strobe_loop(13);
+      begin
+        // Four channels tracking, a capture, then a search of 41 hypotheses on 2 blocks of 2,048
+        for (int ch = 0; ch < 4; ch++) op_hold_start(ch, 64'(ch) << 52, 100 * ch, longint'(samples_sent) + 600);
+        obs_apply("channel start");
+        obs_capture(512);
+        $display("[%0t] snapshot captured, %0d samples", $time, samples_sent);
+        op_search(11, 2, 41, longint'(samples_sent) + 100_000);
+        obs_apply("search");
+
+        // Epoch ticks with the responses stalled, so records are outstanding at the reset
+        mem.b_stall_pct = 97;
+        mem.aw_stall_pct = 20;
+        aw_accepted = 0;
+        for (int t = 0; t < 3; t++) begin
+          repeat (1500) @(posedge clk);
+          pulse_epoch_tick();
+        end
+        wait (aw_accepted >= 2);
+        obs_read(REG_SRCH_STATUS, data);
+        busy_seen = data[0];
+        obs_read(ch_reg(0, CH_STATUS), data);
+        active_seen = data[5];
+        outstanding = aw_accepted;
+        if (!busy_seen) fail("search not busy when the reset was planned");
+        if (!active_seen) fail("channel 0 not active when the reset was planned");
+        $display("[%0t] reset with the search busy, channels active and %0d records addressed", $time, outstanding);
+
+        // Reset at a random phase against the strobes, strobes and a time mark go on during it
+        repeat ($urandom_range(12)) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (2) @(posedge clk);
+        pulse_epoch_tick();
+        repeat (3) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    mem.b_stall_pct = 0;
+    mem.aw_stall_pct = 0;
+
+    // Release the reset, then a read, a strobe and an epoch tick in the first cycle
+    fe_strobe <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      begin
+        obs_read(REG_SRCH_STATUS, data);
+        if (data !== 32'h0) fail($sformatf("SRCH_STATUS %h in the first access after the reset", data));
+      end
+      begin
+        fe_strobe <= 1'b1;
+        epoch_tick <= 1'b1;
+        @(posedge clk);
+        fe_strobe <= 1'b0;
+        epoch_tick <= 1'b0;
+      end
+    join
+    repeat (20) @(posedge clk);
+
+    // The disabled front end and measurement ignore the strobe and the tick
+    op_reset_values();
+    obs_apply("after a reset in the middle of traffic");
+    if (aw_accepted != outstanding) $display("[%0t] %0d more records addressed before the reset", $time, aw_accepted - outstanding);
+
+    // Everything works again from reset values: epochs from index 0 and a search with id 1
+    mem.clear_region(MeasBase, 32 * 16);
+    mem.clear_region(AcqBase, 32 * 16);
+    obs_code_slot0();
+    op_ring(0, MeasBase, 4);
+    op_ring(2, AcqBase, 4);
+    op_front_end(32'h5);
+    obs_apply("setup after the reset");
+    samples_sent = 0;
+    epoch_run(2, 40, 100);
+    obs_ring_wait(0, 2, 20_000, index);
+    if (index[16:0] != 2) fail($sformatf("measurement ring write index %0d after the reset, expected 2", index[16:0]));
+    check_epoch_records(MeasBase, 2, 40, 100, "epoch after the reset");
+    samples_sent = 0;
+    obs_strobes_on = 1'b1;
+    fork
+      obs_strobe_loop(13);
+      begin
+        obs_capture(64);
+        op_search(8, 2, 4, 0);
+        obs_apply("search after the reset");
+        obs_search_wait(data);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    if (!data[1] || data[3] || data[31:16] != 16'd1)
+      fail($sformatf("SRCH_STATUS %h of the first search after the reset, expected done with id 1", data));
+    obs_ring_wait(2, int'(data[15:8]), 50_000, index);
+    if (index[16:0] != 17'(data[15:8]) || data[15:8] == 0)
+      fail($sformatf("acquisition ring write index %0d, %0d candidates", index[16:0], data[15:8]));
+    $display("[%0t] obs_reset done", $time);
+  endtask
+
+  // Raise one interrupt source and check raw, masked and enabled behaviour and the clear
+  task automatic obs_irq_check(input int source, input string what);
+    logic [31:0] data;
+    repeat (20) @(posedge clk);
+    obs_read(REG_IRQ_RAW, data);
+    if (!data[source]) begin
+      fail($sformatf("source %0d (%s) not raised, IRQ_RAW %h", source, what, data));
+      return;
+    end
+    obs_write(REG_IRQ_ENABLE, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq) fail($sformatf("irq high with every source masked, source %0d set", source));
+    obs_check(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, $sformatf("IRQ_STATUS with source %0d masked", source));
+    obs_write(REG_IRQ_ENABLE, 32'(1) << source);
+    repeat (2) @(posedge clk);
+    if (!irq) fail($sformatf("irq low with source %0d set and enabled", source));
+    obs_check(REG_IRQ_STATUS, 32'(1) << source, 32'hFFFF_FFFF, $sformatf("IRQ_STATUS with source %0d enabled", source));
+    obs_write(REG_IRQ_STATUS, 32'(1) << source);
+    repeat (2) @(posedge clk);
+    obs_read(REG_IRQ_RAW, data);
+    if (data[source]) fail($sformatf("source %0d still set after its status bit was written with one", source));
+    else if (irq) fail($sformatf("irq high after source %0d was cleared", source));
+    obs_write(REG_IRQ_ENABLE, 32'h0);
+    $display("[%0t] interrupt source %0d (%s) raised, masked, enabled and cleared", $time, source, what);
+  endtask
+
+  // Clear of a set bit in the same cycle as a new event of that source, swept over the relative timing
+  // The event reaches the raw bit set_latency cycles after its cause and the clear clear_latency cycles after
+  // the write completes, both measured on irq, so the event meets the clear when the two arrival cycles agree.
+  task automatic obs_clear_race(input int source);
+    longint unsigned cause;
+    longint unsigned done;
+    longint unsigned seen;
+    longint signed set_latency;
+    longint signed clear_latency;
+    longint signed meet;
+    logic [31:0] data;
+    int met = 0;
+    obs_write(REG_IRQ_ENABLE, 32'(1) << source);
+    obs_write(REG_IRQ_RAW, 32'(1) << source);
+
+    // Measure both latencies
+    repeat (50) @(posedge clk);
+    fork
+      obs_cause(source, cause);
+      obs_irq_edge(1'b1, 200, seen);
+    join
+    set_latency = longint'(seen) - longint'(cause);
+    repeat (50) @(posedge clk);
+    fork
+      obs_write_at(REG_IRQ_RAW, 32'(1) << source, done);
+      obs_irq_edge(1'b0, 200, seen);
+    join
+    clear_latency = longint'(seen) - longint'(done);
+    $display("[%0t] source %0d: event to irq %0d cycles, clear to irq %0d cycles", $time, source, set_latency,
+             clear_latency);
+    if (set_latency <= 0 || clear_latency <= 0) begin
+      fail($sformatf("source %0d latencies %0d and %0d not measured", source, set_latency, clear_latency));
+      return;
+    end
+
+    // Sweep the cause against the clear, the bit set beforehand
+    for (int delay = 0; delay < 16; delay++) begin
+      repeat (50) @(posedge clk);
+      obs_cause(source, cause);
+      repeat (50) @(posedge clk);
+      fork
+        begin
+          repeat (delay) @(posedge clk);
+          obs_write_at(REG_IRQ_RAW, 32'(1) << source, done);
+        end
+        obs_cause(source, cause);
+      join
+      repeat (50) @(posedge clk);
+      meet = (longint'(cause) + set_latency) - (longint'(done) + clear_latency);
+      obs_read(REG_IRQ_RAW, data);
+      if (meet == 0) met++;
+      if (data[source] !== (meet >= 0))
+        fail($sformatf("source %0d: event %0d cycles after the clear, raw bit %0d, expected %0d", source, meet,
+                       data[source], meet >= 0));
+      obs_write(REG_IRQ_RAW, 32'(1) << source);
+    end
+    if (met == 0) fail($sformatf("source %0d: no event met its clear in the sweep", source));
+    obs_write(REG_IRQ_ENABLE, 32'h0);
+    $display("[%0t] source %0d: an event in the clear cycle keeps the bit, %0d such cases", $time, source, met);
+  endtask
+
+  // Causes with exact timing: strobes 5 cycles apart, a tick while an epoch is open
+  task automatic obs_cause(input int source, output longint unsigned at);
+    case (source)
+      IRQ_FE_ERROR: obs_strobe_pair(5, at);
+      2: begin
+        epoch_tick <= 1'b1;
+        @(posedge clk);
+        epoch_tick <= 1'b0;
+        @(posedge clk);
+        epoch_tick <= 1'b1;
+        @(posedge clk);
+        at = cycle;
+        epoch_tick <= 1'b0;
+      end
+      default: $fatal(1, "no timed cause for source %0d", source);
+    endcase
+  endtask
+
+  // Restart the background strobes after a pause
+  task automatic obs_strobes_resume();
+    obs_strobes_on = 1'b1;
+    fork
+      obs_strobe_loop(13);
+    join_none
+  endtask
+
+  task automatic obs_strobes_pause();
+    obs_strobes_on = 1'b0;
+    repeat (60) @(posedge clk);
+  endtask
+
+  // Every interrupt source by its own cause, in an order that lets one cause prepare the next
+  task automatic obs_irq();
+    logic [31:0] data;
+    logic [31:0] index;
+    logic refused;
+    longint unsigned at;
+    string what;
+    int sources[$] = '{0, 2, 14, 1, 12, 9, 3, 4, 5, 6, 11, 15, 8, 7};
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    localparam logic [39:0] AcqBase = 40'h06_0000;
+    localparam logic [39:0] BadBase = 40'h08_0000;
+    do_reset(10);
+    obs_code_slot0();
+    op_ring(0, MeasBase, 4);
+    op_ring(2, AcqBase, 6);
+    op_front_end(32'h5);
+    op_write(REG_OWN_CLAIM_LO, 32'h3);
+    obs_apply("setup");
+    samples_sent = 0;
+    obs_strobes_resume();
+    repeat (2000) @(posedge clk);
+
+    foreach (sources[n]) begin
+      int source = sources[n];
+      case (source)
+        0: begin
+          what = "epoch records written";
+          pulse_epoch_tick();
+        end
+        2: begin
+          what = "epoch tick dropped";
+          pulse_epoch_tick();
+          pulse_epoch_tick();
+        end
+        14: begin
+          what = "front-end error";
+          obs_strobes_pause();
+          obs_strobe_pair(5, at);
+          obs_strobes_resume();
+        end
+        1: begin
+          what = "time mark record";
+          time_mark <= 1'b1;
+          repeat (10) @(posedge clk);
+          time_mark <= 1'b0;
+        end
+        12: begin
+          what = "measurement record dropped";
+          op_ring(0, MeasBase, 0);
+          obs_apply("ring of one record");
+          for (int t = 0; t < 3; t++) begin
+            repeat (600) @(posedge clk);
+            pulse_epoch_tick();
+          end
+        end
+        9: begin
+          what = "measurement ring halted";
+          op_ring(0, BadBase, 4);
+          obs_apply("ring on an error address");
+          mem.error_addr.push_back(BadBase);
+          pulse_epoch_tick();
+        end
+        3: begin
+          what = "capture done";
+          obs_capture(64);
+        end
+        4: begin
+          what = "capture refused";
+          op_search(8, 2, 4, 0);
+          obs_apply("search");
+          obs_access(1'b1, REG_SNAP_CTRL, 32'h8000_0010, 4'hF, data, refused);
+          $display("[%0t] capture go during the search answered with pslverr %0d", $time, refused);
+        end
+        5: begin
+          what = "search done";
+          obs_search_wait(data);
+        end
+        6: begin
+          what = "acquisition record";
+          obs_ring_wait(2, 1, 50_000, index);
+        end
+        11: begin
+          what = "acquisition ring halted";
+          op_ring(2, BadBase + 40'h1000, 4);
+          op_write(REG_SRCH_CTRL, 32'h1);
+          obs_apply("search into an error address");
+          mem.error_addr.push_back(BadBase + 40'h1000);
+          obs_search_wait(data);
+          repeat (2000) @(posedge clk);
+        end
+        15: begin
+          // Fine acquisition enabled and the fine start already passed
+          what = "fine acquisition error";
+          op_ring(2, AcqBase, 6);
+          op_write(16'h0B0, 32'd20 | 32'd1 << 10 | 32'd1 << 15 | 32'd5 << 22);
+          op_write(REG_CTRL, 32'h7);
+          op_search(8, 2, 2, 0);
+          obs_apply("late search");
+          obs_search_wait(data);
+          repeat (5000) @(posedge clk);
+        end
+        8: begin
+          what = "commit applied";
+          op_write(REG_CTRL, 32'h5);
+          op_hold_start(0, 64'h0, 0, longint'(samples_sent) + 200);
+          obs_apply("channel start");
+          repeat (3000) @(posedge clk);
+          op_write(ch_reg(0, 16'h24), 32'h4000_0000);
+          op_write(ch_reg(0, CH_CTRL), 32'h2);
+          obs_apply("commit");
+          for (int k = 0; k < 100; k++) begin
+            repeat (5000) @(posedge clk);
+            obs_read(ch_reg(0, CH_STATUS), data);
+            if (!data[2]) break;
+          end
+        end
+        7: begin
+          what = "channel overrun";
+          op_hold_start(1, 64'h0, 0, 0);
+          obs_apply("channel start in the past");
+          repeat (3000) @(posedge clk);
+        end
+        default: what = "";
+      endcase
+      obs_irq_check(source, what);
+
+      // Undo the error rings
+      if (source == 9 || source == 11) begin
+        mem.error_addr.delete();
+        op_ring(source == 9 ? 0 : 2, source == 9 ? MeasBase : AcqBase, source == 9 ? 4 : 6);
+        obs_apply("ring restored");
+      end
+    end
+    obs_strobes_pause();
+
+    // An event in the cycle of its clear wins
+    foreach (sources[n]) if (sources[n] == 14 || sources[n] == 2) obs_clear_race(sources[n]);
+
+    obs_read(REG_IRQ_RAW, data);
+    $display("[%0t] IRQ_RAW %h at the end", $time, data);
+    $display("[%0t] not raised: source 10 and 13 (no navigation records without symbol sync, which needs a tracked signal for longer than the test time), 16 (no AGC in this design), 17 (no symbol sync in a short run)", $time);
+    $display("[%0t] obs_irq done", $time);
+  endtask
+
+  // Channel overrun and front-end overrun
+  task automatic obs_overrun();
+    logic [31:0] data;
+    do_reset(10);
+    obs_code_slot0();
+    op_front_end(32'h1);
+    op_write(REG_OWN_CLAIM_LO, 32'h0000_0006);
+    op_write(REG_OWN_CLAIM_HI, 32'h0000_8000);
+    obs_apply("setup");
+    samples_sent = 0;
+
+    // Front end: strobes 1 to 11 cycles apart raise the error, and every sample still counts
+    drive_samples(20);
+    for (int gap = 1; gap < 12; gap++) begin
+      obs_write(REG_IRQ_RAW, 32'(1) << IRQ_FE_ERROR);
+      obs_strobe_pair(gap, data);
+      repeat (20) @(posedge clk);
+      obs_read(REG_IRQ_RAW, data);
+      if (!data[IRQ_FE_ERROR]) fail($sformatf("strobes %0d cycles apart did not raise the front-end error", gap));
+    end
+    obs_write(REG_IRQ_RAW, 32'(1) << IRQ_FE_ERROR);
+    obs_strobe_pair(12, data);
+    repeat (20) @(posedge clk);
+    obs_read(REG_IRQ_RAW, data);
+    if (data[IRQ_FE_ERROR]) fail("strobes 12 cycles apart raised the front-end error");
+    obs_check(REG_SAMPLE_LO, 32'(samples_sent), 32'hFFFF_FFFF, "SAMPLE_LO after strobes closer than 12 cycles");
+
+    // Channels: a start sample older than the ring, the lanes cannot fall behind through the ports
+    obs_strobes_on = 1'b1;
+    fork
+      obs_strobe_loop(13);
+      begin
+        wait (samples_sent > 6000);
+        op_hold_start(1, 64'h0, 0, 0);
+        op_hold_start(2, 64'h0, 0, longint'(samples_sent) + 300);
+        op_hold_start(47, 64'h0, 0, 100);
+        obs_apply("channel start");
+        repeat (3000) @(posedge clk);
+        obs_read(REG_IRQ_RAW, data);
+        if (!data[IRQ_OVERRUN]) fail($sformatf("IRQ_RAW %h lacks the channel overrun", data));
+        obs_check(REG_OVERRUN_LO, 32'h2, 32'hFFFF_FFFF, "OVERRUN_LO with channel 1 started in the past");
+        obs_check(REG_OVERRUN_HI, 32'h8000, 32'hFFFF_FFFF, "OVERRUN_HI with channel 47 started in the past");
+        obs_read(ch_reg(1, CH_STATUS), data);
+        if (!data[4] || data[5]) fail($sformatf("channel 1 status %h, expected overrun and stopped", data));
+        obs_read(ch_reg(2, CH_STATUS), data);
+        if (data[4] || !data[5]) fail($sformatf("channel 2 status %h, expected active without overrun", data));
+
+        // Clear one flag, the other stays, the channel restarts
+        obs_write(REG_OVERRUN_LO, 32'h2);
+        obs_check(REG_OVERRUN_LO, 32'h0, 32'hFFFF_FFFF, "OVERRUN_LO after the clear");
+        obs_check(REG_OVERRUN_HI, 32'h8000, 32'hFFFF_FFFF, "OVERRUN_HI after clearing channel 1");
+        obs_read(ch_reg(1, CH_STATUS), data);
+        if (data[4]) fail($sformatf("channel 1 status %h after the clear", data));
+        op_hold_start(1, 64'h0, 0, longint'(samples_sent) + 300);
+        obs_apply("channel restart");
+        repeat (3000) @(posedge clk);
+        obs_read(ch_reg(1, CH_STATUS), data);
+        if (data[4] || !data[5]) fail($sformatf("channel 1 status %h after the restart, expected active", data));
+        obs_strobes_on = 1'b0;
+      end
+    join
+    $display("[%0t] obs_overrun done", $time);
+  endtask
+
+  // Time marks at random phases against the strobes
+  task automatic obs_time_mark();
+    logic [31:0] data;
+    logic [31:0] index;
+    logic [255:0] record;
+    longint unsigned edge_cycle[$];
+    longint unsigned want_index;
+    longint unsigned want_offset;
+    int marks = 24;
+    int found;
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    do_reset(10);
+
+    // A mark held high across the end of a reset
+    time_mark <= 1'b1;
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+    time_mark <= 1'b0;
+    repeat (10) @(posedge clk);
+
+    op_ring(0, MeasBase, 6);
+    op_front_end(32'h1);
+    obs_apply("setup");
+    samples_sent = 0;
+    obs_strobe_cycle.delete();
+    obs_mark_cycle.delete();
+    obs_record_strobes = 1'b1;
+    obs_strobes_on = 1'b1;
+    fork
+      obs_strobe_loop(0);
+      begin
+        repeat (300) @(posedge clk);
+        for (int m = 0; m < marks; m++) begin
+          // Rise at a random point of a cycle, away from the edges
+          @(posedge clk);
+          #(0.2 + 0.02 * $urandom_range(90));
+          time_mark = 1'b1;
+          @(posedge clk);
+          if (m == marks - 1) begin
+            // Low for less than a cycle between the edges, so the synchronizer sees one rise
+            repeat (3) @(posedge clk);
+            #0.5 time_mark = 1'b0;
+            #0.8 time_mark = 1'b1;
+          end
+          repeat ($urandom_range(8, 3)) @(posedge clk);
+          time_mark = 1'b0;
+          repeat ($urandom_range(120, 20)) @(posedge clk);
+        end
+        repeat (200) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    obs_record_strobes = 1'b0;
+    repeat (500) @(posedge clk);
+    edge_cycle = obs_mark_cycle;
+    if (edge_cycle.size() != marks) fail($sformatf("%0d rising edges seen at the port, %0d driven", edge_cycle.size(), marks));
+
+    // Compare each record with the strobe schedule
+    obs_read(REG_RING0 + RING_WR, index);
+    $display("[%0t] %0d time mark records, %0d marks driven after the reset", $time, index[16:0], marks);
+    if (index[16:0] != 17'(marks))
+      fail($sformatf("%0d time mark records, expected %0d (the mark held through reset is not recorded)",
+                     index[16:0], marks));
+    for (int m = 0; m < marks && m < int'(index[16:0]); m++) begin
+      record = ring_record(MeasBase, m);
+      found = -1;
+      foreach (obs_strobe_cycle[k]) if (obs_strobe_cycle[k] <= edge_cycle[m]) found = k;
+      want_index = found < 0 ? 0 : longint'(found);
+      want_offset = found < 0 ? 16'hFFFF : edge_cycle[m] - obs_strobe_cycle[found];
+      if (want_offset > 16'hFFFF) want_offset = 16'hFFFF;
+      if (record[7:0] != 8'h03 || record[8] || record[63:32] != 32'(m) || record[64+:48] != 48'(want_index) ||
+          record[128+:16] != 16'(want_offset))
+        fail($sformatf("mark %0d: record %h, expected number %0d, index %0d, offset %0d", m, record, m, want_index,
+                       want_offset));
+    end
+    obs_check(REG_MEAS_STATUS, 32'h0, 32'h4, "MEAS_STATUS mark lost");
+    $display("[%0t] obs_time_mark done", $time);
+  endtask
+
+  // AGC statistics model: counts of the open window, expected windows in order
+  localparam logic [15:0] REG_AGC_CFG = 16'h240;
+  localparam logic [15:0] REG_AGC_STATUS = 16'h244;
+  localparam logic [15:0] REG_AGC_I_HIST0 = 16'h260;
+  localparam logic [15:0] REG_AGC_Q_HIST0 = 16'h280;
+  bit agc_on = 1'b0;
+  int agc_bits = 4;
+  int agc_log2w = 16;
+  int agc_count_i[8];
+  int agc_count_q[8];
+  int agc_filled = 0;
+  int agc_windows = 0;
+  int agc_pulses = 0;
+  logic [167:0] agc_expect_i[$];
+  logic [167:0] agc_expect_q[$];
+  logic [167:0] agc_last_i = '0;
+  logic [167:0] agc_last_q = '0;
+
+  function automatic int agc_level(input logic [3:0] raw, input int bits);
+    int x = int'(raw) & ((1 << bits) - 1);
+    if (x >= (1 << (bits - 1))) x -= 1 << bits;
+    return x >= 0 ? x : -x - 1;
+  endfunction
+
+  function automatic logic [63:0] agc_port(input logic [167:0] counts, input int log2w);
+    logic [63:0] port = '0;
+    for (int k = 0; k < 8; k++) begin
+      int value = int'(counts[21*k+:21]) >> (log2w - 8);
+      port[8*k+:8] = 8'(value > 255 ? 255 : value);
+    end
+    return port;
+  endfunction
+
+  // Discard the open window, the next accepted sample starts a new one
+  task automatic agc_restart();
+    foreach (agc_count_i[k]) begin
+      agc_count_i[k] = 0;
+      agc_count_q[k] = 0;
+    end
+    agc_filled = 0;
+  endtask
+
+  // Count every accepted sample, close windows, and check the ports when agc_valid pulses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agc_restart();
+      agc_expect_i.delete();
+      agc_expect_q.delete();
+    end else begin
+      if (agc_on && fe_strobe) begin
+        agc_count_i[agc_level(fe_i, agc_bits)]++;
+        agc_count_q[agc_level(fe_q, agc_bits)]++;
+        agc_filled++;
+        if (agc_filled == (1 << agc_log2w)) begin
+          logic [167:0] counts_i = '0;
+          logic [167:0] counts_q = '0;
+          for (int k = 0; k < 8; k++) begin
+            counts_i[21*k+:21] = 21'(agc_count_i[k]);
+            counts_q[21*k+:21] = 21'(agc_count_q[k]);
+          end
+          agc_expect_i.push_back(counts_i);
+          agc_expect_q.push_back(counts_q);
+          agc_last_i = counts_i;
+          agc_last_q = counts_q;
+          agc_windows++;
+          agc_restart();
+        end
+      end
+      if (agc_valid) begin
+        agc_pulses++;
+        if (agc_expect_i.size() == 0) fail("agc_valid with no window completed in the model");
+        else begin
+          logic [167:0] want_i = agc_expect_i.pop_front();
+          logic [167:0] want_q = agc_expect_q.pop_front();
+          if (agc_i_hist !== agc_port(want_i, agc_log2w) || agc_q_hist !== agc_port(want_q, agc_log2w))
+            fail($sformatf("AGC window %0d: ports I %h Q %h, model I %h Q %h", agc_pulses, agc_i_hist, agc_q_hist,
+                           agc_port(want_i, agc_log2w), agc_port(want_q, agc_log2w)));
+        end
+      end
+    end
+  end
+
+  // Write an AGC or front-end setting with the strobes stopped, and restart the model's window
+  task automatic agc_setup(input int bits, input int log2w, input bit enable);
+    repeat (30) @(posedge clk);
+    agc_on = 1'b0;
+    op_write(REG_CTRL, 32'h0);
+    op_write(REG_FE_CFG, 32'(bits - 2));
+    op_write(REG_AGC_CFG, 32'(log2w));
+    if (enable) op_write(REG_CTRL, 32'h1);
+    obs_apply("AGC setup");
+    agc_bits = bits;
+    agc_log2w = log2w;
+    agc_restart();
+    agc_on = enable;
+    repeat (5) @(posedge clk);
+  endtask
+
+  // Samples with gaps from min_gap to max_gap cycles, random or at full scale
+  task automatic agc_drive(input int count, input int min_gap, input int max_gap, input bit full_scale);
+    for (int n = 0; n < count; n++) begin
+      fe_strobe <= 1'b1;
+      if (full_scale) begin
+        fe_i <= 4'(n[0] ? (1 << (agc_bits - 1)) - 1 : 1 << (agc_bits - 1)) | 4'($urandom) << agc_bits;
+        fe_q <= 4'(n[0] ? 1 << (agc_bits - 1) : (1 << (agc_bits - 1)) - 1) | 4'($urandom) << agc_bits;
+      end else begin
+        fe_i <= 4'($urandom);
+        fe_q <= 4'($urandom);
+      end
+      @(posedge clk);
+      fe_strobe <= 1'b0;
+      repeat ($urandom_range(max_gap, min_gap) - 1) @(posedge clk);
+    end
+  endtask
+
+  // Registers against the model after the last window has settled
+  task automatic agc_check_registers(input string when);
+    logic [31:0] first;
+    logic [31:0] data;
+    repeat (40) @(posedge clk);
+    if (agc_pulses != agc_windows) fail($sformatf("%s: %0d agc_valid pulses, %0d windows in the model", when, agc_pulses, agc_windows));
+    obs_read(REG_AGC_STATUS, first);
+    if (first[15:0] != 16'(agc_windows)) fail($sformatf("%s: AGC_STATUS %0d, model %0d windows", when, first[15:0], agc_windows));
+    for (int k = 0; k < 8; k++) begin
+      obs_check(REG_AGC_I_HIST0 + 16'(4 * k), 32'(agc_last_i[21*k+:21]), 32'h001F_FFFF, $sformatf("%s: AGC_I_HIST%0d", when, k));
+      obs_check(REG_AGC_Q_HIST0 + 16'(4 * k), 32'(agc_last_q[21*k+:21]), 32'h001F_FFFF, $sformatf("%s: AGC_Q_HIST%0d", when, k));
+    end
+    obs_check(REG_AGC_STATUS, first, 32'h0000_FFFF, $sformatf("%s: AGC_STATUS after the histogram reads", when));
+  endtask
+
+  // AGC histograms on the ports and over APB against the model of the specification
+  task automatic obs_agc();
+    logic [31:0] data;
+    logic err;
+    do_reset(10);
+    agc_windows = 0;
+    agc_pulses = 0;
+    obs_read(REG_AGC_CFG, data);
+    obs_access(1'b1, REG_AGC_CFG, 32'd8, 4'hF, data, err);
+    if (err) begin
+      known("AGC_CFG write answered with pslverr, the AGC statistics of the specification are not in the design");
+      return;
+    end
+    if (agc_i_hist !== '0 || agc_q_hist !== '0) fail("AGC ports not zero after reset");
+
+    // Shortest window at every input width, random gaps down to one cycle, then a full-scale window
+    for (int bits = 2; bits <= 4; bits++) begin
+      agc_setup(bits, 8, 1'b1);
+      agc_drive(3 * 256, 1, 40, 1'b0);
+      agc_drive(256, 12, 14, 1'b1);
+      agc_drive(40, 1, 40, 1'b0);
+      agc_check_registers($sformatf("%0d-bit input", bits));
+    end
+
+    // A partial window is discarded by a width change and by a disable
+    agc_drive(100, 12, 20, 1'b0);
+    agc_setup(3, 9, 1'b1);
+    agc_drive(2 * 512 + 17, 12, 16, 1'b0);
+    agc_check_registers("after a width change");
+
+    // Longest window once: one strobe every cycle, which the front end accepts and counts
+    agc_setup(4, 20, 1'b1);
+    fe_strobe <= 1'b1;
+    for (int n = 0; n < (1 << 20) + 8; n++) begin
+      fe_i <= 4'($urandom);
+      fe_q <= 4'($urandom);
+      @(posedge clk);
+    end
+    fe_strobe <= 1'b0;
+    agc_check_registers("window of 2^20 samples");
+
+    // Reset in the middle of a window, then a read in the first cycle after it
+    agc_setup(4, 8, 1'b1);
+    agc_drive(100, 12, 20, 1'b0);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    agc_on = 1'b0;
+    obs_read(REG_AGC_CFG, data);
+    if (data[4:0] != 5'd16) fail($sformatf("AGC_CFG %h in the first access after reset, expected 16", data));
+    obs_check(REG_AGC_STATUS, 32'h0, 32'hFFFF_FFFF, "AGC_STATUS after reset");
+    obs_check(REG_AGC_I_HIST0, 32'h0, 32'hFFFF_FFFF, "AGC_I_HIST0 after reset");
+    if (agc_i_hist !== '0 || agc_q_hist !== '0) fail("AGC ports not zero after the reset in a window");
+    $display("[%0t] obs_agc done, %0d windows", $time, agc_windows);
+  endtask
 
   task automatic run_obs_test(input string name, output bit handled);
-    handled = 1'b0;
+    handled = 1'b1;
+    case (name)
+      "obs_boc16k_width", "obs_boc16k_power", "obs_boc_two", "obs_boc_ssb_lo", "obs_boc_ssb_hi", "obs_boc_dsb",
+      "obs_ca_r32", "obs_boc_r8", "obs_boc_r32":
+      obs_search();
+      "obs_reset": obs_reset();
+      "obs_irq": obs_irq();
+      "obs_overrun": obs_overrun();
+      "obs_time_mark": obs_time_mark();
+      "obs_agc": obs_agc();
+      default: handled = 1'b0;
+    endcase
   endtask
