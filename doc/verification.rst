@@ -186,7 +186,7 @@ Tests
        written before the reset, then epoch records from index 0 and a
        search with id 1
      - reset of the interface specification
-     - see `Reset and interrupts`_
+     - passes, with the known reads of the RAM checker
    * - ``obs_irq``
      - every interrupt source that the ports can raise, each raised by its
        own cause, read masked, enabled (``irq`` and ``IRQ_STATUS``) and
@@ -194,7 +194,8 @@ Tests
        event, swept over 16 relative timings after the two latencies were
        measured on ``irq``
      - interrupt sources and the clear rule
-     - see `Reset and interrupts`_
+     - passes for sources 0 to 9, 11, 12, 14 and 15 (see `Causes that the
+       ports cannot produce`_)
    * - ``obs_overrun``
      - strobes 1 to 11 cycles apart (error raised, sample counted) and 12
        apart (no error). Channels 1 and 47 started at a sample older than
@@ -202,14 +203,17 @@ Tests
        in the future as a control. Flags, ``CH_STATUS``, interrupt, the
        clear of one flag, and a restart
      - overrun flags
-     - see `Reset and interrupts`_
+     - passes
    * - ``obs_time_mark``
      - a mark raised during a reset and held after it, then 24 marks at
        random points of a cycle with strobes 12 to 40 cycles apart, the last
        with a low gap shorter than one cycle. Records (number, sample index,
        cycle offset) against the strobes seen at the port
      - time marks
-     - see `Reset and interrupts`_
+     - passes. The mark that rises during the reset takes number 0 and
+       has no record, because the ring is off after reset. The
+       specification does not say whether such a rise is a mark, so the
+       test accepts a first number of 0 or 1
    * - ``obs_agc``
      - AGC histograms at 2, 3 and 4 input bits with windows of 2^8
        samples, strobe gaps of 1 to 40 cycles, a full-scale window, a width
@@ -219,10 +223,11 @@ Tests
        ``agc_valid`` and the registers against a model written from the
        interface specification in the testbench
      - AGC statistics
-     - see `Reset and interrupts`_
+     - prints ``KNOWN``, because ``AGC_CFG`` answers with ``pslverr``. The
+       rest of the test has not run against a design
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. It also runs
-``obs_boc_r8`` and ``obs_reset``.
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``
+and ``obs_reset`` are listed for it as well.
 
 Every top-level test also runs the read-before-write checker
 (``dv/sva/itz_ram_rbw_sva.sv``), bound to every ``itz_ram_1rw`` and
@@ -269,6 +274,23 @@ Measured figures
      - no overrun (occupancy is for information)
      - 45.8 %, no overrun
      - ``scripts/run_tests.sh top:load``
+   * - ``search_cycles``, BOC(1,1), N = 16,384, K = 2, five hypotheses,
+       four pieces (``obs_boc16k_width``, ``obs_boc16k_power``)
+     - none
+     - 1,468,436 and 1,468,430
+     - ``scripts/run_tests.sh top:obs_boc16k_width top:obs_boc16k_power``
+   * - CPU time of ``acq_r8`` with the read-before-write checker and the
+       ``obs_`` tests built in, against the testbench without them
+     - at most 20 % more
+     - 250 s against 120 s (108 % more, target missed). A first version
+       of the checker, with only the search variants built in, took
+       136.5 s against 132.5 s (3 %). The generated simulator of the slow
+       build evaluates 139 triggers of the form ``obs_req_done >= ticket``
+       on every edge, one per inlined wait of the tests' APB server. The
+       server now waits on an event instead, and that build has not been
+       measured
+     - ``time scripts/run_tests.sh top:acq_r8`` in two builds run side by
+       side, CPU time from Verilator's report
    * - records of the ``late`` test
      - 7 late and 8 processed, one per candidate
      - 7 and 8
@@ -333,8 +355,7 @@ These items of the test plan have no top-level test yet:
   The fine stage sends FFT jobs only after T + 2 N_B - 1 dumps, so the two
   overlap only after about 20 ms of samples, which is too long for the test
   time.
-- Time marks, full rings (measurement drop, navigation wait, acquisition
-  hold), ring index wrap, and AGC statistics.
+- Full rings (navigation wait, acquisition hold) and ring index wrap.
 
 Known issues
 ------------

@@ -25,6 +25,7 @@ package itz_ram_rbw_pkg;
       "u_cacq.u_stage",
       "u_code.u_code_ram",
       "u_code.u_mask_ram",
+      "u_loop.u_commit_ram",
       "u_loop.u_handover_ram",
       "u_sync.u_state_ram",
       "u_sync.u_mask_ram",

@@ -1,7 +1,8 @@
 // Top-level tests of search variants, AGC, time marks, overruns, interrupts and reset
 
   // APB server: every access of these tests goes through one call of apb_access, which keeps the generated
-  // simulator small because Verilator inlines a task at every call site
+  // simulator small because Verilator inlines a task at every call site. Callers wait on an event, because a
+  // wait on an expression becomes one trigger per inlined call that is evaluated on every clock edge.
   typedef struct {
     bit write;
     logic [15:0] addr;
@@ -14,6 +15,7 @@
   logic [31:0] obs_rsp_data;
   logic obs_rsp_err;
   event obs_req_event;
+  event obs_done_event;
 
   initial begin
     obs_req_t req;
@@ -26,6 +28,7 @@
       obs_rsp_data = rdata;
       obs_rsp_err = err;
       obs_req_done++;
+      ->obs_done_event;
     end
   end
 
@@ -36,7 +39,7 @@
     ticket = obs_req_issued;
     obs_req_q.push_back('{write, addr, wdata, strb});
     ->obs_req_event;
-    wait (obs_req_done >= ticket);
+    while (obs_req_done < ticket) @(obs_done_event);
     rdata = obs_rsp_data;
     err = obs_rsp_err;
   endtask
@@ -821,12 +824,14 @@
     longint unsigned edge_cycle[$];
     longint unsigned want_index;
     longint unsigned want_offset;
+    logic [31:0] first_number = 0;
     int marks = 24;
     int found;
     localparam logic [39:0] MeasBase = 40'h02_0000;
     do_reset(10);
 
-    // A mark held high across the end of a reset
+    // A mark that rises during a reset and stays high after it. The specification does not say whether
+    // this is a mark, so the first record may carry number 0 or 1 (its own record has no ring to go to).
     time_mark <= 1'b1;
     rst_n <= 1'b0;
     repeat (5) @(posedge clk);
@@ -876,7 +881,7 @@
     obs_read(REG_RING0 + RING_WR, index);
     $display("[%0t] %0d time mark records, %0d marks driven after the reset", $time, index[16:0], marks);
     if (index[16:0] != 17'(marks))
-      fail($sformatf("%0d time mark records, expected %0d (the mark held through reset is not recorded)",
+      fail($sformatf("%0d time mark records, expected %0d",
                      index[16:0], marks));
     for (int m = 0; m < marks && m < int'(index[16:0]); m++) begin
       record = ring_record(MeasBase, m);
@@ -885,9 +890,14 @@
       want_index = found < 0 ? 0 : longint'(found);
       want_offset = found < 0 ? 16'hFFFF : edge_cycle[m] - obs_strobe_cycle[found];
       if (want_offset > 16'hFFFF) want_offset = 16'hFFFF;
-      if (record[7:0] != 8'h03 || record[8] || record[63:32] != 32'(m) || record[64+:48] != 48'(want_index) ||
+      if (m == 0) begin
+        first_number = record[63:32];
+        $display("[%0t] first mark after the reset has number %0d", $time, first_number);
+        if (first_number > 1) fail($sformatf("first mark number %0d, expected 0 or 1", first_number));
+      end
+      if (record[7:0] != 8'h03 || record[8] || record[63:32] != first_number + 32'(m) || record[64+:48] != 48'(want_index) ||
           record[128+:16] != 16'(want_offset))
-        fail($sformatf("mark %0d: record %h, expected number %0d, index %0d, offset %0d", m, record, m, want_index,
+        fail($sformatf("mark %0d: record %h, expected number %0d, index %0d, offset %0d", m, record, first_number + m, want_index,
                        want_offset));
     end
     obs_check(REG_MEAS_STATUS, 32'h0, 32'h4, "MEAS_STATUS mark lost");
@@ -1031,10 +1041,11 @@
     do_reset(10);
     agc_windows = 0;
     agc_pulses = 0;
-    obs_read(REG_AGC_CFG, data);
-    obs_access(1'b1, REG_AGC_CFG, 32'd8, 4'hF, data, err);
+    obs_access(1'b0, REG_AGC_CFG, 32'h0, 4'h0, data, err);
+    if (!err && data[4:0] != 5'd16) fail($sformatf("AGC_CFG %h after reset, expected 16", data));
+    if (!err) obs_access(1'b1, REG_AGC_CFG, 32'd8, 4'hF, data, err);
     if (err) begin
-      known("AGC_CFG write answered with pslverr, the AGC statistics of the specification are not in the design");
+      known("AGC_CFG answered with pslverr, the AGC statistics of the specification are not in the design");
       return;
     end
     if (agc_i_hist !== '0 || agc_q_hist !== '0) fail("AGC ports not zero after reset");
