@@ -287,8 +287,9 @@ Measured figures
        136.5 s against 132.5 s (3 %). The generated simulator of the slow
        build evaluates 139 triggers of the form ``obs_req_done >= ticket``
        on every edge, one per inlined wait of the tests' APB server. The
-       server now waits on an event instead, and that build has not been
-       measured
+       server now waits on an event instead, which leaves 31 active-region
+       triggers against 27 without the tests (169 before). The run time of
+       that build has not been measured
      - ``time scripts/run_tests.sh top:acq_r8`` in two builds run side by
        side, CPU time from Verilator's report
    * - records of the ``late`` test
