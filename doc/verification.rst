@@ -340,6 +340,110 @@ free channel a claim is granted.
      - design-review row 5, including the comparison with the model
      - ``e2e_repeat_fast`` passes (8 of 8 records equal to the model)
 
+   * - ``obs_boc16k_width``
+     - BOC(1,1) signal on a 4,092-chip memory code with a 25-chip secondary
+       code, Doppler, Doppler rate, code Doppler, data, noise and a second
+       C/A satellite, 8.184 Msps input resampled to 4.096 Msps, search of
+       N = 16,384, K = 2, five hypotheses half a bin apart, four pieces of
+       equal width (two per main lobe). Every candidate that leaves the
+       queue (all 320 bits) and every coarse-only record against the model
+     - BOC filter-bank search, equal width
+     - passes, with the known reads of the RAM checker
+   * - ``obs_boc16k_power``
+     - as ``obs_boc16k_width`` with four pieces of equal BOC(1,1) power,
+       edges computed by ``gen_obs.py`` from the BOC(1,1) spectrum
+     - BOC filter-bank search, equal power
+     - passes, with the known reads of the RAM checker
+   * - ``obs_boc_two``
+     - as ``obs_boc16k_power`` with one piece per main lobe and K = 1
+     - two pieces
+     - passes, with the known reads of the RAM checker
+   * - ``obs_boc_ssb_hi``, ``obs_boc_ssb_lo``, ``obs_boc_dsb``
+     - BOC(1,1) on a 1,023-chip memory code at 2.048 Msps, N = 2,048,
+       K = 4, two pieces around bin 0. The upper sideband is shifted to
+       baseband by ``RS_SB_FREQ`` (+1.023 MHz) and searched in mode 1 with
+       ``SB_ROT`` 0, the lower one is searched in mode 2 with ``SB_ROT``
+       1,023, and the dual-sideband case uses mode 3 with ``SB_ROT`` 1,023.
+       At 2.048 Msps both sideband centres alias to within two bins of the
+       Nyquist frequency, so these cases check the arithmetic and the job
+       order, not the sensitivity
+     - BPSK-like single and dual sideband
+     - passes, with the known reads of the RAM checker
+   * - ``obs_ca_r32``, ``obs_boc_r8``, ``obs_boc_r32``
+     - C/A (code from ``CODE_GEN``, 3-bit input) at 32.736 Msps, and
+       BOC(1,1) on a 1,023-chip memory code at 8.184 and 32.736 Msps
+       resampled to 4.096 Msps (N = 4,096, K = 4)
+     - input-rate extremes
+     - passes, with the known reads of the RAM checker
+   * - ``obs_reset``
+     - reset while a search of 41 hypotheses runs, four channels track in
+       hold mode and epoch records are outstanding behind 97 % B
+       backpressure, at a random phase against the strobes. In the first
+       cycle after reset an APB read, a strobe and an epoch tick. Reset
+       values of every status register, the channel registers that were
+       written before the reset, then epoch records from index 0 and a
+       search with id 1
+     - reset of the interface specification
+     - passes, with the known reads of the RAM checker
+   * - ``obs_irq``
+     - every interrupt source that the ports can raise, each raised by its
+       own cause, read masked, enabled (``irq`` and ``IRQ_STATUS``) and
+       cleared. For sources 14 and 2 a clear written in the cycle of a new
+       event, swept over 16 relative timings after the two latencies were
+       measured on ``irq``
+     - interrupt sources and the clear rule
+     - passes for sources 0 to 9, 11, 12, 14 and 15 (see `Causes that the
+       ports cannot produce`_)
+   * - ``obs_overrun``
+     - strobes 1 to 11 cycles apart (error raised, sample counted) and 12
+       apart (no error). Channels 1 and 47 started at a sample older than
+       the sample ring, so they are in overrun at dispatch, channel 2 started
+       in the future as a control. Flags, ``CH_STATUS``, interrupt, the
+       clear of one flag, and a restart
+     - overrun flags
+     - passes
+   * - ``obs_time_mark``
+     - a mark raised during a reset and held after it, then 24 marks at
+       random points of a cycle with strobes 12 to 40 cycles apart, the last
+       with a low gap shorter than one cycle. Records (number, sample index,
+       cycle offset) against the strobes seen at the port
+     - time marks
+     - passes. The mark that rises during the reset takes number 0 and
+       has no record, because the ring is off after reset. The
+       specification does not say whether such a rise is a mark, so the
+       test accepts a first number of 0 or 1
+   * - ``obs_agc``
+     - AGC histograms at 2, 3 and 4 input bits with windows of 2^8
+       samples, strobe gaps of 1 to 40 cycles, a full-scale window, a width
+       change that discards a partial window, one window of 2^20 samples
+       strobed every cycle, and a reset in the middle of a window with a
+       read of ``AGC_CFG`` in the first cycle after it. Ports on every
+       ``agc_valid`` and the registers against a model written from the
+       interface specification in the testbench
+     - AGC statistics
+     - prints ``KNOWN``, because ``AGC_CFG`` answers with ``pslverr``. The
+       rest of the test has not run against a design
+
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``
+and ``obs_reset`` are listed for it as well.
+
+Every top-level test also runs the read-before-write checker
+(``dv/sva/itz_ram_rbw_sva.sv``), bound to every ``itz_ram_1rw`` and
+``itz_ram_1r1w`` instance. It fails a test on a read of an entry that was not
+written since the last reset. Instances whose reads are known issues print
+``KNOWN`` once and do not fail (section `Known issues`_).
+
+Causes that the ports cannot produce
+------------------------------------
+
+- A channel overrun from lanes that fall behind. At 48 channels and strobes
+  every 12 cycles the lanes stay below their budget, and the dump FIFO that
+  could hold a lane is drained by the loop engine, which the ports cannot
+  stall. ``obs_overrun`` uses a start sample older than the ring instead.
+- Interrupt sources 10 (navigation ring halted) and 13 (navigation symbol
+  dropped) need navigation records, which need symbol synchronization on a
+  tracked signal for longer than the test time. Source 17 needs the same.
+- Source 16 needs the AGC, which this design does not contain yet.
 
 Measured figures
 ----------------
@@ -373,6 +477,24 @@ Measured figures
      - no overrun (occupancy is for information)
      - 45.8 %, no overrun
      - ``scripts/run_tests.sh top:load``
+   * - ``search_cycles``, BOC(1,1), N = 16,384, K = 2, five hypotheses,
+       four pieces (``obs_boc16k_width``, ``obs_boc16k_power``)
+     - none
+     - 1,468,436 and 1,468,430
+     - ``scripts/run_tests.sh top:obs_boc16k_width top:obs_boc16k_power``
+   * - CPU time of ``acq_r8`` with the read-before-write checker and the
+       ``obs_`` tests built in, against the testbench without them
+     - at most 20 % more
+     - 250 s against 120 s (108 % more, target missed). A first version
+       of the checker, with only the search variants built in, took
+       136.5 s against 132.5 s (3 %). The generated simulator of the slow
+       build evaluates 139 triggers of the form ``obs_req_done >= ticket``
+       on every edge, one per inlined wait of the tests' APB server. The
+       server now waits on an event instead, which leaves 31 active-region
+       triggers against 27 without the tests (169 before). The run time of
+       that build has not been measured
+     - ``time scripts/run_tests.sh top:acq_r8`` in two builds run side by
+       side, CPU time from Verilator's report
    * - records of the ``late`` test
      - 7 late and 8 processed, one per candidate
      - 7 and 8
@@ -477,6 +599,20 @@ the unit tests named:
 - Two time-mark edges 2 and 3 cycles apart, and a mark rising in the first
   cycle out of reset (``meas``), which depend on the cycle in which an
   asynchronous input is sampled.
+- ``fine``: handover records of processed candidates compared bit for bit
+  with the model, and the same run with different APB timing (design-review
+  row 5). It needs the fine-mode dumps of the real signal from a tracking
+  model at the top level.
+- ``track``: closed-loop tracking to PLL lock, measurement records against
+  the generator truth, and navigation symbols. The loop coefficient
+  registers have no unit document to program them from.
+- A commit of the integration length alone on a locked channel
+  (design-review row 1), which needs ``track``.
+- The search time with fine acquisition running (design-review row 11).
+  The fine stage sends FFT jobs only after T + 2 N_B - 1 dumps, so the two
+  overlap only after about 20 ms of samples, which is too long for the test
+  time.
+- Full rings (navigation wait, acquisition hold) and ring index wrap.
 
 Known issues
 ------------
@@ -536,3 +672,15 @@ Known issues
        unit document holds ``commit_ready`` low for the channel whose job is
        in the engine, and a track update takes 152 cycles. The tests print
        ``KNOWN``.
+   * - every top-level test
+     - The read-before-write checker flags reads of entries that were not
+       written since reset in the coarse accumulator banks
+       (``u_cacq.u_accum``) and staging table (``u_cacq.u_stage.u_table``),
+       the code and secondary-code RAMs (``u_code.u_code_ram``,
+       ``u_code.u_mask_ram``), the loop engine's handover RAM
+       (``u_loop.u_handover_ram``), the symbol-sync state and mask RAMs
+       (``u_sync.u_state_ram``, ``u_sync.u_mask_ram``), the tracking update
+       mailbox (``u_trk.u_mailbox_ram``) and the channel shadow and
+       commit-time RAMs of the host (``u_host.u_chan.u_shadow``,
+       ``u_host.u_chan.u_commit_at``). The specification lists none of these
+       reads as guarded, so each instance prints ``KNOWN`` once.
