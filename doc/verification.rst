@@ -599,20 +599,6 @@ the unit tests named:
 - Two time-mark edges 2 and 3 cycles apart, and a mark rising in the first
   cycle out of reset (``meas``), which depend on the cycle in which an
   asynchronous input is sampled.
-- ``fine``: handover records of processed candidates compared bit for bit
-  with the model, and the same run with different APB timing (design-review
-  row 5). It needs the fine-mode dumps of the real signal from a tracking
-  model at the top level.
-- ``track``: closed-loop tracking to PLL lock, measurement records against
-  the generator truth, and navigation symbols. The loop coefficient
-  registers have no unit document to program them from.
-- A commit of the integration length alone on a locked channel
-  (design-review row 1), which needs ``track``.
-- The search time with fine acquisition running (design-review row 11).
-  The fine stage sends FFT jobs only after T + 2 N_B - 1 dumps, so the two
-  overlap only after about 20 ms of samples, which is too long for the test
-  time.
-- Full rings (navigation wait, acquisition hold) and ring index wrap.
 
 Known issues
 ------------
@@ -655,14 +641,6 @@ Known issues
        the release behaviour above, no host action reaches a stop with a
        commit pending, so the cancellation of design-review row R3 is not
        exercised at the top level.
-   * - ``repeat``
-     - The seven late records are identical in the two runs, but all eight
-       processed records differ (bit edge, code phase, residual statistic,
-       Doppler and rate), with the same samples and registers and only the
-       APB polling interval and the AXI backpressure changed. The second
-       run also starts after a reset from RAM contents that the first run
-       left, so either timing or a RAM read before its write changes the
-       fine result. Design-review row 5 is not met.
    * - ``track_stop``, ``track_commit_race``
      - A ``CH_CTRL`` write waits up to 143 cycles while the loop engine runs
        a job of that channel: a stop of channel 2 while its dump is in the
