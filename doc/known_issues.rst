@@ -22,18 +22,22 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- Full-size synthesis misses timing at the slow corner (``make synth``, see
-  the README for the figures and the RTL state that was run). The worst
-  endpoints lie in the loop engine multiplier input and the fine dispatch
-  phase register. Both paths were pipelined since, and the units alone now
-  keep 291 ps (loop) and 737 ps (dispatch), but the whole design was not
-  synthesized again after those changes. The terrestrial build was not
-  synthesized at full size.
-- The full flat synthesis takes about 71 minutes, 56 of them in one ABC
-  mapping run over 726,041 cells. A hierarchical run maps each module on
-  its own, and its largest modules are the fine-acquisition engine and
-  residual stage, the FFT datapath and the coarse-search units, because
-  the flow builds their adders and multipliers as ripple chains.
+- Full-size synthesis misses timing at the slow corner (``make synth``).
+  The flat run of the previous release's RTL gave -299 ps, with its worst
+  endpoints in the loop engine's multiplier input and the fine dispatch
+  phase register. Both paths were pipelined since (the units alone now keep
+  291 ps and 737 ps). A hierarchical run of an intermediate state gave -133
+  ps, with the worst paths from the ``s_apb_paddr`` input (30 % of the
+  period as input delay) through the ring disable decode to the
+  stale-response counters of the acquisition and navigation rings. That
+  path is not fixed. The final RTL and the terrestrial build were not
+  synthesized at full size, because one run takes 71 to 80 minutes here.
+- A full-size run spends most of its time in ABC mapping: 56 of the 71
+  minutes of the flat run went into one ABC call over the whole design, and
+  the hierarchical run took 80 minutes with its largest modules (the
+  fine-acquisition engine and residual stage, the FFT datapath and the
+  coarse-search units) mapped one by one. The flow builds adders as ripple
+  chains, which makes the multiplier-heavy units the slowest to map.
 - Layout (``make pnr``) was not run. Timing is post-synthesis only, with
   ideal clocks and no wire load (``doc/units/timing.rst``). The worst path
   of ``itz_facq``, from ``smp_count`` to the slot intake registers, moved
@@ -100,10 +104,20 @@ Weaknesses found by reasoning or probes
   after up to about 69 data transitions with a lead of 6.
 - Chips below a slot's length that were never written are returned as the
   RAM holds them, so software must load every chip of a slot.
-- The loop engine still reads never-written commit and handover words, but
-  takes them only under their pending flag (``loop`` unit test ``guard``).
-  The coarse accumulator and staging reads are shown harmless in
-  ``doc/units/itz_cacq.rst``.
+- The read-before-write checker (``dv/sva/itz_ram_rbw_sva.sv``, bound in
+  every top-level test) flags reads of entries not written since reset in
+  the coarse accumulator banks and staging table, the code and
+  secondary-code RAMs, the loop commit and handover RAMs, the symbol-sync
+  state and mask RAMs, the tracking update mailbox and the host shadow and
+  commit-time RAMs. Each instance prints ``KNOWN`` once. The unit documents
+  of ``itz_cacq``, ``itz_code``, ``itz_loop`` and ``itz_sync`` state why
+  their reads cannot reach a decision or a record (a zero answer, a pending
+  flag or a reset flag guards them), but the checker does not yet take its
+  exception list from them. The tracking mailbox and the host shadow and
+  commit-time reads were not analysed.
+- Interrupt sources 10, 13 and 17 are not raised by their own cause at the
+  top level within test time, and the same-cycle clear rule is exercised
+  for sources 2 and 14 only (``top:obs_irq``).
 - Fine acquisition assumes code error zero in the 200-trial target. A code
   error of a quarter chip gives 180 of 200 in the model
   (``fine_trials.py --code-error 0.25``).
