@@ -57,7 +57,7 @@ package itz_ram_rbw_pkg;
       end
     foreach (known_paths[k])
       if (contains(path, known_paths[k])) begin
-        reason = "read of a never-written address, a known issue until the guarded design is merged";
+        reason = "read of a never-written address, listed in the known issues";
         return 2;
       end
     return 0;

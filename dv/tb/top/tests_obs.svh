@@ -972,7 +972,8 @@
           agc_restart();
         end
       end
-      if (agc_valid) begin
+      // Check the ports only while the AGC test has armed the model, other tests leave the AGC running
+      if (agc_valid && agc_on) begin
         agc_pulses++;
         if (agc_expect_i.size() == 0) fail("agc_valid with no window completed in the model");
         else begin
