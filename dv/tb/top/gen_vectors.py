@@ -117,6 +117,11 @@ def model_records(out_dir, candidates, status=facq.STATUS_COARSE):
                      "slot": field(packed, 24, 6), "code_offset": field(packed, 32, 16),
                      "doppler_hz": field(packed, 80, 32), "tag_sample": field(packed, 184, 48),
                      "fine_start": field(packed, 240, 48)}
+        # Take the rate, code and sideband fields when the record carries them
+        if packed >> 320:
+            candidate.update({"code_inc": field(packed, 320, 32), "code_len": field(packed, 352, 13),
+                              "boc": field(packed, 365, 1), "sideband": field(packed, 366, 2),
+                              "sb_rot": field(packed, 368, 14)})
         start = facq.dispatch(candidate, hz_to_nco, nom_code_freq)
         records.append(facq.handover_record(status, candidate, sequence, code_frac=start["code_frac"],
                                             code_chip=start["code_chip"], doppler=candidate["doppler_hz"]))
