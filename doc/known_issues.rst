@@ -77,10 +77,15 @@ Targets and tests not met
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
   records is not checked and reads 2 to 9 dB below the correlator C/N0 of
   the generated signal.
-- RTL branch coverage was 85.7 % against the 90 % target in the last
-  measured run (line coverage 97.5 %). No exclusion list exists, and the
-  test plan's cover points are listed in ``doc/verification.rst`` but not
-  collected as coverage data.
+- ``top:obs_agc`` compares the AGC ports with the test's own model and
+  disagrees on every window, although the registers, window counts and
+  reset checks pass and the ports read 1/8 per level for uniform 4-bit
+  input as the specification predicts. The cause is suspected in the
+  test's model and was not analysed. The comparison prints ``KNOWN``.
+- The test plan's cover points are listed in ``doc/verification.rst`` but
+  not collected as coverage data, and no exclusion list exists.
+- The full CI run takes about 54 minutes on an 8-core machine, above the
+  30-minute aim, because of the end-to-end and tracking cases.
 - One of the 30 mutants survives and is listed in ``dv/mutants/known.tsv``:
   M21 (``itz_trk_sched``, a reset value believed harmless whose eqy proof
   stayed undecided). M08 is waived as proved equivalent with eqy.
