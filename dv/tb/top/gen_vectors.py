@@ -10,7 +10,7 @@ MODEL = os.path.join(HERE, "..", "..", "model")
 sys.path.insert(0, MODEL)
 
 import gen_top_acq  # noqa: E402
-from itz_model import facq  # noqa: E402
+from itz_model import cacq, facq  # noqa: E402
 
 # Scenario of each test that reads vectors: rate, seed, PRNs in the signal, search settings
 SCENARIOS = {
@@ -113,15 +113,11 @@ def model_records(out_dir, candidates, status=facq.STATUS_COARSE):
     nom_code_freq = registers[gen_top_acq.NOM_CODE_FREQ] | registers[gen_top_acq.NOM_CODE_FREQ + 4] << 32
     records = []
     for sequence, packed in enumerate(candidates):
-        candidate = {"search_id": field(packed, 0, 16), "hypothesis": field(packed, 16, 7),
-                     "slot": field(packed, 24, 6), "code_offset": field(packed, 32, 16),
-                     "doppler_hz": field(packed, 80, 32), "tag_sample": field(packed, 184, 48),
-                     "fine_start": field(packed, 240, 48)}
-        # Take the rate, code and sideband fields when the record carries them
-        if packed >> 320:
-            candidate.update({"code_inc": field(packed, 320, 32), "code_len": field(packed, 352, 13),
-                              "boc": field(packed, 365, 1), "sideband": field(packed, 366, 2),
-                              "sb_rot": field(packed, 368, 14)})
+        candidate = cacq.unpack_candidate(packed)
+        # Leave out the rate and code fields of a record that does not carry them, so the model's defaults apply
+        if not packed >> 320:
+            for name in ("code_inc", "code_len", "boc", "sideband", "sb_rot"):
+                del candidate[name]
         start = facq.dispatch(candidate, hz_to_nco, nom_code_freq)
         records.append(facq.handover_record(status, candidate, sequence, code_frac=start["code_frac"],
                                             code_chip=start["code_chip"], doppler=candidate["doppler_hz"]))
