@@ -57,6 +57,32 @@ module itz_host_dma #(
   localparam [1:0] RING_ACQ = 2'd2;
   localparam [1:0] RING_NONE = 2'd3;
 
+  // Register writes reach the rings one cycle after the APB access, which
+  // keeps the address decode off the ring counter paths; the next APB
+  // access phase is at least two cycles later, so reads see the write.
+  reg [NUM_RINGS-1:0] ring_wr_reg;
+  reg [          2:0] ring_sel_reg;
+  reg [         31:0] ring_wdata_reg;
+  reg [          3:0] ring_strb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_wr_reg <= {NUM_RINGS{1'b0}};
+    end else begin
+      ring_wr_reg[0] <= reg_wr && (reg_ring == RING_MEAS);
+      ring_wr_reg[1] <= reg_wr && (reg_ring == RING_NAV);
+      ring_wr_reg[2] <= reg_wr && (reg_ring == RING_ACQ);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reg_wr) begin
+      ring_sel_reg <= reg_sel;
+      ring_wdata_reg <= reg_wdata;
+      ring_strb_reg <= reg_strb;
+    end
+  end
+
   // Ring instances
   wire [          31:0] ring_rdata  [0:NUM_RINGS-1];
   wire [ NUM_RINGS-1:0] can_issue;
@@ -76,10 +102,11 @@ module itz_host_dma #(
   ) u_ring_meas (
       .clk        (clk),
       .rst_n      (rst_n),
-      .reg_wr     (reg_wr && (reg_ring == RING_MEAS)),
-      .reg_sel    (reg_sel),
-      .reg_wdata  (reg_wdata),
-      .reg_strb   (reg_strb),
+      .reg_wr     (ring_wr_reg[0]),
+      .wr_sel     (ring_sel_reg),
+      .rd_sel     (reg_sel),
+      .reg_wdata  (ring_wdata_reg),
+      .reg_strb   (ring_strb_reg),
       .reg_rdata  (ring_rdata[0]),
       .rec_valid  (meas_rec_valid),
       .rec_ready  (meas_rec_ready),
@@ -103,10 +130,11 @@ module itz_host_dma #(
   ) u_ring_nav (
       .clk        (clk),
       .rst_n      (rst_n),
-      .reg_wr     (reg_wr && (reg_ring == RING_NAV)),
-      .reg_sel    (reg_sel),
-      .reg_wdata  (reg_wdata),
-      .reg_strb   (reg_strb),
+      .reg_wr     (ring_wr_reg[1]),
+      .wr_sel     (ring_sel_reg),
+      .rd_sel     (reg_sel),
+      .reg_wdata  (ring_wdata_reg),
+      .reg_strb   (ring_strb_reg),
       .reg_rdata  (ring_rdata[1]),
       .rec_valid  (nav_rec_valid),
       .rec_ready  (nav_rec_ready),
@@ -130,10 +158,11 @@ module itz_host_dma #(
   ) u_ring_acq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .reg_wr     (reg_wr && (reg_ring == RING_ACQ)),
-      .reg_sel    (reg_sel),
-      .reg_wdata  (reg_wdata),
-      .reg_strb   (reg_strb),
+      .reg_wr     (ring_wr_reg[2]),
+      .wr_sel     (ring_sel_reg),
+      .rd_sel     (reg_sel),
+      .reg_wdata  (ring_wdata_reg),
+      .reg_strb   (ring_strb_reg),
       .reg_rdata  (ring_rdata[2]),
       .rec_valid  (acq_rec_valid),
       .rec_ready  (acq_rec_ready),

@@ -9,7 +9,8 @@ module itz_host_ring #(
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  reg_wr,
-    input  wire [           2:0] reg_sel,
+    input  wire [           2:0] wr_sel,
+    input  wire [           2:0] rd_sel,
     input  wire [          31:0] reg_wdata,
     input  wire [           3:0] reg_strb,
     output reg  [          31:0] reg_rdata,
@@ -91,7 +92,7 @@ module itz_host_ring #(
 
   // Control writes
   wire [      1:0] ctrl_bits = reg_wdata[1:0];
-  wire             ctrl_wr = reg_wr && (reg_sel == REG_CTRL) && reg_strb[0];
+  wire             ctrl_wr = reg_wr && (wr_sel == REG_CTRL) && reg_strb[0];
   wire             disable_now = ctrl_wr && enable_reg && !ctrl_bits[0];
   wire             enable_now = ctrl_wr && !enable_reg && ctrl_bits[0];
   wire             restart_now = ctrl_wr && ctrl_bits[1] && halted_reg;
@@ -201,19 +202,19 @@ module itz_host_ring #(
       tail_addr_reg <= base_reg + {{(BASE_W - IDX_W) {1'b0}}, tail_idx_reg & (size - 1'b1)};
 
       // Descriptor writes
-      if (reg_wr && (reg_sel == REG_BASE_LO)) begin
+      if (reg_wr && (wr_sel == REG_BASE_LO)) begin
         if (reg_strb[0]) base_reg[2:0] <= reg_wdata[7:5];
         if (reg_strb[1]) base_reg[10:3] <= reg_wdata[15:8];
         if (reg_strb[2]) base_reg[18:11] <= reg_wdata[23:16];
         if (reg_strb[3]) base_reg[26:19] <= reg_wdata[31:24];
       end
-      if (reg_wr && (reg_sel == REG_BASE_HI)) begin
+      if (reg_wr && (wr_sel == REG_BASE_HI)) begin
         if (reg_strb[0]) base_reg[BASE_W-1:27] <= reg_wdata[HI_W-1:0];
       end
-      if (reg_wr && (reg_sel == REG_SIZE) && reg_strb[0]) begin
+      if (reg_wr && (wr_sel == REG_SIZE) && reg_strb[0]) begin
         size_log2_reg <= reg_wdata[4:0];
       end
-      if (reg_wr && (reg_sel == REG_RD)) begin
+      if (reg_wr && (wr_sel == REG_RD)) begin
         if (reg_strb[0]) rd_reg[7:0] <= reg_wdata[7:0];
         if (reg_strb[1]) rd_reg[15:8] <= reg_wdata[15:8];
         if (reg_strb[2]) rd_reg[16] <= reg_wdata[16];
@@ -270,7 +271,7 @@ module itz_host_ring #(
 
   // Readback
   always @(*) begin
-    case (reg_sel)
+    case (rd_sel)
       REG_BASE_LO: reg_rdata = {base_reg[26:0], 5'd0};
       REG_BASE_HI: reg_rdata = {{(64 - AXI_ADDR_W) {1'b0}}, base_reg[BASE_W-1:27]};
       REG_SIZE: reg_rdata = {27'd0, size_log2_reg};
