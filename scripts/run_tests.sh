@@ -51,6 +51,7 @@ for test in "$@"; do
     fi
   fi
   echo "== $label: run"
+  run_start=$(date +%s)
   args=$(sed -n 's/^\/\/ *args: *//p' "$dir/tb.f" | head -1)
   [ -n "$case_name" ] && args="$args +test=$case_name"
   obj=$(cd "$out/obj" && pwd)
@@ -60,6 +61,7 @@ for test in "$@"; do
     fail=1
     continue
   fi
+  echo "MEASURE run_wall_s $(( $(date +%s) - run_start ))"
   grep -E "^(MEASURE|MISS|KNOWN)" "$run_dir/run.log" | tail -40
   if grep -q "TEST PASSED" "$run_dir/run.log"; then
     echo "PASS $label"
