@@ -22,9 +22,17 @@ run_one() {
   cp -r rtl "$work/rtl"
   local actual
   actual=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  # Follow the drawn text when edits above it moved it; it must be unique in its file
   if [ "$actual" != "$old" ]; then
-    echo "gone" > "$work/verdict"
-    return
+    local found
+    found=$(awk -v want="$old" '{ t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t); if (t == want) print NR }' \
+      "$work/$file")
+    if [ "$(echo "$found" | grep -c .)" != 1 ]; then
+      echo "gone" > "$work/verdict"
+      return
+    fi
+    echo "$id moved from line $line to line $found of $file"
+    line=$found
   fi
   python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
 import sys

@@ -10,9 +10,10 @@ state back. A second RAM (``itz_ram_1r1w``, 64 x 107 bits) holds the
 secondary code of each channel's slot. Completed symbols are collected eight to a group. Each channel
 has four group slots in a symbol RAM (``itz_ram_1r1w``, 256 x 128 bits, so
 48 x 32 symbols of 16 bits) and a header RAM (256 x 85 bits) holding the
-symbol count, the symbol number, the start sample and the edge source. A
-separate output stage reads the oldest complete group of a channel, picked
-round robin, into the 256-bit record register.
+symbol count, the symbol number, the start sample and the edge source. The
+group RAMs, the per-channel group counts and the output stage sit in
+``itz_sync_fifo``. The output stage reads the oldest complete group of a
+channel, picked round robin, into the 256-bit record register.
 
 Configuration (cfg_sync)
 ------------------------

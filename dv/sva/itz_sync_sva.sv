@@ -11,8 +11,6 @@ module itz_sync_sva (
     input logic         code_rd_ack,
     input logic [  5:0] code_rd_slot,
     input logic         dropped,
-    input logic [143:0] groups_reg,
-    input logic [143:0] part_reg,
     input logic [ 47:0] mask_pend_reg,
     input logic [ 47:0] mask_valid_reg
 );
@@ -34,16 +32,29 @@ module itz_sync_sva (
   // A channel waiting for its secondary code has no valid entry
   assert property (@(posedge clk) disable iff (!rst_n) (mask_pend_reg & mask_valid_reg) == '0);
 
-  // Group counts stay within the FIFO
-  genvar g;
-  for (g = 0; g < 48; g++) begin : g_groups
-    assert property (@(posedge clk) disable iff (!rst_n) groups_reg[3*g+:3] <= 3'd4);
-    assert property (@(posedge clk) disable iff (!rst_n) groups_reg[3*g+:3] == 3'd4 |-> part_reg[3*g+:3] == 3'd0);
-  end
-
   logic unused_dropped;
   assign unused_dropped = dropped;
 
 endmodule
 
 bind itz_sync itz_sync_sva u_sync_sva (.*);
+
+// Navigation FIFO assertions
+
+module itz_sync_fifo_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [143:0] groups_reg,
+    input logic [143:0] part_reg
+);
+
+  // Keep group counts within the FIFO
+  genvar g;
+  for (g = 0; g < 48; g++) begin : g_groups
+    assert property (@(posedge clk) disable iff (!rst_n) groups_reg[3*g+:3] <= 3'd4);
+    assert property (@(posedge clk) disable iff (!rst_n) groups_reg[3*g+:3] == 3'd4 |-> part_reg[3*g+:3] == 3'd0);
+  end
+
+endmodule
+
+bind itz_sync_fifo itz_sync_fifo_sva u_sync_fifo_sva (.*);

@@ -69,9 +69,6 @@ module itz_sync (
   localparam integer F_SEC_BAD = 674;
   localparam integer STATE_W = 677;
 
-  // Group header fields
-  localparam integer HDR_W = 85;
-
   // Sequencer states
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_READ = 3'd1;
@@ -80,11 +77,6 @@ module itz_sync (
   localparam [2:0] S_DECIDE = 3'd4;
   localparam [2:0] S_WRITE = 3'd5;
   localparam [2:0] S_FLUSH = 3'd6;
-
-  // Record output states
-  localparam [1:0] R_EMPTY = 2'd0;
-  localparam [1:0] R_READ = 2'd1;
-  localparam [1:0] R_HOLD = 2'd2;
 
   // Mask fetch states
   localparam M_IDLE = 1'b0;
@@ -146,15 +138,9 @@ module itz_sync (
   wire [5:0] ev_slot = ev_data[1+CW+SW+AW+11+:6];
   wire ev_bitsync = ev_data[EV_W-1];
 
-  // Per-channel FIFO bookkeeping
-  reg [3*NCH-1:0] groups_reg;
-  reg [2*NCH-1:0] wr_slot_reg;
-  reg [2*NCH-1:0] rd_slot_reg;
-  reg [3*NCH-1:0] part_reg;
+  // Per-channel stop and state bookkeeping
   reg [NCH-1:0] stop_pend_reg;
   reg [NCH-1:0] written_reg;
-  reg [8*NCH-1:0] drop_reg;
-  reg dropped_reg;
 
   // Secondary code of each channel
   reg mask_state_reg;
@@ -218,44 +204,6 @@ module itz_sync (
       .rd_en  (state_reg == S_READ),
       .rd_addr(ch_reg),
       .rd_data(mask_rd_data)
-  );
-
-  // Group RAMs, one row per channel and group slot
-  reg grp_wr_en;
-  reg [7:0] grp_wr_addr;
-  reg [127:0] grp_wr_syms;
-  reg [HDR_W-1:0] grp_wr_hdr;
-  reg rec_rd_en;
-  reg [7:0] rec_rd_addr;
-  wire [127:0] rec_rd_syms;
-  wire [HDR_W-1:0] rec_rd_hdr;
-
-  itz_ram_1r1w #(
-      .WIDTH (128),
-      .DEPTH (256),
-      .ADDR_W(8)
-  ) u_symbol_ram (
-      .clk    (clk),
-      .wr_en  (grp_wr_en),
-      .wr_addr(grp_wr_addr),
-      .wr_data(grp_wr_syms),
-      .rd_en  (rec_rd_en),
-      .rd_addr(rec_rd_addr),
-      .rd_data(rec_rd_syms)
-  );
-
-  itz_ram_1r1w #(
-      .WIDTH (HDR_W),
-      .DEPTH (256),
-      .ADDR_W(8)
-  ) u_header_ram (
-      .clk    (clk),
-      .wr_en  (grp_wr_en),
-      .wr_addr(grp_wr_addr),
-      .wr_data(grp_wr_hdr),
-      .rd_en  (rec_rd_en),
-      .rd_addr(rec_rd_addr),
-      .rd_data(rec_rd_hdr)
   );
 
   // Views of the loaded state
@@ -376,20 +324,37 @@ module itz_sync (
   wire [15:0] symbol_value = (sum_shift > 34'sd32767) ? 16'h7FFF :
       (sum_shift < -34'sd32768) ? 16'h8000 : sum_shift[15:0];
 
-  wire [2:0] ch_groups = groups_reg[3*ch_reg+:3];
-  wire [2:0] ch_part = part_reg[3*ch_reg+:3];
-  wire [1:0] ch_wr_slot = wr_slot_reg[2*ch_reg+:2];
-  wire fifo_full = (ch_groups == 3'd4);
-  wire push_ok = push_reg && !fifo_full;
-  wire [3:0] part_count = {1'b0, ch_part} + {3'd0, push_ok};
+  // Navigation FIFOs
+  wire [2:0] ch_part;
+  wire fifo_full;
+
+  itz_sync_fifo u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ch        (ch_reg),
+      .write     (state_reg == S_WRITE),
+      .flush     (state_reg == S_FLUSH),
+      .push      (push_reg),
+      .lost      (lost_reg),
+      .push_value(push_value_reg),
+      .part_syms (st_reg[F_PART+:112]),
+      .grp_number(st_reg[F_GRP_NUMBER+:32]),
+      .grp_start (st_reg[F_GRP_START+:SW]),
+      .grp_fine  (st_reg[F_GRP_FINE]),
+      .ch_part   (ch_part),
+      .fifo_full (fifo_full),
+      .rec_valid (rec_valid),
+      .rec_ready (rec_ready),
+      .rec_data  (rec_data),
+      .drop_count(drop_count),
+      .dropped   (dropped)
+  );
 
   // Stop requests
   reg stop_found;
   reg [CW-1:0] stop_pick;
   integer cs;
-  integer cr;
   integer cm;
-  integer cg;
 
   always @(*) begin
     stop_found = 1'b0;
@@ -398,30 +363,6 @@ module itz_sync (
       if (stop_pend_reg[cs]) begin
         stop_found = 1'b1;
         stop_pick  = cs[CW-1:0];
-      end
-    end
-  end
-
-  // Group write decode
-  // A loss closes the partial group like a stop, because symbols after the new edge do not
-  // follow on from the group's start sample.
-  wire full_seal = (state_reg == S_WRITE) && push_ok && (ch_part == 3'd7);
-  wire loss_seal = (state_reg == S_WRITE) && lost_reg && (part_count != 4'd0);
-  wire [3:0] seal_count = (state_reg == S_FLUSH) ? {1'b0, ch_part} : part_count;
-
-  always @(*) begin
-    grp_wr_en = 1'b0;
-    grp_wr_addr = {ch_reg, ch_wr_slot};
-    grp_wr_syms = {push_value_reg, st_reg[F_PART+:112]};
-    grp_wr_hdr = {
-      seal_count, st_reg[F_GRP_FINE], st_reg[F_GRP_START+:SW], st_reg[F_GRP_NUMBER+:32]
-    };
-    if (full_seal || loss_seal || (state_reg == S_FLUSH && ch_part != 3'd0)) begin
-      grp_wr_en = 1'b1;
-    end
-    for (cg = 0; cg < 8; cg = cg + 1) begin
-      if (cg >= seal_count) begin
-        grp_wr_syms[16*cg+:16] = 16'd0;
       end
     end
   end
@@ -593,115 +534,12 @@ module itz_sync (
     ev_ready = (state_reg == S_WRITE) && !stop_job_reg;
   end
 
-  // Record output
-  reg [1:0] rec_state_reg;
-  reg [CW-1:0] rec_ch_reg;
-  reg [255:0] rec_data_reg;
-  reg rec_found;
-  reg [CW-1:0] rec_pick;
-  reg [CW-1:0] rec_last_reg;
-
-  // Round robin over channels with a complete group
-  always @(*) begin
-    rec_found = 1'b0;
-    rec_pick  = {CW{1'b0}};
-    for (cr = NCH - 1; cr >= 0; cr = cr - 1) begin
-      if (groups_reg[3*cr+:3] != 3'd0 && cr > rec_last_reg) begin
-        rec_found = 1'b1;
-        rec_pick  = cr[CW-1:0];
-      end
-    end
-    if (!rec_found) begin
-      for (cr = NCH - 1; cr >= 0; cr = cr - 1) begin
-        if (groups_reg[3*cr+:3] != 3'd0) begin
-          rec_found = 1'b1;
-          rec_pick  = cr[CW-1:0];
-        end
-      end
-    end
-  end
-
-  always @(*) begin
-    rec_rd_en   = (rec_state_reg == R_EMPTY) && rec_found;
-    rec_rd_addr = {rec_pick, rd_slot_reg[2*rec_pick+:2]};
-  end
-
+  // Stop requests and written channels
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_state_reg <= R_EMPTY;
-      rec_ch_reg    <= {CW{1'b0}};
-      rec_last_reg  <= {CW{1'b0}};
-    end else begin
-      case (rec_state_reg)
-        R_EMPTY: begin
-          if (rec_found) begin
-            rec_ch_reg    <= rec_pick;
-            rec_last_reg  <= rec_pick;
-            rec_state_reg <= R_READ;
-          end
-        end
-        R_READ: begin
-          rec_data_reg <= {
-            rec_rd_syms,
-            16'd0,
-            rec_rd_hdr[32+:SW],
-            rec_rd_hdr[0+:32],
-            11'd0,
-            rec_rd_hdr[80],
-            rec_rd_hdr[81+:4],
-            2'd0,
-            rec_ch_reg,
-            `ITZ_REC_NAV
-          };
-          rec_state_reg <= R_HOLD;
-        end
-        default: begin
-          if (rec_ready) begin
-            rec_state_reg <= R_EMPTY;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign rec_valid = (rec_state_reg == R_HOLD);
-  assign rec_data  = rec_data_reg;
-  wire rec_take = rec_valid && rec_ready;
-
-  // Group counts, slots, partial counts, drops and stop requests
-  wire seal = full_seal || loss_seal;
-  wire flush_seal = (state_reg == S_FLUSH) && (ch_part != 3'd0);
-  wire drop = (state_reg == S_WRITE) && push_reg && fifo_full;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      groups_reg    <= {3 * NCH{1'b0}};
-      wr_slot_reg   <= {2 * NCH{1'b0}};
-      rd_slot_reg   <= {2 * NCH{1'b0}};
-      part_reg      <= {3 * NCH{1'b0}};
       stop_pend_reg <= {NCH{1'b0}};
       written_reg   <= {NCH{1'b0}};
-      drop_reg      <= {8 * NCH{1'b0}};
-      dropped_reg   <= 1'b0;
-    end else begin : book
-      reg [3*NCH-1:0] groups_next;
-      groups_next = groups_reg;
-      dropped_reg <= drop;
-      if (seal || flush_seal) begin
-        groups_next[3*ch_reg+:3] = groups_next[3*ch_reg+:3] + 3'd1;
-        wr_slot_reg[2*ch_reg+:2] <= ch_wr_slot + 2'd1;
-        part_reg[3*ch_reg+:3]    <= 3'd0;
-      end else if ((state_reg == S_WRITE) && push_ok) begin
-        part_reg[3*ch_reg+:3] <= ch_part + 3'd1;
-      end
-      if (drop && drop_reg[8*ch_reg+:8] != 8'hFF) begin
-        drop_reg[8*ch_reg+:8] <= drop_reg[8*ch_reg+:8] + 8'd1;
-      end
-      if (rec_take) begin
-        groups_next[3*rec_ch_reg+:3] = groups_next[3*rec_ch_reg+:3] - 3'd1;
-        rd_slot_reg[2*rec_ch_reg+:2] <= rd_slot_reg[2*rec_ch_reg+:2] + 2'd1;
-      end
-      groups_reg <= groups_next;
+    end else begin
       if (state_reg == S_FLUSH) begin
         stop_pend_reg[ch_reg] <= 1'b0;
       end
@@ -819,9 +657,6 @@ module itz_sync (
   assign code_rd_req  = (mask_state_reg == M_REQ);
   assign code_rd_slot = fetch_slot_reg;
   assign code_rd_chip = 12'd0;
-
-  assign drop_count = drop_reg;
-  assign dropped    = dropped_reg;
 
   wire unused_inputs = ^{chan_status, ev_level, ev_in_ready, unused_q, ev_data[0], cfg_sync[31:29], cfg_sync[17:12], cfg_sync[7]};
 

@@ -1,4 +1,5 @@
 rtl/lib/itz_fifo.v
 rtl/lib/itz_ram_1rw.v
 rtl/lib/itz_ram_1r1w.v
+rtl/sync/itz_sync_fifo.v
 rtl/sync/itz_sync.v
