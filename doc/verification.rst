@@ -520,49 +520,78 @@ On the shared machine (load average near 18) the acquisition tests took
 Cover points
 ------------
 
+The cover points are SystemVerilog ``cover property`` statements in
+``dv/sva/itz_cover.sv``, bound to the top level, the candidate queue, the
+tracking unit and fine acquisition in every top-level test. ``make ci`` (and
+``make coverage``) adds up each point over all tests and prints ``MEASURE
+cover <name> <count>``. A point that no test reaches fails the run, unless
+``dv/sva/cover_known.tsv`` lists it with its reason, in which case it prints
+``KNOWN``.
+
 .. list-table::
    :header-rows: 1
 
-   * - Cover point
-     - Test
+   * - Test plan item
+     - Cover point
+     - Test that aims at it
    * - APB access in the first cycle after reset
+     - ``cov_apb_after_reset``
      - ``regs``
    * - reset with an APB access in its access phase
+     - ``cov_reset_apb_access``
      - ``regs``
    * - reset with AXI bursts addressed and their responses outstanding
+     - ``cov_reset_axi_outstanding``
      - ``regs``
    * - epoch tick during reset
+     - ``cov_epoch_tick_in_reset``
      - ``regs``
-   * - strobes 12 cycles apart
-     - ``acq_r32``, ``load``
-   * - strobes closer than 12 cycles
-     - ``regs``
-   * - AXI backpressure on AW, W and B
+   * - strobes 12 cycles apart, and closer than 12 cycles
+     - ``cov_strobe_gap_12``, ``cov_strobe_gap_short``
+     - ``acq_r32``, ``load``, ``regs``
+   * - time-mark edges closer than the synchronizer separates
+     - ``cov_time_mark_close``
+     - ``obs_time_mark``
+   * - AXI stalls on AW and W, and B responses delayed
+     - ``cov_axi_aw_stall``, ``cov_axi_w_stall``, ``cov_axi_b_wait``
      - ``acq_r8``, ``acq_r32``, ``dma_err``
-   * - error response with later records of the ring held
+   * - error response, then records of another ring written
+     - ``cov_axi_error``, ``cov_axi_write_other_ring_after_error``
      - ``dma_err``
-   * - records of one ring written while another is halted
-     - ``dma_err``
+   * - every record type reaching memory, and measurement records with PLL
+       lock
+     - ``cov_rec_epoch``, ``cov_rec_measurement``,
+       ``cov_rec_measurement_pll_lock``, ``cov_rec_time_mark``,
+       ``cov_rec_navigation``
+     - ``track_lock_r8``, ``obs_time_mark``
+   * - handover records of status pass, fail, late, aborted and not handed
+       over
+     - ``cov_rec_handover_pass`` and the four others
+     - ``e2e_search_fine``, ``late``, ``cancel``, ``obs_boc_two``
    * - candidate queue holding 15 candidates
+     - ``cov_queue_15``
      - ``dma_err``, ``late``
    * - candidate retired late
+     - ``cov_candidate_late``
      - ``late``
-   * - commit refused while pending
+   * - channel command refused while a command is pending
+     - ``cov_ch_ctrl_refused``
      - ``cancel``
-   * - stop with a dump in flight
-     - ``stop_restart``
-   * - all 48 channels active
-     - ``load``
-   * - stop and release with one dump in the loop engine and others in the
-       FIFO (probe)
-     - ``track_stop``, ``track_reassign``
-   * - commit written within a few cycles of its channel's dump
-     - ``track_commit_race``
-   * - epoch one sample before, at and after a code period end inside a
-       20 ms integration
-     - ``track_code_wrap``
-   * - PLL lock and navigation symbols of host-started channels
-     - ``track_lock_r8``
+   * - all 48 channels active, and channel stops
+     - ``cov_all_channels_active``, ``cov_channel_stop``
+     - ``load``, ``stop_restart``
+   * - interrupt output and AGC windows
+     - ``cov_irq``, ``cov_agc_window``
+     - ``obs_irq``, ``obs_agc``
+
+The following items of the test plan are not collected as cover points. A
+stop and release with one dump in the loop engine and others in the FIFO is
+counted by the probe of ``track_stop`` and ``track_reassign``, which fail when
+the scenario misses it. A stop with a dump in flight (``stop_restart``), a
+commit written within a few cycles of its channel's dump
+(``track_commit_race``) and an epoch one sample before, at and after a code
+period end inside a 20 ms integration (``track_code_wrap``) are placed by the
+scenario of those tests, and no check confirms that they were reached.
 
 Not covered yet
 ---------------

@@ -35,7 +35,7 @@ wait $mutants_pid; mutants_rc=$?
 
 for part in test formal models mutants; do
   echo "---- $part"
-  grep -E "^(PASS|FAIL|MEASURE|KNOWN|MISS|NOT RUN)|SURVIVED|killed" "$logs/$part.log" | tail -80
+  grep -E "^(PASS|FAIL|MEASURE|KNOWN|MISS|NOT RUN)|SURVIVED|killed" "$logs/$part.log" | tail -200
 done
 echo "---- summary"
 echo "lint rc=$lint_rc elab rc=$elab_rc test rc=$test_rc formal rc=$formal_rc models rc=$models_rc mutants rc=$mutants_rc"

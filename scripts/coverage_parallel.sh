@@ -11,5 +11,5 @@ if [ ${#data[@]} -eq 0 ]; then
   exit 1
 fi
 verilator_coverage --write-info "$build/merged.info" "${data[@]}" > /dev/null
-python3 scripts/coverage_report.py "$build/merged.info"
+python3 scripts/coverage_report.py "$build/merged.info" "${data[@]}" || status=1
 exit $status

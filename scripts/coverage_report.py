@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged lcov file."""
+"""Line and branch coverage of the RTL and the test plan cover points."""
+import os
+import re
 import sys
 hit = total = 0
 branch_hit = branch_total = 0
@@ -33,3 +35,37 @@ if branch_total:
         print("KNOWN coverage: RTL branch coverage is below the 90% target")
 else:
     print("MEASURE rtl_branch_coverage not reported by the tool")
+
+# Sum the test plan cover points over every test's coverage data
+known = {}
+known_path = os.path.join(os.path.dirname(__file__), "..", "dv", "sva", "cover_known.tsv")
+if os.path.exists(known_path):
+    for row in open(known_path):
+        if row.strip() and not row.startswith("#"):
+            name, reason = row.rstrip("\n").split("\t", 1)
+            known[name] = reason
+points = {}
+for path in sys.argv[2:]:
+    for row in open(path, errors="replace"):
+        if not row.startswith("C '"):
+            continue
+        fields = dict(re.findall("\x01([a-z]+)\x02([^\x01']*)", row))
+        if fields.get("t") != "user" or not fields.get("f", "").endswith("itz_cover.sv"):
+            continue
+        name = fields.get("o", "")
+        points[name] = points.get(name, 0) + int(row.rsplit(" ", 1)[1])
+cover_fail = 0
+if not points:
+    print("FAIL cover points: no cover point data in the coverage files")
+    cover_fail = 1
+for name, count in sorted(points.items()):
+    print(f"MEASURE cover {name} {count}")
+    if count == 0:
+        if name in known:
+            print(f"KNOWN cover {name}: {known[name]}")
+        else:
+            print(f"FAIL cover {name}: not reached by any test")
+            cover_fail = 1
+missed = sum(1 for count in points.values() if count == 0)
+print(f"MEASURE cover_points_reached {len(points) - missed}/{len(points)}")
+sys.exit(cover_fail)

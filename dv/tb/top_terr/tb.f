@@ -17,6 +17,7 @@ dv/sva/itz_sync_sva.sv
 dv/sva/itz_meas_sva.sv
 dv/sva/itz_host_sva.sv
 dv/sva/itz_ram_rbw_sva.sv
+dv/sva/itz_cover.sv
 dv/tb/fe/bind_itz_fe.sv
 dv/tb/rsmp/bind_itz_rsmp.sv
 dv/tb/code/bind_itz_code.sv
