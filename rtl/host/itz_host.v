@@ -178,17 +178,36 @@ module itz_host #(
   reg [6:0] code_index_reg;
   reg [31:0] code_data_reg;
 
+  // Hold the transfer's address, direction and data for its access cycles
+  // The access decode works from these registers rather than from the
+  // ports, which arrive late in the cycle. APB keeps them stable from the
+  // setup cycle to the end of the access, so the copies are exact.
+  reg [15:0] paddr_reg;
+  reg pwrite_reg;
+  reg [31:0] pwdata_reg;
+  reg [3:0] pstrb_reg;
+
+  always @(posedge clk) begin
+    if (!(s_apb_psel && s_apb_penable)) begin
+      paddr_reg  <= s_apb_paddr;
+      pwrite_reg <= s_apb_pwrite;
+      pwdata_reg <= s_apb_pwdata;
+      pstrb_reg  <= s_apb_pstrb;
+    end
+  end
+
   wire access = s_apb_psel && s_apb_penable && !pready_reg && (state_reg == ST_IDLE);
   wire setup = s_apb_psel && !s_apb_penable;
-  wire write = s_apb_pwrite;
-  wire [31:0] wdata = s_apb_pwdata;
-  wire [3:0] strb = s_apb_pstrb;
+  wire write = pwrite_reg;
+  wire [31:0] wdata = pwdata_reg;
+  wire [3:0] strb = pstrb_reg;
 
   // Address regions
-  wire page_global = (s_apb_paddr[15:12] == 4'h0);
-  wire page_chan = (s_apb_paddr[15:12] == 4'h1) && (s_apb_paddr[11:6] < CH_COUNT);
-  wire [11:0] offset = {s_apb_paddr[11:2], 2'b00};
-  wire [CH_W-1:0] chan_index = s_apb_paddr[11:6];
+  wire page_global = (paddr_reg[15:12] == 4'h0);
+  wire page_chan = (paddr_reg[15:12] == 4'h1) && (paddr_reg[11:6] < CH_COUNT);
+  wire [11:0] offset = {paddr_reg[11:2], 2'b00};
+  wire [CH_W-1:0] chan_index = paddr_reg[11:6];
+  wire setup_chan = (s_apb_paddr[15:12] == 4'h1) && (s_apb_paddr[11:6] < CH_COUNT);
 
   // Unit responses
   wire [31:0] glob_rdata;
@@ -411,11 +430,11 @@ module itz_host #(
   ) u_chan (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .setup                (setup && page_chan),
-      .setup_ch             (chan_index),
+      .setup                (setup && setup_chan),
+      .setup_ch             (s_apb_paddr[11:6]),
       .access               (chan_access),
       .access_ch            (chan_index),
-      .access_reg           (s_apb_paddr[5:2]),
+      .access_reg           (paddr_reg[5:2]),
       .access_write         (write),
       .access_wdata         (wdata),
       .access_strb          (strb),
@@ -547,7 +566,7 @@ module itz_host #(
   );
 
   // Byte lanes are word aligned, pprot is ignored, and DMA interrupt sources come from inside
-  wire unused_inputs = &{1'b0, s_apb_paddr[1:0], s_apb_pprot, irq_events[12:9]};
+  wire unused_inputs = &{1'b0, paddr_reg[1:0], s_apb_paddr[1:0], s_apb_pprot, irq_events[12:9]};
 
   // APB outputs
   assign s_apb_prdata  = prdata_reg;
