@@ -73,7 +73,11 @@ Notation
 bin count (N_B0) and ``Nf = 2^max(6, FA_CFG log2 N_f)`` the residual FFT size.
 A value of ``NB0`` of zero is taken as one and a value above 64 as 64, and
 a log2 N_f above 10 is taken as 10. ``T``
-must lie from 20 to 500, ``NB`` from 1 to 20 and ``T >= NB``. ``>>>`` is an
+must lie from 20 to 500, ``NB`` from 1 to 20 and ``T >= NB``.
+
+``P`` is the code period of the candidate in ms and ``lp = log2 P``. A
+1,023-chip code has ``P = 1`` (``lp = 0``) and a 4,092-chip code ``P = 4``
+(``lp = 2``). ``len`` is the code length in chips (1,023 or 4,092). ``>>>`` is an
 arithmetic right shift (floor), ``sat_w(x)`` clamps ``x`` to
 ``[-(2^(w-1)-1), 2^(w-1)-1]`` and ``bitlen(x)`` is the number of bits of a
 non-negative ``x`` (``bitlen(0) = 0``). All products are exact before the
@@ -84,7 +88,7 @@ Signal model used by the tests
 
 Rate is df/dt in Hz/s throughout. The paper's signal model, its equation (1),
 writes the phase with alpha t^2, which would double the rate, so the model
-below replaces it. With ``Ts = 1 ms`` and ``t`` counted from the start of the
+below replaces it. With the dump period ``Ts = P ms`` and ``t`` counted from the start of the
 first kept dump R(0), the carrier phase of the received signal relative to
 the channel's carrier NCO is
 
@@ -97,12 +101,21 @@ and dump ``n`` of tap ``k`` is
 
 ``B(n)`` is the data sign of the bit that holds dump ``n``. Bit edges fall on
 the dumps ``n`` with ``n = b0 (mod NB)``, so dumps ``b0 + j NB`` to
-``b0 + (j+1) NB - 1`` share one sign. ``a_k`` is the correlation of the tap
-(``1 - |e + s_k|`` for a code error ``e`` in chips and tap offsets ``s_k`` of
-``-1/2``, ``0`` and ``+1/2`` chip). ``w_k(n)`` is complex Gaussian noise with
-``E|w|^2 = 1``, correlated between taps as the code correlation of their
-offsets. ``A^2 = C/N0 * Ts``, so 30 dB-Hz gives ``A = 1``. The test scales
-the result to 28-bit dumps by a factor it chooses.
+``b0 + (j+1) NB - 1`` share one sign. At ``P = 4`` every dump is one symbol
+and ``B(n)`` is the product of the data sign (+1 on a pilot), the signal's
+chip of the 25-chip secondary code and the replica's secondary chip, which
+the tracking unit applies from index 0 at the fine start. The unit does not
+know these signs. ``a_k`` is the correlation of
+the tap for a code error ``e`` in chips and tap offsets ``s_k`` of ``-1/2``,
+``0`` and ``+1/2`` chip. It is ``1 - |e + s_k|`` for a C/A code. For a BOC
+slot the fine taps correlate with the code and its subcarrier, and ``a_k =
+R(e + s_k)`` with the BOC(1,1) correlation ``R(x) = 1 - 3|x|`` for ``|x| <=
+1/2``, ``|x| - 1`` for ``1/2 < |x| <= 1`` and 0 beyond. An aligned BOC code
+(``e = 0``) then gives 1 on the prompt and -1/2 on the early and late taps.
+``w_k(n)`` is complex Gaussian noise with ``E|w|^2 = 1``, correlated between
+taps as the code correlation of their offsets. ``A^2 = C/N0 * Ts``, so 30
+dB-Hz gives ``A = 1`` at ``P = 1`` and ``A = 2`` at ``P = 4``. The test
+scales the result to 28-bit dumps by a factor it chooses.
 
 The truth values that the tests compare with are ``b0``, ``alpha`` and the
 Doppler ``f(t_c)`` at the centre ``t_c`` of the residual window (Residual
@@ -117,15 +130,35 @@ A slot keeps ``D = T + 2 NB - 1`` dumps (at most 539 of the 540 entries per
 tap), so every bit-edge hypothesis has ``T`` differential products. Each
 entry holds three taps of 16-bit I and Q.
 
-One dump covers one code period. ``T`` and ``NB`` above are counted in
-periods of a 1,023-chip code (1 ms). A code of ``P x 1,023`` chips has a
-period of ``P`` ms (a BOC memory code of 4,092 chips has 4 ms). Its record is
-``T' = floor(T / P)`` periods, and ``NB' = 1`` because such a code carries
-one symbol per period. The slot then keeps ``D = T' + 1`` dumps and hands the
-engine ``T'`` and ``NB'`` in place of ``T`` and ``NB``, and the rate and
-residual stages work with ``Ts = P`` ms. The stages below are written for
-``P = 1``. Until they take the period, candidates of other code lengths are
-retired at the dispatch (see Dispatch).
+One dump covers one code period, and ``T`` and ``NB`` of ``FA_CFG`` are
+counted in 1 ms periods. A slot counts its record in periods of its own code:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - ``P = 1``
+     - ``P = 4``
+   * - Record ``T'``
+     - ``T``
+     - ``T >> 2`` (``floor(T / 4)``, 5 to 125)
+   * - Dumps per symbol ``NB'``
+     - ``NB``
+     - 1, because the code carries one symbol per period
+   * - Rate bins ``NB0``
+     - ``NB0``
+     - ``NB0``
+   * - Dumps kept ``D = T' + 2 NB' - 1``
+     - ``T + 2 NB - 1``
+     - ``T' + 1``
+
+The slot hands the engine ``T'``, ``NB'`` and ``lp``. From here on, ``T``
+and ``NB`` in every stage stand for ``T'`` and ``NB'``, so at ``P = 4`` the
+rate stage has one bit-edge hypothesis (``b0 = 0``), ``J = T'`` blocks of one
+product each and ``K = 3 (NB0 + 1)`` cells, and the residual window is ``L =
+T'`` dumps. A record of ``T = 500`` at ``P = 4`` spans 500 ms, as at ``P =
+1``, so the rate bins keep their width. Set ``Nf >= T'`` (128 for ``T'``
+above 64).
 
 Requantization. The first kept dump of a slot sets the shift
 ``s = max(0, bitlen(M) - 11)``, where ``M`` is the largest of the six
@@ -139,7 +172,7 @@ Rate stage
 
 The rate stage runs once per tap ``t`` (0 early, 1 prompt, 2 late).
 
-Differential products, for ``n = 0 .. P-1`` with ``P = T + NB - 1``:
+Differential products, for ``n = 0 .. Np-1`` with ``Np = T + NB - 1``:
 
 ``p = R(n + NB) conj(R(n))`` (exact, 33 bits per component), and
 ``d(n) = sat_18((p + 2^11) >>> 12)`` per component.
@@ -154,9 +187,13 @@ bins are different rates and nothing wraps. In 2^-16 Hz/s,
 ``a_k = -32768000 + k * STEP[NB0]``, with ``STEP[m] = floor(65536000 / m +
 1/2)`` (a constant table, 1,024,000 at ``NB0 = 64``).
 
-The phase step per product, in 2^-32 cycle, is ``q_k = (a_k * 1099512 +
-2^23) >>> 24`` (``alpha Ts^2``), and the derotation step is ``inc_k = NB *
-q_k mod 2^32``. The phase of product ``n`` is ``theta = n * inc_k mod 2^32``
+The phase step per product, in 2^-32 cycle, is ``q_k = ((a_k * 1099512) *
+P^2 + 2^23) >>> 24`` (``alpha Ts^2``, so ``P^2 = 16`` scales it at ``P =
+4``). The product ``a_k * 1099512`` is exact (at most 46 bits and sign), the
+factor ``P^2`` is a left shift by ``2 lp`` applied before the rounding, and
+``q_k`` fits 32 bits signed at both periods (at most ``3.44 10^7`` at ``P =
+4``). The derotation step is ``inc_k = NB * q_k mod 2^32`` (``inc_k = q_k``
+at ``P = 4``). The phase of product ``n`` is ``theta = n * inc_k mod 2^32``
 and the table index is ``u = theta[31:24]``.
 
 Sine table: ``Cs[u] = round(32767 cos(2 pi u / 256))`` and ``Sn[u] =
@@ -251,6 +288,15 @@ block floating-point transform would pick one of them, often the alias 500 Hz
 away. The unit therefore runs polarity 0 alone at ``NB = 1``. A record with a
 data sign on every dump keeps its 500 Hz ambiguity either way.
 
+At ``P = 4`` every dump carries its own sign (data or pilot sign times the
+secondary chip), so the signs ``D_j`` are only known up to the inversion of
+every second dump, and the tone of polarity 0 lies at the signal's bin or
+``Nf/2`` (125 Hz) away with about equal odds. The unit then takes the one of
+the two positions that lies within ``Nf/4`` bins of bin 0 (see Results), so
+the coarse Doppler must lie within 62.5 Hz of the signal. The peak, its
+step ``g^`` and the statistic are those of polarity 0 unchanged, because the
+alias has the same power and neighbours.
+
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
 
@@ -263,7 +309,11 @@ For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
 
 This removes ``pi alpha (t - t_c)^2`` around the window centre ``t_c = (b0*
 + L/2) Ts``, so the residual tone is the Doppler at ``t_c`` and a rate error
-does not bias it. When ``Nf < L`` only the first ``Nf`` dumps are used, so
+does not bias it. The formula is the same at both periods, because ``q_k``
+already holds ``alpha Ts^2``. The ``Nf`` bins span ``1000 / P`` Hz, so the
+coarse Doppler must lie within ``500 / P`` Hz (125 Hz at ``P = 4``) of the
+signal, or the tone folds into the wrong bin. At ``P = 4`` the sign
+ambiguity of Bit signs halves that to 62.5 Hz. When ``Nf < L`` only the first ``Nf`` dumps are used, so
 set ``Nf >= T``. The input energy is ``E_x = sum over m of x_I^2 + x_Q^2``.
 
 The job is one forward transform of ``Nf`` points. Output ``X`` at natural
@@ -291,9 +341,11 @@ bitlen(E_x))`` to 16 bits.
 Results
 -------
 
-A candidate passes when the rate test and the residual test pass. With
-``kf = i^`` for ``i^ < Nf/2`` and ``i^ - Nf`` otherwise, and the coarse
-Doppler ``F`` of the candidate (2^-8 Hz):
+A candidate passes when the rate test and the residual test pass. Let
+``k0 = i^`` for ``i^ < Nf/2`` and ``i^ - Nf`` otherwise. At ``P = 1`` the
+signed bin is ``kf = k0``. At ``P = 4`` it is ``kf = k0 - Nf/2`` when ``k0
+>= Nf/4``, ``kf = k0 + Nf/2`` when ``k0 < -Nf/4`` and ``kf = k0`` otherwise.
+With the coarse Doppler ``F`` of the candidate (2^-8 Hz):
 
 .. list-table::
    :header-rows: 1
@@ -309,22 +361,49 @@ Doppler ``F`` of the candidate (2^-8 Hz):
      - ``(a + 128) >>> 8``
    * - Doppler at ``t_c``
      - 2^-8 Hz
-     - ``Fc = F + (((4 kf + g^) * 64000) >>> log2 Nf)``
+     - ``Fc = F + (((4 kf + g^) * 64000) >>> (log2 Nf + lp))``
    * - Doppler at R(0)
      - 2^-8 Hz
-     - ``Fr = Fc - ((a (2 b0* + L) 2147484 + 2^39) >>> 40)``
+     - ``Fr = Fc - ((a (2 b0* + L) 2147484 P + 2^39) >>> 40)``
    * - Bit edge
      - dumps
-     - ``b0*``
+     - ``b0*`` (always 0 at ``P = 4``)
    * - Code phase at R(0)
      - chip, 2^-32 chip
-     - tap 0: chip 0, fraction 2^31. Tap 1: 0, 0. Tap 2: chip 1022,
-       fraction 2^31.
+     - tap 0: chip 0, fraction 2^31. Tap 1: 0, 0. Tap 2: chip ``len - 1``
+       (1022 or 4091), fraction 2^31.
+
+Both products of the Doppler rows are exact before the floor shift. The
+factor ``P`` of ``Fr`` is a left shift by ``lp`` of ``a (2 b0* + L)
+2147484`` (``2147484 = round(2^40 / 512000)``, the 2^-8 Hz per 2^-16 Hz/s
+over half a 1 ms dump). The bins of the result are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Width
+     - ``P = 1``, ``Nf = 1,024``, ``NB0 = 64``
+     - ``P = 4``, ``Nf = 128``, ``NB0 = 64``
+   * - Residual (Doppler at ``t_c``)
+     - ``1000 / (P Nf)`` Hz, with quarter-bin steps ``g^``
+     - 0.977 Hz
+     - 1.953 Hz
+   * - Rate
+     - ``1000 / NB0`` Hz/s (``STEP[NB0]`` in 2^-16 Hz/s), with quarter-bin
+       steps ``h``
+     - 15.625 Hz/s
+     - 15.625 Hz/s
 
 The channel must run its fine-mode taps at -1/2, 0 and +1/2 chip. The early
 tap runs half a chip ahead of the prompt, so when it wins the code phase at
-the start of R(0) is half a chip. The reference sample of every
-processed candidate is the first sample of R(0).
+the start of R(0) is half a chip. For a BOC code the taps take the
+subcarrier as well (see Signal model). A BOC candidate reaches the fine
+stage with a code error of at most 1/8 chip (half a sample at four samples
+per chip), where the prompt gives at least 0.625 and the early and late taps
+at most 1/2 in magnitude, so without noise the prompt wins. The
+reference sample of every processed candidate is the first sample of
+R(0).
 
 Dispatch
 --------
@@ -354,7 +433,8 @@ with ``fst_carr_freq = carr``. Its first dump boundary is then the first code
 epoch at or after ``Sf``. That first dump is partial and is discarded, unless
 ``phi`` is a whole number of periods (chip and fraction zero), in which case
 ``Sf`` is itself an epoch and the first dump is kept. R(0) is the first kept
-dump.
+dump. The rule is the same at both periods, and at ``P = 4`` the epochs are
+those of the 4,092-chip code (chip 0), 4 ms apart.
 
 The fine start carries no code rate. The loop engine adds the carrier-aided
 code rate itself, so the rate of the snapshot does not enter it, and the
@@ -369,8 +449,9 @@ propagated code phase, and no channel is claimed.
 
    * - Condition
      - Reason
-   * - The code length is 1,023 chips
-     - The rate and residual stages take a 1 ms dump (see R(n) buffer).
+   * - The code length is 1,023 or 4,092 chips
+     - The rate and residual stages take a code period of 1 or 4 ms only
+       (see R(n) buffer).
    * - A BOC candidate was searched with ``I <= 2^30``, four or more samples
        per chip
      - The coarse code phase is known to half a sample. At two samples per
@@ -403,7 +484,9 @@ The engine takes the full slots in slot order. One candidate needs about
 residual jobs (three at ``NB = 1``) of about ``4 Nf`` cycles of streaming
 each, plus the FFT time. At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is
 about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
-each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a hypothesis must finish before its next
+each collect for 0.5 s. At ``P = 4`` the products are issued every fourth
+cycle (``NB' = 1``), about ``12 (NB0 + 1) (T' + 22)`` cycles, and at most one
+residual job runs per bin. For ``NB`` below 4 the block-sign update of a hypothesis must finish before its next
 block enters, so products are then issued every fourth cycle.
 
 Handover
@@ -437,7 +520,13 @@ as described in Aborts.
      - Code phase step of the best tap, two's complement in 2^-24 chip:
        ``+2^23`` early, 0 prompt, ``-2^23`` late
    * - ``ho_bit_edge``
-     - ``b0*``
+     - ``b0*`` (0 at ``P = 4``)
+
+The fields depend on the code period only through ``Fr`` and ``b0*``. At ``P
+= 4`` the rate and carrier fields keep their units (Hz/s and Hz are not
+counted in dumps), and the handover is applied to a 4 ms fine dump of the
+channel. The secondary code phase is not resolved here, because the sign
+selection takes up the secondary chips together with the data.
 
 Records
 -------
@@ -500,9 +589,10 @@ takes the next slot.
 Known limits
 ------------
 
-- Codes longer than 1,023 chips (4,092-chip BOC memory codes) are retired
-  with status 5 until the rate and residual stages take a dump period other
-  than 1 ms. The record length rule for them is given in R(n) buffer.
+- Code lengths other than 1,023 and 4,092 chips are retired with status 5.
+- At ``P = 4`` the residual Doppler is unambiguous over 125 Hz only, so a
+  coarse Doppler more than 62.5 Hz off gives a Doppler 125 Hz or 250 Hz
+  wrong. The coarse search of a 4,092-chip code must deliver that accuracy.
 - BOC candidates searched at two samples per chip are retired with status 5.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
@@ -603,8 +693,19 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
      - BOC candidates of a 4.096 Msps search, sideband modes 0 and 3
      - as ``ca_4096``
    * - ``not_handed_over``
-     - BOC at 2.048 Msps, a 4,092-chip code, a sideband mode on a C/A slot
+     - BOC at 2.048 Msps, a 2,046-chip code, a sideband mode on a C/A slot
      - status 5, channel 63, propagated code phase against the model
+   * - ``boc_4092``
+     - 4,092-chip BOC code (``P = 4``), 4.096 Msps, 30 dB-Hz, T = 500 ms
+       (``T' = 125``), NB0 = 64, Nf = 128, pilot with a 25-chip secondary
+       code at a random phase, 8 trials
+     - pass record, bit edge 0, rate within half a rate bin, Doppler at
+       ``t_c`` within half a residual bin, tap 2 code chip 4091, fine start
+       values against the Dispatch formulas. At least 7 of the 8 trials.
+   * - ``boc_4092_data``
+     - as ``boc_4092`` with a random data sign on every dump, rates of
+       +500 and -500 Hz/s and Doppler offsets of +50 and -50 Hz
+     - as ``boc_4092``, every trial
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
        candidate on the same channel before that stop
@@ -621,6 +722,11 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
      - NB = 1, 42 dB-Hz, constant data, two candidates drawn from a seed of
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
+
+The cases at ``P = 4`` are checked against the truth of the signal model
+only. The bit-accurate model does not take ``P = 4`` yet, so no record or
+handover of a 4,092-chip code is compared bit for bit here. That comparison
+is made by the top-level tests.
 
 Every compared candidate passes in these runs, so no fail record is compared
 with the model. Late and aborted records and the rate-stage cells other than
