@@ -269,9 +269,13 @@ Residual stage
 --------------
 
 When the rate test fails the candidate fails and no FFT job is issued.
-Otherwise the residual stage evaluates the bins ``k*-1``, ``k*`` and ``k*+1``
-that lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), each with
-both data sequences, on tap ``t*`` and edge ``b0*``. The jobs run in the
+Otherwise the residual stage evaluates the bins ``k*-W`` to ``k*+W`` that
+lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), each with both
+data sequences, on tap ``t*`` and edge ``b0*``. ``W`` is 1 at ``P = 1`` and 2
+at ``P = 4``. At ``NB = 1`` the rate stage resolves the rate far less well
+than the residual chirp, and at ``P = 4`` and 30 dB-Hz its best bin is more
+than one bin from the signal in about 7% of the trials of a floating-point
+run of the signal model, against none more than two bins off. The jobs run in the
 order ``k`` ascending, then polarity 0 and 1. At ``NB = 1`` only polarity 0
 is run (see Bit signs).
 
@@ -325,8 +329,8 @@ quarter-bin step ``g = +1`` when ``Pw((i+1) mod Nf) > Pw((i-1) mod Nf)``,
 
 Residual decision. The best job is the first one with the largest peak
 ``Pa*``. It fixes the rate bin ``k^``, the bin ``i^`` and step ``g^``. The
-rate gets a quarter-bin step in the same way. When ``k^`` lies between two
-evaluated bins, ``h = +1`` when the largest peak of bin ``k^+1`` (over both
+rate gets a quarter-bin step in the same way. When ``k^`` is neither the
+first nor the last evaluated bin, ``h = +1`` when the largest peak of bin ``k^+1`` (over both
 polarities) exceeds that of bin ``k^-1``, ``-1`` when it is smaller and 0
 otherwise, and ``h = 0`` when ``k^`` is an end of the evaluated range. The
 coherent peak falls off evenly on both sides of the true rate, so the larger
@@ -484,10 +488,11 @@ The engine takes the full slots in slot order. One candidate needs about
 residual jobs (three at ``NB = 1``) of about ``4 Nf`` cycles of streaming
 each, plus the FFT time. At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is
 about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
-each collect for 0.5 s. At ``P = 4`` the products are issued every fourth
-cycle (``NB' = 1``), about ``12 (NB0 + 1) (T' + 22)`` cycles, and at most one
-residual job runs per bin. For ``NB`` below 4 the block-sign update of a hypothesis must finish before its next
-block enters, so products are then issued every fourth cycle.
+each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a
+hypothesis must finish before its next block enters, so products are then
+issued every fourth cycle. At ``P = 4`` this gives about ``12 (NB0 + 1) (T' +
+22)`` cycles for the rate stage and up to five residual jobs of one polarity
+each.
 
 Handover
 --------
