@@ -295,11 +295,12 @@ data sign on every dump keeps its 500 Hz ambiguity either way.
 At ``P = 4`` every dump carries its own sign (data or pilot sign times the
 secondary chip), so the signs ``D_j`` are only known up to the inversion of
 every second dump, and the tone of polarity 0 lies at the signal's bin or
-``Nf/2`` (125 Hz) away with about equal odds. The unit then takes the one of
-the two positions that lies within ``Nf/4`` bins of bin 0 (see Results), so
-the coarse Doppler must lie within 62.5 Hz of the signal. The peak, its
-step ``g^`` and the statistic are those of polarity 0 unchanged, because the
-alias has the same power and neighbours.
+``Nf/2`` (125 Hz) away with about equal odds. The unit then takes the
+position that lies within 62.5 Hz of the coarse Doppler moved on to ``t_c``
+by the estimated rate (see Results), so the coarse Doppler must lie within
+62.5 Hz of the Doppler at R(0). The peak, its step ``g^`` and the statistic
+are those of polarity 0 unchanged, because the alias has the same power and
+neighbours.
 
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
@@ -346,10 +347,20 @@ Results
 -------
 
 A candidate passes when the rate test and the residual test pass. Let
-``k0 = i^`` for ``i^ < Nf/2`` and ``i^ - Nf`` otherwise. At ``P = 1`` the
-signed bin is ``kf = k0``. At ``P = 4`` it is ``kf = k0 - Nf/2`` when ``k0
->= Nf/4``, ``kf = k0 + Nf/2`` when ``k0 < -Nf/4`` and ``kf = k0`` otherwise.
-With the coarse Doppler ``F`` of the candidate (2^-8 Hz):
+``kf = i^`` for ``i^ < Nf/2`` and ``i^ - Nf`` otherwise, ``F`` the coarse
+Doppler of the candidate (2^-8 Hz), and
+
+- ``Dc = (a (2 b0* + L) 2147484 P + 2^39) >>> 40``, the Doppler change from
+  the start of R(0) to ``t_c`` in 2^-8 Hz,
+- ``d0 = ((4 kf + g^) * 64000) >>> (log2 Nf + lp)``, the residual offset in
+  2^-8 Hz,
+- ``u = 0`` at ``P = 1``. At ``P = 4``, with ``x = d0 - Dc``, ``u = 64000``
+  when ``x < -48000``, ``32000`` when ``-48000 <= x < -16000``, 0 when
+  ``-16000 <= x < 16000``, ``-32000`` when ``16000 <= x < 48000`` and
+  ``-64000`` when ``x >= 48000``. This moves the tone by whole multiples of
+  125 Hz (the alias step ``Nf/2`` bins) to within 62.5 Hz of ``F + Dc``.
+
+The results are then:
 
 .. list-table::
    :header-rows: 1
@@ -365,10 +376,10 @@ With the coarse Doppler ``F`` of the candidate (2^-8 Hz):
      - ``(a + 128) >>> 8``
    * - Doppler at ``t_c``
      - 2^-8 Hz
-     - ``Fc = F + (((4 kf + g^) * 64000) >>> (log2 Nf + lp))``
+     - ``Fc = F + d0 + u``
    * - Doppler at R(0)
      - 2^-8 Hz
-     - ``Fr = Fc - ((a (2 b0* + L) 2147484 P + 2^39) >>> 40)``
+     - ``Fr = Fc - Dc``
    * - Bit edge
      - dumps
      - ``b0*`` (always 0 at ``P = 4``)
@@ -377,9 +388,9 @@ With the coarse Doppler ``F`` of the candidate (2^-8 Hz):
      - tap 0: chip 0, fraction 2^31. Tap 1: 0, 0. Tap 2: chip ``len - 1``
        (1022 or 4091), fraction 2^31.
 
-Both products of the Doppler rows are exact before the floor shift. The
-factor ``P`` of ``Fr`` is a left shift by ``lp`` of ``a (2 b0* + L)
-2147484`` (``2147484 = round(2^40 / 512000)``, the 2^-8 Hz per 2^-16 Hz/s
+Both products of ``Dc`` and ``d0`` are exact before the floor shift, and
+``x`` is exact. The factor ``P`` of ``Dc`` is a left shift by ``lp`` of ``a
+(2 b0* + L) 2147484`` (``2147484 = round(2^40 / 512000)``, the 2^-8 Hz per 2^-16 Hz/s
 over half a 1 ms dump). The bins of the result are:
 
 .. list-table::
@@ -598,6 +609,13 @@ Known limits
 - At ``P = 4`` the residual Doppler is unambiguous over 125 Hz only, so a
   coarse Doppler more than 62.5 Hz off gives a Doppler 125 Hz or 250 Hz
   wrong. The coarse search of a 4,092-chip code must deliver that accuracy.
+- The fine-mode carrier NCO runs without a rate, so the Doppler moves by
+  ``alpha T`` over the record, and a dump of ``Ts`` loses the factor
+  ``sinc(f Ts)`` of its amplitude. At ``P = 4`` that is 3 dB at 110 Hz and
+  all of it at 250 Hz, so keep the offset at R(0) plus ``|alpha| T`` below
+  about 100 Hz (for example 150 Hz/s at T = 500 ms with 25 Hz at R(0)). The
+  specification's 500 Hz/s over a 500 ms record is not reached for a
+  4,092-chip code.
 - BOC candidates searched at two samples per chip are retired with status 5.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
@@ -703,13 +721,15 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
    * - ``boc_4092``
      - 4,092-chip BOC code (``P = 4``), 4.096 Msps, 30 dB-Hz, T = 500 ms
        (``T' = 125``), NB0 = 64, Nf = 128, pilot with a 25-chip secondary
-       code at a random phase, 8 trials
+       code at a random phase, rate within 150 Hz/s, Doppler at R(0) within
+       25 Hz of the coarse Doppler, 8 trials
      - pass record, bit edge 0, rate within half a rate bin, Doppler at
        ``t_c`` within half a residual bin, tap 2 code chip 4091, fine start
        values against the Dispatch formulas. At least 7 of the 8 trials.
    * - ``boc_4092_data``
      - as ``boc_4092`` with a random data sign on every dump, rates of
-       +500 and -500 Hz/s and Doppler offsets of +50 and -50 Hz
+       +150 and -150 Hz/s with Doppler offsets of +25 and -25 Hz, and a
+       code error of -1/2 chip at 33 dB-Hz, where the late tap wins
      - as ``boc_4092``, every trial
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
