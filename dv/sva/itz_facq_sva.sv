@@ -81,7 +81,7 @@ module itz_facq_sva (
   assert property (ho_valid && ho_pass |-> ho_code_step == 32'h0080_0000 ||
                    ho_code_step == 32'd0 || ho_code_step == 32'hff80_0000);
   fst_chip_range :
-  assert property (fst_valid |-> fst_code_chip < 12'd1023);
+  assert property (fst_valid |-> fst_code_chip < 12'd4092);
 
   // No candidate is taken while a claim is outstanding
   pop_idle :

@@ -117,6 +117,7 @@ module itz_facq #(
   reg [11:0] slot_chip_reg[0:SLOTS-1];
   reg [31:0] slot_frac_reg[0:SLOTS-1];
   reg [31:0] slot_doppler_reg[0:SLOTS-1];
+  reg slot_long_reg[0:SLOTS-1];
 
   // Engine control
   reg eng_start_reg;
@@ -187,6 +188,7 @@ module itz_facq #(
   wire [6:0] start_hyp;
   wire [7:0] start_seq;
   wire [31:0] start_doppler;
+  wire start_long_code;
   wire intake_req;
   wire intake_late;
   wire intake_return;
@@ -195,6 +197,12 @@ module itz_facq #(
   wire [2:0] full_slot;
   wire [SLOTS*SIDX_W-1:0] ref_samples;
   reg [SLOTS-1:0] collecting;
+  // Count the record in code periods, one symbol a period for a 4,092-chip code
+  wire [9:0] engine_t = slot_long_reg[eng_slot_reg] ? {2'd0, cfg_t_ms[9:2]} : cfg_t_ms;
+  wire [4:0] engine_nb = slot_long_reg[eng_slot_reg] ? 5'd1 : cfg_nb;
+  wire [9:0] open_dumps = start_long_code ? {2'd0, cfg_t_ms[9:2]} + 10'd1 :
+      cfg_t_ms + {4'd0, cfg_nb, 1'b0} - 10'd1;
+
   wire                 fn_intake_finish = fn_intake_reg &&
       (((fn_state_reg == FN_RECORD) && fifo_in_ready && !fn_need_return_reg) ||
        (fn_state_reg == FN_RETURN_WAIT));
@@ -249,6 +257,7 @@ module itz_facq #(
       .start_hyp        (start_hyp),
       .start_seq        (start_seq),
       .start_doppler    (start_doppler),
+      .start_long_code  (start_long_code),
       .record_req       (intake_req),
       .record_data      (intake_record),
       .record_late      (intake_late),
@@ -263,10 +272,11 @@ module itz_facq #(
       .rst_n            (rst_n),
       .start            (eng_start_reg),
       .cancel           (eng_active_reg && slot_abort_reg[eng_slot_reg]),
-      .cfg_t_ms         (cfg_t_ms),
-      .cfg_nb           (cfg_nb),
+      .cfg_t_ms         (engine_t),
+      .cfg_nb           (engine_nb),
       .cfg_nb0          (cfg_nb0),
       .cfg_nf_log2      (cfg_nf_log2),
+      .long_code        (slot_long_reg[eng_slot_reg]),
       .cfg_rate_thr     (cfg_rate_thr),
       .cfg_res_thr      (cfg_res_thr),
       .cfg_hz_to_nco    (cfg_hz_to_nco),
@@ -312,7 +322,7 @@ module itz_facq #(
       .open_slot  (start_slot),
       .open_skip  ((fst_code_chip != 12'd0) || (fst_code_frac != 32'd0)),
       .open_start (fst_start),
-      .open_dumps (cfg_t_ms + {4'd0, cfg_nb, 1'b0} - 10'd1),
+      .open_dumps (open_dumps),
       .collecting (collecting),
       .dump_valid (|dump_hit),
       .dump_slot  (dump_index),
@@ -395,6 +405,7 @@ module itz_facq #(
         slot_chip_reg[i] <= 12'd0;
         slot_frac_reg[i] <= 32'd0;
         slot_doppler_reg[i] <= 32'd0;
+        slot_long_reg[i] <= 1'b0;
       end
       eng_start_reg <= 1'b0;
       eng_slot_reg <= 3'd0;
@@ -441,6 +452,7 @@ module itz_facq #(
         slot_chip_reg[start_slot] <= fst_code_chip;
         slot_frac_reg[start_slot] <= fst_code_frac;
         slot_doppler_reg[start_slot] <= start_doppler;
+        slot_long_reg[start_slot] <= start_long_code;
         if (start_revoked) begin
           slot_state_reg[start_slot] <= SL_DONE;
         end
@@ -613,7 +625,7 @@ module itz_facq #(
         record[159:128] = 32'h8000_0000;
       end else if (hold_tap_reg == 2'd2) begin
         record[159:128] = 32'h8000_0000;
-        record[171:160] = 12'd1022;
+        record[171:160] = slot_long_reg[index] ? 12'd4091 : 12'd1022;
       end
       record[191:176] = processed ? hold_res_stat_reg : 16'd0;
       record[223:192] = processed ? hold_doppler_reg : slot_doppler_reg[index];

@@ -38,6 +38,7 @@ module itz_facq_dispatch (
     output wire [            6:0] start_hyp,
     output wire [            7:0] start_seq,
     output wire [           31:0] start_doppler,
+    output wire                   start_long_code,
     output wire                   record_req,
     output reg  [ `ITZ_REC_W-1:0] record_data,
     output wire                   record_late,
@@ -67,6 +68,7 @@ module itz_facq_dispatch (
 
   localparam [64:0] CARRIER_TO_CODE = 65'd713968589;
   localparam [12:0] CA_LENGTH = 13'd1023;
+  localparam [12:0] MEMORY_LENGTH = 13'd4092;
   localparam [31:0] BOC_INC_LIMIT = 32'h4000_0000;
   localparam [5:0] REDUCE_STEPS = 6'd49;
 
@@ -121,8 +123,9 @@ module itz_facq_dispatch (
   wire [13:0] remainder_shifted = {in_rem_reg, in_unit_reg[49]};
   wire [13:0] remainder_reduced = remainder_shifted - {1'b0, in_len_reg};
   wire remainder_fits = !remainder_reduced[13];
-  wire in_supported = (in_len_reg == CA_LENGTH) && !(in_boc_reg && (in_inc_reg > BOC_INC_LIMIT)) &&
-      !((in_sideband_reg != 2'd0) && !in_boc_reg);
+  wire in_long_code = (in_len_reg == MEMORY_LENGTH);
+  wire in_supported = ((in_len_reg == CA_LENGTH) || in_long_code) &&
+      !(in_boc_reg && (in_inc_reg > BOC_INC_LIMIT)) && !((in_sideband_reg != 2'd0) && !in_boc_reg);
   wire start_passed = (smp_count >= in_start_reg);
   wire in_channel_hit = in_have_ch_reg && revoke_valid && (revoke_ch == in_ch_reg);
 
@@ -142,6 +145,7 @@ module itz_facq_dispatch (
   assign start_hyp = in_hyp_reg;
   assign start_seq = in_seq_reg;
   assign start_doppler = in_doppler_reg;
+  assign start_long_code = in_long_code;
   assign record_req = in_record_req_reg;
   assign record_late = (in_status_reg == `ITZ_HO_LATE);
   assign record_return = in_have_ch_reg && !in_revoked_reg;

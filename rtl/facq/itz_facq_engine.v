@@ -13,6 +13,7 @@ module itz_facq_engine #(
     input  wire [  4:0] cfg_nb,
     input  wire [  6:0] cfg_nb0,
     input  wire [  3:0] cfg_nf_log2,
+    input  wire         long_code,
     input  wire [ 15:0] cfg_rate_thr,
     input  wire [ 15:0] cfg_res_thr,
     input  wire [ 63:0] cfg_hz_to_nco,
@@ -72,6 +73,7 @@ module itz_facq_engine #(
   localparam integer M_W = 60;
   localparam signed [26:0] RATE_FIRST = -27'sd32768000;
   localparam [20:0] RATE_TO_PHASE = 21'd1099512;
+  localparam integer BIN_SPAN = 5;
 
   // Control
   reg [4:0] state_reg;
@@ -79,6 +81,7 @@ module itz_facq_engine #(
   reg [4:0] nb_reg;
   reg [6:0] bins_reg;
   reg [3:0] nf_log2_reg;
+  reg long_reg;
   reg [9:0] length_reg;
   reg [9:0] products_reg;
   reg [9:0] dumps_reg;
@@ -126,7 +129,10 @@ module itz_facq_engine #(
   reg signed [26:0] job_rate_reg;
   reg [6:0] job_bin_index_reg;
   reg [6:0] bin_first_reg;
-  reg [63:0] bin_power_reg[0:2];
+  reg [63:0] bin_power_reg[0:BIN_SPAN-1];
+  reg [63:0] power_below_reg;
+  reg [63:0] power_above_reg;
+  reg inner_reg;
   reg signed [26:0] rate_step_reg;
   reg [55:0] res_rhs_reg;
   reg res_pass_reg;
@@ -173,7 +179,14 @@ module itz_facq_engine #(
   wire [67:0] rate_stat_full = {best_metric, 8'd0} >> noise_bits_reg;
   wire [71:0] res_lhs = {job_power_reg, 8'd0};
   wire [71:0] res_stat_full = {job_power_reg, 8'd0} >> energy_bits_reg;
-  wire [1:0] bin_slot = bin_offset_full[1:0];
+  wire [2:0] bin_slot = bin_offset_full[2:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [6:0] job_offset_full = job_bin_index_reg - bin_first_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] job_slot = job_offset_full[2:0];
+  wire [2:0] below_slot = (job_slot == 3'd0) ? 3'd0 : job_slot - 3'd1;
+  wire [2:0] above_slot = (job_slot == 3'd4) ? 3'd4 : job_slot + 3'd1;
+  wire [6:0] bin_width = long_reg ? 7'd2 : 7'd1;
   wire signed [26:0] selected_rate = have_job_reg ? job_rate_reg : best_rate;
 
   integer i;
@@ -269,6 +282,7 @@ module itz_facq_engine #(
       .job_bin       (job_bin_reg),
       .job_step      (job_step_reg),
       .nf_log2       (nf_log2_reg),
+      .long_code     (long_reg),
       .rate          (selected_rate),
       .edge_b0       (best_edge),
       .length        (length_reg),
@@ -290,6 +304,7 @@ module itz_facq_engine #(
       nb_reg <= 5'd1;
       bins_reg <= 7'd1;
       nf_log2_reg <= 4'd6;
+      long_reg <= 1'b0;
       length_reg <= 10'd0;
       products_reg <= 10'd0;
       dumps_reg <= 10'd0;
@@ -324,9 +339,12 @@ module itz_facq_engine #(
       job_bin_index_reg <= 7'd0;
       bin_first_reg <= 7'd0;
       rate_step_reg <= 27'sd0;
-      for (i = 0; i < 3; i = i + 1) begin
+      for (i = 0; i < BIN_SPAN; i = i + 1) begin
         bin_power_reg[i] <= 64'd0;
       end
+      power_below_reg <= 64'd0;
+      power_above_reg <= 64'd0;
+      inner_reg <= 1'b0;
       res_rhs_reg <= 56'd0;
       res_pass_reg <= 1'b0;
       energy_bits_reg <= 6'd0;
@@ -362,6 +380,7 @@ module itz_facq_engine #(
             nf_log2_reg <= (cfg_nf_log2 < 4'd6) ? 4'd6 : ((cfg_nf_log2 > 4'd10) ? 4'd10 :
                 cfg_nf_log2);
             step_reg <= step_value;
+            long_reg <= long_code;
             rate_thr_reg <= cfg_rate_thr;
             res_thr_reg <= cfg_res_thr;
             coarse_reg <= coarse_doppler;
@@ -486,12 +505,14 @@ module itz_facq_engine #(
             if (rate_ge_reg && !cancel) begin
               residual_reg <= 1'b1;
               tap_reg <= best_tap;
-              bin_reg <= (best_bin == 7'd0) ? 7'd0 : best_bin - 7'd1;
-              bin_first_reg <= (best_bin == 7'd0) ? 7'd0 : best_bin - 7'd1;
-              for (i = 0; i < 3; i = i + 1) begin
+              // Evaluate two bins either side at a 4 ms period, where the rate stage resolves less
+              bin_reg <= (best_bin < bin_width) ? 7'd0 : best_bin - bin_width;
+              bin_first_reg <= (best_bin < bin_width) ? 7'd0 : best_bin - bin_width;
+              for (i = 0; i < BIN_SPAN; i = i + 1) begin
                 bin_power_reg[i] <= 64'd0;
               end
-              bin_last_reg <= (best_bin + 7'd1 < bins_reg) ? best_bin + 7'd1 : best_bin;
+              bin_last_reg <= (best_bin + bin_width < bins_reg) ? best_bin + bin_width :
+                  bins_reg - 7'd1;
               state_reg <= ST_TAP;
             end else begin
               aborted_reg <= cancel;
@@ -548,7 +569,7 @@ module itz_facq_engine #(
 
         ST_RES_TEST: begin
           bin_step_reg <= bin_step_reg + 3'd1;
-          if (bin_step_reg == 3'd2) begin
+          if (bin_step_reg == 3'd3) begin
             res_pass_reg <= (res_lhs >= {16'd0, res_rhs_reg});
             result_res_stat <= (|res_stat_full[71:16]) ? 16'hffff : res_stat_full[15:0];
             state_reg <= ST_CONVERT;
@@ -588,8 +609,11 @@ module itz_facq_engine #(
           3'd0:
           rate_reg <= high_dynamic ? RATE_FIRST + $signed({1'b0, bin_reg} * step_reg) : 27'sd0;
           3'd1: rate_full_reg <= rate_reg * $signed({1'b0, RATE_TO_PHASE});
+          // Scale by P^2 = 16 before rounding for a 4 ms period
           3'd2:
-          phase_step_reg <= {{8{rate_full_reg[47]}}, rate_full_reg[47:24]} + {31'd0, rate_full_reg[23]};
+          phase_step_reg <= long_reg ?
+              {{4{rate_full_reg[47]}}, rate_full_reg[47:20]} + {31'd0, rate_full_reg[19]} :
+              {{8{rate_full_reg[47]}}, rate_full_reg[47:24]} + {31'd0, rate_full_reg[23]};
           default: increment_reg <= phase_step_reg * $signed({1'b0, nb_reg});
         endcase
       end
@@ -610,16 +634,19 @@ module itz_facq_engine #(
       if (state_reg == ST_RES_TEST && bin_step_reg == 3'd0) begin
         res_rhs_reg <= res_thr_reg * job_energy_reg;
         energy_bits_reg <= bit_length48({8'd0, job_energy_reg});
-        rate_step_reg <= 27'sd0;
-        if ((job_bin_index_reg != bin_first_reg) && (job_bin_index_reg != bin_last_reg)) begin
-          if (bin_power_reg[2] > bin_power_reg[0]) begin
-            rate_step_reg <= $signed({2'b00, step_reg[26:2]});
-          end else if (bin_power_reg[2] < bin_power_reg[0]) begin
-            rate_step_reg <= -$signed({2'b00, step_reg[26:2]});
-          end
-        end
+        power_below_reg <= bin_power_reg[below_slot];
+        power_above_reg <= bin_power_reg[above_slot];
+        inner_reg <= (job_bin_index_reg != bin_first_reg) && (job_bin_index_reg != bin_last_reg);
       end
       if (state_reg == ST_RES_TEST && bin_step_reg == 3'd1) begin
+        rate_step_reg <= 27'sd0;
+        if (inner_reg && (power_above_reg > power_below_reg)) begin
+          rate_step_reg <= $signed({2'b00, step_reg[26:2]});
+        end else if (inner_reg && (power_above_reg < power_below_reg)) begin
+          rate_step_reg <= -$signed({2'b00, step_reg[26:2]});
+        end
+      end
+      if (state_reg == ST_RES_TEST && bin_step_reg == 3'd2) begin
         job_rate_reg <= job_rate_reg + rate_step_reg;
       end
     end
