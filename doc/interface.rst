@@ -295,7 +295,9 @@ Global registers
      - ``FA_CFG``
      - RW
      - [9:0] T in ms (20 to 500), [14:10] N_B (1 to 20), [21:15] N_B0
-       (rate bins, up to 64), [25:22] log2 N_f (up to 10).
+       (rate bins, up to 64), [25:22] log2 N_f (up to 10). A 4,092-chip
+       code takes ``floor(T/4)`` dumps of 4 ms and one symbol each, and
+       N_B does not apply to it.
    * - 0x0B4
      - ``FA_RATE_THR``
      - RW

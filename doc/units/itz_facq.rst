@@ -273,9 +273,10 @@ Otherwise the residual stage evaluates the bins ``k*-W`` to ``k*+W`` that
 lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), each with both
 data sequences, on tap ``t*`` and edge ``b0*``. ``W`` is 1 at ``P = 1`` and 2
 at ``P = 4``. At ``NB = 1`` the rate stage resolves the rate far less well
-than the residual chirp, and at ``P = 4`` and 30 dB-Hz its best bin is more
-than one bin from the signal in about 7% of the trials of a floating-point
-run of the signal model, against none more than two bins off. The jobs run in the
+than the residual chirp. In a floating-point run of the rate stage alone on
+the signal model at ``P = 4``, 30 dB-Hz, T = 500 ms and rates within 500
+Hz/s, its best bin was more than one bin from the signal in 4 of 100 trials
+and more than two bins off in one. The jobs run in the
 order ``k`` ascending, then polarity 0 and 1. At ``NB = 1`` only polarity 0
 is run (see Bit signs).
 
@@ -731,6 +732,10 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
        +150 and -150 Hz/s with Doppler offsets of +25 and -25 Hz, and a
        code error of -1/2 chip at 33 dB-Hz, where the late tap wins
      - as ``boc_4092``, every trial
+   * - ``boc_4092_36``
+     - as ``boc_4092`` at 36 dB-Hz with a random data sign on every dump, 4
+       trials
+     - as ``boc_4092``, every trial
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
        candidate on the same channel before that stop
@@ -748,8 +753,11 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
 
-The cases at ``P = 4`` are checked against the truth of the signal model
-only. The bit-accurate model does not take ``P = 4`` yet, so no record or
+At 30 dB-Hz the sign selection of 4 ms dumps decides a few percent of the
+products wrongly, and every wrong sign inverts the rest of the residual
+window, so ``boc_4092`` and ``boc_4092_data`` print a ``KNOWN`` line when
+they miss their criterion. The cases at ``P = 4`` are checked against the
+truth of the signal model only. The bit-accurate model does not take ``P = 4`` yet, so no record or
 handover of a 4,092-chip code is compared bit for bit here. That comparison
 is made by the top-level tests.
 

@@ -15,6 +15,7 @@ SEED = 20260
 SUBSET_SEED = 4711
 SUBSET_SIZE = 6
 ALIAS_SEED = 4
+MEMORY_SEED = 4092
 DEFAULT_TRIALS = 6
 SAMPLE_RATE = 32.736e6
 LOW_SAMPLE_RATE = 8.184e6
@@ -24,10 +25,37 @@ ACC_MAX = 2**27 - 1
 CA_INC_2048 = 1023 << 21
 CA_INC_4096 = 1023 << 20
 MODEL_ACTIONS = (0, 4, 5, 9)
+MEMORY_LENGTH = 4092
+BOC_INC_LIMIT = 2**30
+SECONDARY_CODE = "0011100000001010110110010"
 
 # Tap offsets in chips and the noise correlation between the taps
 TAP_OFFSETS = (-0.5, 0.0, 0.5)
 TAP_COVARIANCE = np.array([[1.0, 0.5, 0.0], [0.5, 1.0, 0.5], [0.0, 0.5, 1.0]])
+BOC_COVARIANCE = np.array([[1.0, -0.5, 0.0], [-0.5, 1.0, -0.5], [0.0, -0.5, 1.0]])
+
+
+def boc_correlation(offset):
+    """BOC(1,1) code and subcarrier correlation at an offset in chips."""
+    x = abs(offset)
+    if x <= 0.5:
+        return 1.0 - 3.0 * x
+    if x <= 1.0:
+        return x - 1.0
+    return 0.0
+
+
+def handover_supported(length, boc, sideband, increment):
+    """Dispatch conditions of the unit document."""
+    return (length in (1023, MEMORY_LENGTH) and not (boc and increment > BOC_INC_LIMIT)
+            and not (sideband != 0 and not boc))
+
+
+def expected_tap(code_error, boc):
+    """Tap with the largest correlation magnitude for a code error, ties to the lower tap."""
+    gains = [abs(boc_correlation(code_error + o)) if boc else max(0.0, 1.0 - abs(code_error + o))
+             for o in TAP_OFFSETS]
+    return int(np.argmax(gains))
 
 
 def rate_constants(sample_rate):
@@ -66,6 +94,32 @@ def dumps(rng, count, nb, edge, rate, residual, data, cn0_dbhz, code_error):
         gain = max(0.0, 1.0 - abs(code_error + offset))
         taps.append(gain * carrier + noise[k])
     return taps
+
+
+def memory_dumps(rng, count, rate, residual, signs, cn0_dbhz, code_error):
+    """R(n) of a 4,092-chip BOC code, one 4 ms dump a symbol."""
+    period = 4e-3
+    t = (np.arange(count) + 0.5) * period
+    freq = residual + rate * t
+    amplitude = math.sqrt(10 ** (cn0_dbhz / 10) * period)
+    carrier = amplitude * np.sinc(freq * period) * signs * np.exp(
+        2j * np.pi * (residual * t + 0.5 * rate * t * t))
+    chol = np.linalg.cholesky(BOC_COVARIANCE)
+    white = (rng.normal(size=(3, count)) + 1j * rng.normal(size=(3, count))) / math.sqrt(2)
+    noise = chol @ white
+    return [boc_correlation(code_error + offset) * carrier + noise[k]
+            for k, offset in enumerate(TAP_OFFSETS)]
+
+
+def memory_signs(rng, count, random_data):
+    """Data, signal secondary chip and replica secondary chip of each dump."""
+    chips = np.array([-1 if c == "1" else 1 for c in SECONDARY_CODE])
+    phase = int(rng.integers(len(SECONDARY_CODE)))
+    n = np.arange(count)
+    signs = chips[(n + phase) % len(chips)] * chips[n % len(chips)]
+    if random_data:
+        signs = signs * rng.choice([-1, 1], size=count)
+    return signs
 
 
 def quantize(value):
@@ -108,13 +162,15 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
     handle.write("CASE %s %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
         name, t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, len(candidates), hz_to_nco,
         nom_code_freq & 0xFFFFFFFF, nom_code_freq >> 32, period))
-    count = t_ms + 2 * nb - 1
     blocks = []
     jobs = []
     for index, cand in enumerate(candidates):
-        rate = cand.get("rate", rng.uniform(-500.0, 500.0))
-        residual = cand.get("residual", rng.uniform(-250.0, 250.0))
-        edge = cand.get("edge", int(rng.integers(nb)))
+        length = cand.get("len", 1023)
+        memory = (length == MEMORY_LENGTH)
+        count = t_ms // 4 + 1 if memory else t_ms + 2 * nb - 1
+        rate = cand.get("rate", rng.uniform(-150.0, 150.0) if memory else rng.uniform(-500.0, 500.0))
+        residual = cand.get("residual", rng.uniform(-25.0, 25.0) if memory else rng.uniform(-250.0, 250.0))
+        edge = 0 if memory else cand.get("edge", int(rng.integers(nb)))
         cn0 = cand.get("cn0", 30.0)
         data = rng.choice([-1, 1], size=count // nb + 3)
         if cand.get("constant_data", False):
@@ -122,7 +178,6 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
         code_error = cand.get("code_error", 0.0)
         coarse_q8 = int(cand.get("coarse", 256 * 500 * int(rng.integers(-10, 11))))
         increment = cand.get("inc", CA_INC_2048)
-        length = cand.get("len", 1023)
         boc = cand.get("boc", 0)
         sideband = cand.get("sideband", 0)
         sb_rot = cand.get("sb_rot", 0)
@@ -134,28 +189,38 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
                                      "code_len": length, "boc": boc, "sideband": sideband, "slot": 0,
                                      "search_id": 0, "hypothesis": 0}, hz_to_nco, nom_code_freq)
         chip, frac, carrier = start_model["code_chip"], start_model["code_frac"], start_model["carr"]
-        if start_model["supported"] != (cand.get("action", 0) != 10):
-            raise SystemExit("%s cand %d: the model and the case disagree on the handover" % (name, index))
+        supported = handover_supported(length, boc, sideband, increment)
+        if supported != (cand.get("action", 0) != 10):
+            raise SystemExit("%s cand %d: the document and the case disagree on the handover" % (name, index))
+        if start_model["supported"] != supported:
+            if not memory:
+                raise SystemExit("%s cand %d: the model and the case disagree on the handover" % (name, index))
+            print("  %s cand %d: the model retires a 4,092-chip code, truth check only" % (name, index))
 
         # Check the model's dispatch against the formulas of the unit document
         document = fine_start_phase(offset, coarse_q8, snap, start, hz_to_nco, nom_code_freq, increment, length)
         if (chip, frac, carrier) != document:
             raise SystemExit("%s cand %d: model dispatch %s differs from the document %s" % (
                 name, index, (chip, frac, carrier), document))
-        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+        tap = expected_tap(code_error, boc) if memory else -1
+        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
             index, cand.get("action", 0), offset, coarse_q8 & 0xFFFFFFFF, snap, start - snap,
             chip, frac, carrier & 0xFFFFFFFF, carrier >> 32, edge,
-            round(rate * 65536), round(residual * 65536), increment, length, boc, sideband, sb_rot)]
+            round(rate * 65536), round(residual * 65536), increment, length, boc, sideband, sb_rot, tap)]
         blocks.append(text)
         if cand.get("action", 0) in (2, 10, 11):
             continue
-        taps = dumps(rng, count, nb, edge, rate, residual, data, cn0, code_error)
+        if memory:
+            signs = memory_signs(rng, count, cand.get("random_data", False))
+            taps = memory_dumps(rng, count, rate, residual, signs, cn0, code_error)
+        else:
+            taps = dumps(rng, count, nb, edge, rate, residual, data, cn0, code_error)
         words = np.zeros((3, count, 2), dtype=np.int64)
         for k, tap in enumerate(taps):
             for n in range(count):
                 words[k, n, 0] = quantize(tap[n].real)
                 words[k, n, 1] = quantize(tap[n].imag)
-        if index in modelled and cand.get("action", 0) in MODEL_ACTIONS:
+        if index in modelled and cand.get("action", 0) in MODEL_ACTIONS and not memory:
             jobs.append((len(blocks) - 1, (words, config, coarse_q8, name != "terrestrial", hz_to_nco,
                                            nom_code_freq)))
         text.append(None)
@@ -213,7 +278,7 @@ def main():
                                       "cn0": 35.0}]))
     cases.append(("not_handed_over", base, [
         {"inc": CA_INC_2048, "boc": 1, "action": 10},
-        {"inc": CA_INC_4096, "boc": 1, "len": 4092, "action": 10},
+        {"inc": CA_INC_4096, "boc": 1, "len": 2046, "action": 10},
         {"inc": CA_INC_4096, "sideband": 1, "sb_rot": 1023, "action": 10}]))
     cases.append(("stale_stop", base, [{"action": 9, "cn0": 35.0}, {"cn0": 35.0}]))
     cases.append(("fail_loop_busy", (500, 20, 64, 10, 0xFFFF, 0xFFFF, 1),
@@ -234,6 +299,23 @@ def main():
         print("writing case nb_1_alias (%d candidates)" % len(alias), flush=True)
         write_case(handle, np.random.default_rng(ALIAS_SEED), "nb_1_alias", (500, 1, 64, 10, 16 * 256, 24 * 256, 1),
                    alias, SAMPLE_RATE, set(range(len(alias))), pool)
+
+        # Draw each 4,092-chip case from a seed of its own, so that a single case reruns alike
+        memory_config = (500, 20, 64, 7, 16 * 256, 24 * 256, 1)
+        boc = {"len": MEMORY_LENGTH, "inc": CA_INC_4096, "boc": 1}
+        memory_cases = [
+            ("boc_4092", [dict(boc) for _ in range(8)]),
+            ("boc_4092_data", [dict(boc, random_data=True, rate=150.0, residual=25.0),
+                               dict(boc, random_data=True, rate=-150.0, residual=-25.0),
+                               dict(boc, random_data=True, code_error=-0.5, cn0=33.0)]),
+            ("boc_4092_36", [dict(boc, random_data=True, cn0=36.0) for _ in range(4)]),
+        ]
+        for index, (name, candidates) in enumerate(memory_cases):
+            if only is not None and name != only:
+                continue
+            print("writing case %s (%d candidates)" % (name, len(candidates)), flush=True)
+            write_case(handle, np.random.default_rng(MEMORY_SEED + index), name, memory_config, candidates,
+                       SAMPLE_RATE, set(), pool)
         handle.write("END\n")
     print("wrote %s" % path)
 
