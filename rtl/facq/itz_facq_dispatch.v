@@ -84,6 +84,9 @@ module itz_facq_dispatch (
   reg [31:0] in_doppler_reg;
   reg [SIDX_W-1:0] in_snap_reg;
   reg [SIDX_W-1:0] in_start_reg;
+  reg [SIDX_W-1:0] in_start_early_reg;
+  reg [SIDX_W-1:0] smp_count_reg;
+  reg start_passed_reg;
   reg [7:0] in_seq_reg;
   reg [15:0] last_id_reg;
   reg have_id_reg;
@@ -126,7 +129,7 @@ module itz_facq_dispatch (
   wire in_long_code = (in_len_reg == MEMORY_LENGTH);
   wire in_supported = ((in_len_reg == CA_LENGTH) || in_long_code) &&
       !(in_boc_reg && (in_inc_reg > BOC_INC_LIMIT)) && !((in_sideband_reg != 2'd0) && !in_boc_reg);
-  wire start_passed = (smp_count >= in_start_reg);
+  wire start_passed = start_passed_reg;
   wire in_channel_hit = in_have_ch_reg && revoke_valid && (revoke_ch == in_ch_reg);
 
   assign cand_ready = (in_state_reg == IN_IDLE) && !in_record_req_reg;
@@ -160,6 +163,21 @@ module itz_facq_dispatch (
       .done   (mul_done),
       .product(mul_product)
   );
+
+  // Register the sample count, then compare it with the start three samples early
+  // The sample count advances at most once a cycle, so a start raised after a passing test is still
+  // ahead of the count. The start is loaded at the pop and first tested some 60 cycles later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_start_early_reg <= {SIDX_W{1'b0}};
+      smp_count_reg <= {SIDX_W{1'b0}};
+      start_passed_reg <= 1'b0;
+    end else begin
+      in_start_early_reg <= in_start_reg - {{(SIDX_W - 2) {1'b0}}, 2'd3};
+      smp_count_reg <= smp_count;
+      start_passed_reg <= (smp_count_reg >= in_start_early_reg);
+    end
+  end
 
   // Pop, propagate and dispatch candidates
   always @(posedge clk) begin
