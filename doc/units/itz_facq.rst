@@ -725,7 +725,7 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
      - 4,092-chip BOC code (``P = 4``), 4.096 Msps, 30 dB-Hz, T = 500 ms
        (``T' = 125``), NB0 = 64, Nf = 128, pilot with a 25-chip secondary
        code at a random phase, rate within 150 Hz/s, Doppler at R(0) within
-       25 Hz of the coarse Doppler, 8 trials
+       25 Hz of the coarse Doppler, the first 8 of 100 trials
      - pass record, bit edge 0, rate within half a rate bin, Doppler at
        ``t_c`` within half a residual bin, tap 2 code chip 4091, fine start
        values against the Dispatch formulas. At least 7 of the 8 trials.
@@ -755,10 +755,12 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
 
-At 30 dB-Hz the sign selection of 4 ms dumps decides a few percent of the
-products wrongly, and every wrong sign inverts the rest of the residual
-window, so ``boc_4092`` and ``boc_4092_data`` print a ``KNOWN`` line when
-they miss their criterion. The cases at ``P = 4`` are checked against the
+At 30 dB-Hz (``A^2 = 4``) the sign of a product of two 4 ms dumps comes out
+wrong with a probability of about 3% by the Gaussian estimate, and every
+wrong sign inverts the rest of the residual window. ``boc_4092`` and
+``boc_4092_data`` therefore print a ``KNOWN`` line when they miss their
+criterion. Add ``+boc_trials=100`` to the simulation command to run all 100
+trials of ``boc_4092``. The cases at ``P = 4`` are checked against the
 truth of the signal model only. The bit-accurate model does not take ``P = 4`` yet, so no record or
 handover of a 4,092-chip code is compared bit for bit here. That comparison
 is made by the top-level tests.

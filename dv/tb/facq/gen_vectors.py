@@ -304,7 +304,7 @@ def main():
         memory_config = (500, 20, 64, 7, 16 * 256, 24 * 256, 1)
         boc = {"len": MEMORY_LENGTH, "inc": CA_INC_4096, "boc": 1}
         memory_cases = [
-            ("boc_4092", [dict(boc) for _ in range(8)]),
+            ("boc_4092", [dict(boc) for _ in range(100)]),
             ("boc_4092_data", [dict(boc, random_data=True, rate=150.0, residual=25.0),
                                dict(boc, random_data=True, rate=-150.0, residual=-25.0),
                                dict(boc, random_data=True, code_error=-0.5, cn0=33.0)]),

@@ -255,6 +255,7 @@ module tb_itz_facq;
   int     late_count;
   int     errors;
   int     trials_limit;
+  int     boc_trials_limit;
   bit     selected           [MAX_CAND];
 
   // Channel pool and dump streams
@@ -1040,6 +1041,9 @@ module tb_itz_facq;
     if (!$value$plusargs("trials=%d", trials_limit)) begin
       trials_limit = 6;
     end
+    if (!$value$plusargs("boc_trials=%d", boc_trials_limit)) begin
+      boc_trials_limit = 8;
+    end
     fd = $fopen({vec_dir, "/facq_cases.txt"}, "r");
     if (fd == 0) begin
       $fatal(1, "cannot open %s/facq_cases.txt", vec_dir);
@@ -1094,7 +1098,8 @@ module tb_itz_facq;
       // Run the first trials and the trials that carry model values
       run_count = 0;
       for (int k = 0; k < cand_count; k++) begin
-        selected[k] = (case_name != "target_200") || (k < trials_limit) || model_valid[k];
+        selected[k] = (case_name == "target_200") ? ((k < trials_limit) || model_valid[k]) :
+            (case_name == "boc_4092") ? (k < boc_trials_limit) : 1'b1;
         run_count += int'(selected[k]);
       end
       $display("[%0d] case %s: %0d candidates, T=%0d NB=%0d NB0=%0d Nf=%0d", cycle_count,
@@ -1139,11 +1144,12 @@ module tb_itz_facq;
         $display("MEASURE facq_boc_4092_correct %0d/%0d", correct, run_count);
         if (correct * 8 < 7 * run_count) begin
           $display("KNOWN facq_boc_4092: %0d of %0d correct, 7 of 8 required %s", correct,
-                   run_count, "(differential sign errors of 4 ms dumps at 30 dB-Hz)");
+                   run_count,
+                   "(rate and Doppler of 4 ms dumps at 30 dB-Hz, see the unit document)");
         end
       end else if (case_name == "boc_4092_data" && misses != 0) begin
         $display("KNOWN facq_boc_4092_data: %0d misses %s", misses,
-                 "(differential sign errors of 4 ms dumps at 30 dB-Hz)");
+                 "(rate and Doppler of 4 ms dumps at 30 dB-Hz, see the unit document)");
       end else if (case_name == "more_than_slots") begin
         $display("INFO more_than_slots: %0d late of %0d", late_count, run_count);
         if (late_count == 0) begin
