@@ -760,7 +760,11 @@ wrong with a probability of about 3% by the Gaussian estimate, and every
 wrong sign inverts the rest of the residual window. ``boc_4092`` and
 ``boc_4092_data`` therefore print a ``KNOWN`` line when they miss their
 criterion. Add ``+boc_trials=100`` to the simulation command to run all 100
-trials of ``boc_4092``. The cases at ``P = 4`` are checked against the
+trials of ``boc_4092``. ``dv/tb/facq/check_boc_taps.py`` runs the tracking lane model on a
+noise-free 4,092-chip BOC(1,1) signal at 16.368 Msps with the fine-start
+spacing. It checks one dump every 65,472 samples (4 ms) and, relative to the
+prompt, -1/2 on the taps at -1/2 and +1/2 chip and 0 at -1 and +1 chip, each
+within 0.02. The cases at ``P = 4`` are checked against the
 truth of the signal model only. The bit-accurate model does not take ``P = 4`` yet, so no record or
 handover of a 4,092-chip code is compared bit for bit here. That comparison
 is made by the top-level tests.
