@@ -759,7 +759,8 @@ At 30 dB-Hz (``A^2 = 4``) the sign of a product of two 4 ms dumps comes out
 wrong with a probability of about 3% by the Gaussian estimate, and every
 wrong sign inverts the rest of the residual window. ``boc_4092`` and
 ``boc_4092_data`` therefore print a ``KNOWN`` line when they miss their
-criterion. Add ``+boc_trials=100`` to the simulation command to run all 100
+criterion. A 4,092-chip candidate that is not processed (status 2 to 5), or
+fewer than half of the ``boc_4092`` trials correct, is an error. Add ``+boc_trials=100`` to the simulation command to run all 100
 trials of ``boc_4092``. ``dv/tb/facq/check_boc_taps.py`` runs the tracking lane model on a
 noise-free 4,092-chip BOC(1,1) signal at 16.368 Msps with the fine-start
 spacing. It checks one dump every 65,472 samples (4 ms) and, relative to the

@@ -703,6 +703,12 @@ module tb_itz_facq;
               k, case_name, status, edge_value, truth_edge[k], rate_hz, truth_rate[k], est_centre,
               true_centre, ok_tap);
         end
+        // A 4,092-chip candidate must be processed, whatever its statistics
+        if (cand_periods[k] == 4 && status > 1) begin
+          $display("ERROR %s cand %0d: 4,092-chip candidate not processed (status %0d)", case_name,
+                   k, status);
+          errors++;
+        end
         if (status <= 1 && record[111:64] != first_sample[k][47:0]) begin
           $display("ERROR %s cand %0d reference sample %0d expected %0d", case_name, k,
                    record[111:64], first_sample[k]);
@@ -1142,7 +1148,10 @@ module tb_itz_facq;
         end
       end else if (case_name == "boc_4092") begin
         $display("MEASURE facq_boc_4092_correct %0d/%0d", correct, run_count);
-        if (correct * 8 < 7 * run_count) begin
+        if (correct * 2 < run_count) begin
+          $display("ERROR boc_4092: %0d of %0d correct, fewer than half", correct, run_count);
+          errors++;
+        end else if (correct * 8 < 7 * run_count) begin
           $display("KNOWN facq_boc_4092: %0d of %0d correct, 7 of 8 required %s", correct,
                    run_count,
                    "(rate and Doppler of 4 ms dumps at 30 dB-Hz, see the unit document)");
