@@ -73,7 +73,11 @@ Notation
 bin count (N_B0) and ``Nf = 2^max(6, FA_CFG log2 N_f)`` the residual FFT size.
 A value of ``NB0`` of zero is taken as one and a value above 64 as 64, and
 a log2 N_f above 10 is taken as 10. ``T``
-must lie from 20 to 500, ``NB`` from 1 to 20 and ``T >= NB``. ``>>>`` is an
+must lie from 20 to 500, ``NB`` from 1 to 20 and ``T >= NB``.
+
+``P`` is the code period of the candidate in ms and ``lp = log2 P``. A
+1,023-chip code has ``P = 1`` (``lp = 0``) and a 4,092-chip code ``P = 4``
+(``lp = 2``). ``len`` is the code length in chips (1,023 or 4,092). ``>>>`` is an
 arithmetic right shift (floor), ``sat_w(x)`` clamps ``x`` to
 ``[-(2^(w-1)-1), 2^(w-1)-1]`` and ``bitlen(x)`` is the number of bits of a
 non-negative ``x`` (``bitlen(0) = 0``). All products are exact before the
@@ -84,7 +88,7 @@ Signal model used by the tests
 
 Rate is df/dt in Hz/s throughout. The paper's signal model, its equation (1),
 writes the phase with alpha t^2, which would double the rate, so the model
-below replaces it. With ``Ts = 1 ms`` and ``t`` counted from the start of the
+below replaces it. With the dump period ``Ts = P ms`` and ``t`` counted from the start of the
 first kept dump R(0), the carrier phase of the received signal relative to
 the channel's carrier NCO is
 
@@ -97,12 +101,21 @@ and dump ``n`` of tap ``k`` is
 
 ``B(n)`` is the data sign of the bit that holds dump ``n``. Bit edges fall on
 the dumps ``n`` with ``n = b0 (mod NB)``, so dumps ``b0 + j NB`` to
-``b0 + (j+1) NB - 1`` share one sign. ``a_k`` is the correlation of the tap
-(``1 - |e + s_k|`` for a code error ``e`` in chips and tap offsets ``s_k`` of
-``-1/2``, ``0`` and ``+1/2`` chip). ``w_k(n)`` is complex Gaussian noise with
-``E|w|^2 = 1``, correlated between taps as the code correlation of their
-offsets. ``A^2 = C/N0 * Ts``, so 30 dB-Hz gives ``A = 1``. The test scales
-the result to 28-bit dumps by a factor it chooses.
+``b0 + (j+1) NB - 1`` share one sign. At ``P = 4`` every dump is one symbol
+and ``B(n)`` is the product of the data sign (+1 on a pilot), the signal's
+chip of the 25-chip secondary code and the replica's secondary chip, which
+the tracking unit applies from index 0 at the fine start. The unit does not
+know these signs. ``a_k`` is the correlation of
+the tap for a code error ``e`` in chips and tap offsets ``s_k`` of ``-1/2``,
+``0`` and ``+1/2`` chip. It is ``1 - |e + s_k|`` for a C/A code. For a BOC
+slot the fine taps correlate with the code and its subcarrier, and ``a_k =
+R(e + s_k)`` with the BOC(1,1) correlation ``R(x) = 1 - 3|x|`` for ``|x| <=
+1/2``, ``|x| - 1`` for ``1/2 < |x| <= 1`` and 0 beyond. An aligned BOC code
+(``e = 0``) then gives 1 on the prompt and -1/2 on the early and late taps.
+``w_k(n)`` is complex Gaussian noise with ``E|w|^2 = 1``, correlated between
+taps as the code correlation of their offsets. ``A^2 = C/N0 * Ts``, so 30
+dB-Hz gives ``A = 1`` at ``P = 1`` and ``A = 2`` at ``P = 4``. The test
+scales the result to 28-bit dumps by a factor it chooses.
 
 The truth values that the tests compare with are ``b0``, ``alpha`` and the
 Doppler ``f(t_c)`` at the centre ``t_c`` of the residual window (Residual
@@ -117,15 +130,35 @@ A slot keeps ``D = T + 2 NB - 1`` dumps (at most 539 of the 540 entries per
 tap), so every bit-edge hypothesis has ``T`` differential products. Each
 entry holds three taps of 16-bit I and Q.
 
-One dump covers one code period. ``T`` and ``NB`` above are counted in
-periods of a 1,023-chip code (1 ms). A code of ``P x 1,023`` chips has a
-period of ``P`` ms (a BOC memory code of 4,092 chips has 4 ms). Its record is
-``T' = floor(T / P)`` periods, and ``NB' = 1`` because such a code carries
-one symbol per period. The slot then keeps ``D = T' + 1`` dumps and hands the
-engine ``T'`` and ``NB'`` in place of ``T`` and ``NB``, and the rate and
-residual stages work with ``Ts = P`` ms. The stages below are written for
-``P = 1``. Until they take the period, candidates of other code lengths are
-retired at the dispatch (see Dispatch).
+One dump covers one code period, and ``T`` and ``NB`` of ``FA_CFG`` are
+counted in 1 ms periods. A slot counts its record in periods of its own code:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - ``P = 1``
+     - ``P = 4``
+   * - Record ``T'``
+     - ``T``
+     - ``T >> 2`` (``floor(T / 4)``, 5 to 125)
+   * - Dumps per symbol ``NB'``
+     - ``NB``
+     - 1, because the code carries one symbol per period
+   * - Rate bins ``NB0``
+     - ``NB0``
+     - ``NB0``
+   * - Dumps kept ``D = T' + 2 NB' - 1``
+     - ``T + 2 NB - 1``
+     - ``T' + 1``
+
+The slot hands the engine ``T'``, ``NB'`` and ``lp``. From here on, ``T``
+and ``NB`` in every stage stand for ``T'`` and ``NB'``, so at ``P = 4`` the
+rate stage has one bit-edge hypothesis (``b0 = 0``), ``J = T'`` blocks of one
+product each and ``K = 3 (NB0 + 1)`` cells, and the residual window is ``L =
+T'`` dumps. A record of ``T = 500`` at ``P = 4`` spans 500 ms, as at ``P =
+1``, so the rate bins keep their width. Set ``Nf >= T'`` (128 for ``T'``
+above 64).
 
 Requantization. The first kept dump of a slot sets the shift
 ``s = max(0, bitlen(M) - 11)``, where ``M`` is the largest of the six
@@ -139,7 +172,7 @@ Rate stage
 
 The rate stage runs once per tap ``t`` (0 early, 1 prompt, 2 late).
 
-Differential products, for ``n = 0 .. P-1`` with ``P = T + NB - 1``:
+Differential products, for ``n = 0 .. Np-1`` with ``Np = T + NB - 1``:
 
 ``p = R(n + NB) conj(R(n))`` (exact, 33 bits per component), and
 ``d(n) = sat_18((p + 2^11) >>> 12)`` per component.
@@ -154,9 +187,13 @@ bins are different rates and nothing wraps. In 2^-16 Hz/s,
 ``a_k = -32768000 + k * STEP[NB0]``, with ``STEP[m] = floor(65536000 / m +
 1/2)`` (a constant table, 1,024,000 at ``NB0 = 64``).
 
-The phase step per product, in 2^-32 cycle, is ``q_k = (a_k * 1099512 +
-2^23) >>> 24`` (``alpha Ts^2``), and the derotation step is ``inc_k = NB *
-q_k mod 2^32``. The phase of product ``n`` is ``theta = n * inc_k mod 2^32``
+The phase step per product, in 2^-32 cycle, is ``q_k = ((a_k * 1099512) *
+P^2 + 2^23) >>> 24`` (``alpha Ts^2``, so ``P^2 = 16`` scales it at ``P =
+4``). The product ``a_k * 1099512`` is exact (at most 46 bits and sign), the
+factor ``P^2`` is a left shift by ``2 lp`` applied before the rounding, and
+``q_k`` fits 32 bits signed at both periods (at most ``3.44 10^7`` at ``P =
+4``). The derotation step is ``inc_k = NB * q_k mod 2^32`` (``inc_k = q_k``
+at ``P = 4``). The phase of product ``n`` is ``theta = n * inc_k mod 2^32``
 and the table index is ``u = theta[31:24]``.
 
 Sine table: ``Cs[u] = round(32767 cos(2 pi u / 256))`` and ``Sn[u] =
@@ -232,9 +269,14 @@ Residual stage
 --------------
 
 When the rate test fails the candidate fails and no FFT job is issued.
-Otherwise the residual stage evaluates the bins ``k*-1``, ``k*`` and ``k*+1``
-that lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), each with
-both data sequences, on tap ``t*`` and edge ``b0*``. The jobs run in the
+Otherwise the residual stage evaluates the bins ``k*-W`` to ``k*+W`` that
+lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), each with both
+data sequences, on tap ``t*`` and edge ``b0*``. ``W`` is 1 at ``P = 1`` and 2
+at ``P = 4``. At ``NB = 1`` the rate stage resolves the rate far less well
+than the residual chirp. In a floating-point run of the rate stage alone on
+the signal model at ``P = 4``, 30 dB-Hz, T = 500 ms and rates within 500
+Hz/s, its best bin was more than one bin from the signal in 4 of 100 trials
+and more than two bins off in one. The jobs run in the
 order ``k`` ascending, then polarity 0 and 1. At ``NB = 1`` only polarity 0
 is run (see Bit signs).
 
@@ -251,6 +293,16 @@ block floating-point transform would pick one of them, often the alias 500 Hz
 away. The unit therefore runs polarity 0 alone at ``NB = 1``. A record with a
 data sign on every dump keeps its 500 Hz ambiguity either way.
 
+At ``P = 4`` every dump carries its own sign (data or pilot sign times the
+secondary chip), so the signs ``D_j`` are only known up to the inversion of
+every second dump, and the tone of polarity 0 lies at the signal's bin or
+``Nf/2`` (125 Hz) away with about equal odds. The unit then takes the
+position that lies within 62.5 Hz of the coarse Doppler moved on to ``t_c``
+by the estimated rate (see Results), so the coarse Doppler must lie within
+62.5 Hz of the Doppler at R(0). The peak, its step ``g^`` and the statistic
+are those of polarity 0 unchanged, because the alias has the same power and
+neighbours.
+
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
 
@@ -263,7 +315,11 @@ For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
 
 This removes ``pi alpha (t - t_c)^2`` around the window centre ``t_c = (b0*
 + L/2) Ts``, so the residual tone is the Doppler at ``t_c`` and a rate error
-does not bias it. When ``Nf < L`` only the first ``Nf`` dumps are used, so
+does not bias it. The formula is the same at both periods, because ``q_k``
+already holds ``alpha Ts^2``. The ``Nf`` bins span ``1000 / P`` Hz, so the
+coarse Doppler must lie within ``500 / P`` Hz (125 Hz at ``P = 4``) of the
+signal, or the tone folds into the wrong bin. At ``P = 4`` the sign
+ambiguity of Bit signs halves that to 62.5 Hz. When ``Nf < L`` only the first ``Nf`` dumps are used, so
 set ``Nf >= T``. The input energy is ``E_x = sum over m of x_I^2 + x_Q^2``.
 
 The job is one forward transform of ``Nf`` points. Output ``X`` at natural
@@ -275,8 +331,8 @@ quarter-bin step ``g = +1`` when ``Pw((i+1) mod Nf) > Pw((i-1) mod Nf)``,
 
 Residual decision. The best job is the first one with the largest peak
 ``Pa*``. It fixes the rate bin ``k^``, the bin ``i^`` and step ``g^``. The
-rate gets a quarter-bin step in the same way. When ``k^`` lies between two
-evaluated bins, ``h = +1`` when the largest peak of bin ``k^+1`` (over both
+rate gets a quarter-bin step in the same way. When ``k^`` is neither the
+first nor the last evaluated bin, ``h = +1`` when the largest peak of bin ``k^+1`` (over both
 polarities) exceeds that of bin ``k^-1``, ``-1`` when it is smaller and 0
 otherwise, and ``h = 0`` when ``k^`` is an end of the evaluated range. The
 coherent peak falls off evenly on both sides of the true rate, so the larger
@@ -291,9 +347,21 @@ bitlen(E_x))`` to 16 bits.
 Results
 -------
 
-A candidate passes when the rate test and the residual test pass. With
-``kf = i^`` for ``i^ < Nf/2`` and ``i^ - Nf`` otherwise, and the coarse
-Doppler ``F`` of the candidate (2^-8 Hz):
+A candidate passes when the rate test and the residual test pass. Let
+``kf = i^`` for ``i^ < Nf/2`` and ``i^ - Nf`` otherwise, ``F`` the coarse
+Doppler of the candidate (2^-8 Hz), and
+
+- ``Dc = (a (2 b0* + L) 2147484 P + 2^39) >>> 40``, the Doppler change from
+  the start of R(0) to ``t_c`` in 2^-8 Hz,
+- ``d0 = ((4 kf + g^) * 64000) >>> (log2 Nf + lp)``, the residual offset in
+  2^-8 Hz,
+- ``u = 0`` at ``P = 1``. At ``P = 4``, with ``x = d0 - Dc``, ``u = 64000``
+  when ``x < -48000``, ``32000`` when ``-48000 <= x < -16000``, 0 when
+  ``-16000 <= x < 16000``, ``-32000`` when ``16000 <= x < 48000`` and
+  ``-64000`` when ``x >= 48000``. This moves the tone by whole multiples of
+  125 Hz (the alias step ``Nf/2`` bins) to within 62.5 Hz of ``F + Dc``.
+
+The results are then:
 
 .. list-table::
    :header-rows: 1
@@ -309,22 +377,49 @@ Doppler ``F`` of the candidate (2^-8 Hz):
      - ``(a + 128) >>> 8``
    * - Doppler at ``t_c``
      - 2^-8 Hz
-     - ``Fc = F + (((4 kf + g^) * 64000) >>> log2 Nf)``
+     - ``Fc = F + d0 + u``
    * - Doppler at R(0)
      - 2^-8 Hz
-     - ``Fr = Fc - ((a (2 b0* + L) 2147484 + 2^39) >>> 40)``
+     - ``Fr = Fc - Dc``
    * - Bit edge
      - dumps
-     - ``b0*``
+     - ``b0*`` (always 0 at ``P = 4``)
    * - Code phase at R(0)
      - chip, 2^-32 chip
-     - tap 0: chip 0, fraction 2^31. Tap 1: 0, 0. Tap 2: chip 1022,
-       fraction 2^31.
+     - tap 0: chip 0, fraction 2^31. Tap 1: 0, 0. Tap 2: chip ``len - 1``
+       (1022 or 4091), fraction 2^31.
+
+Both products of ``Dc`` and ``d0`` are exact before the floor shift, and
+``x`` is exact. The factor ``P`` of ``Dc`` is a left shift by ``lp`` of ``a
+(2 b0* + L) 2147484`` (``2147484 = round(2^40 / 512000)``, the 2^-8 Hz per 2^-16 Hz/s
+over half a 1 ms dump). The bins of the result are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Width
+     - ``P = 1``, ``Nf = 1,024``, ``NB0 = 64``
+     - ``P = 4``, ``Nf = 128``, ``NB0 = 64``
+   * - Residual (Doppler at ``t_c``)
+     - ``1000 / (P Nf)`` Hz, with quarter-bin steps ``g^``
+     - 0.977 Hz
+     - 1.953 Hz
+   * - Rate
+     - ``1000 / NB0`` Hz/s (``STEP[NB0]`` in 2^-16 Hz/s), with quarter-bin
+       steps ``h``
+     - 15.625 Hz/s
+     - 15.625 Hz/s
 
 The channel must run its fine-mode taps at -1/2, 0 and +1/2 chip. The early
 tap runs half a chip ahead of the prompt, so when it wins the code phase at
-the start of R(0) is half a chip. The reference sample of every
-processed candidate is the first sample of R(0).
+the start of R(0) is half a chip. For a BOC code the taps take the
+subcarrier as well (see Signal model). A BOC candidate reaches the fine
+stage with a code error of at most 1/8 chip (half a sample at four samples
+per chip), where the prompt gives at least 0.625 and the early and late taps
+at most 1/2 in magnitude, so without noise the prompt wins. The
+reference sample of every processed candidate is the first sample of
+R(0).
 
 Dispatch
 --------
@@ -354,7 +449,8 @@ with ``fst_carr_freq = carr``. Its first dump boundary is then the first code
 epoch at or after ``Sf``. That first dump is partial and is discarded, unless
 ``phi`` is a whole number of periods (chip and fraction zero), in which case
 ``Sf`` is itself an epoch and the first dump is kept. R(0) is the first kept
-dump.
+dump. The rule is the same at both periods, and at ``P = 4`` the epochs are
+those of the 4,092-chip code (chip 0), 4 ms apart.
 
 The fine start carries no code rate. The loop engine adds the carrier-aided
 code rate itself, so the rate of the snapshot does not enter it, and the
@@ -369,8 +465,9 @@ propagated code phase, and no channel is claimed.
 
    * - Condition
      - Reason
-   * - The code length is 1,023 chips
-     - The rate and residual stages take a 1 ms dump (see R(n) buffer).
+   * - The code length is 1,023 or 4,092 chips
+     - The rate and residual stages take a code period of 1 or 4 ms only
+       (see R(n) buffer).
    * - A BOC candidate was searched with ``I <= 2^30``, four or more samples
        per chip
      - The coarse code phase is known to half a sample. At two samples per
@@ -387,9 +484,11 @@ onto the carrier without moving it in time.
 
 A slot and a channel are needed. The unit claims a channel when a slot is
 free, and repeats the claim every 64 cycles when none is granted.
-``fst_valid`` is raised only while ``smp_count < Sf``. When ``smp_count``
-reaches ``Sf`` first, the candidate is retired with a late record, a claimed
-channel is returned, and ``fine_error`` pulses. When ``cfg_enable`` is low at
+``fst_valid`` is raised only while ``smp_count < Sf``. The test takes a
+registered copy of ``smp_count`` against ``Sf - 3``, so the path from the
+port has a stage of its own. When that copy reaches ``Sf - 3`` first, which
+can be up to three samples before ``Sf``, the candidate is retired with a
+late record, a claimed channel is returned, and ``fine_error`` pulses. When ``cfg_enable`` is low at
 the pop, the candidate goes straight to the queue as a coarse-only record,
 without a slot or a channel. Revokes are checked in the cycle after the grant,
 so a channel that the host releases between its grant and its fine start is
@@ -403,8 +502,11 @@ The engine takes the full slots in slot order. One candidate needs about
 residual jobs (three at ``NB = 1``) of about ``4 Nf`` cycles of streaming
 each, plus the FFT time. At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is
 about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
-each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a hypothesis must finish before its next
-block enters, so products are then issued every fourth cycle.
+each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a
+hypothesis must finish before its next block enters, so products are then
+issued every fourth cycle. At ``P = 4`` this gives about ``12 (NB0 + 1) (T' +
+22)`` cycles for the rate stage and up to five residual jobs of one polarity
+each.
 
 Handover
 --------
@@ -437,7 +539,13 @@ as described in Aborts.
      - Code phase step of the best tap, two's complement in 2^-24 chip:
        ``+2^23`` early, 0 prompt, ``-2^23`` late
    * - ``ho_bit_edge``
-     - ``b0*``
+     - ``b0*`` (0 at ``P = 4``)
+
+The fields depend on the code period only through ``Fr`` and ``b0*``. At ``P
+= 4`` the rate and carrier fields keep their units (Hz/s and Hz are not
+counted in dumps), and the handover is applied to a 4 ms fine dump of the
+channel. The secondary code phase is not resolved here, because the sign
+selection takes up the secondary chips together with the data.
 
 Records
 -------
@@ -500,9 +608,17 @@ takes the next slot.
 Known limits
 ------------
 
-- Codes longer than 1,023 chips (4,092-chip BOC memory codes) are retired
-  with status 5 until the rate and residual stages take a dump period other
-  than 1 ms. The record length rule for them is given in R(n) buffer.
+- Code lengths other than 1,023 and 4,092 chips are retired with status 5.
+- At ``P = 4`` the residual Doppler is unambiguous over 125 Hz only, so a
+  coarse Doppler more than 62.5 Hz off gives a Doppler 125 Hz or 250 Hz
+  wrong. The coarse search of a 4,092-chip code must deliver that accuracy.
+- The fine-mode carrier NCO runs without a rate, so the Doppler moves by
+  ``alpha T`` over the record, and a dump of ``Ts`` loses the factor
+  ``sinc(f Ts)`` of its amplitude. At ``P = 4`` that is 3 dB at 110 Hz and
+  all of it at 250 Hz, so keep the offset at R(0) plus ``|alpha| T`` below
+  about 100 Hz (for example 150 Hz/s at T = 500 ms with 25 Hz at R(0)). The
+  specification's 500 Hz/s over a 500 ms record is not reached for a
+  4,092-chip code.
 - BOC candidates searched at two samples per chip are retired with status 5.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
@@ -603,8 +719,25 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
      - BOC candidates of a 4.096 Msps search, sideband modes 0 and 3
      - as ``ca_4096``
    * - ``not_handed_over``
-     - BOC at 2.048 Msps, a 4,092-chip code, a sideband mode on a C/A slot
+     - BOC at 2.048 Msps, a 2,046-chip code, a sideband mode on a C/A slot
      - status 5, channel 63, propagated code phase against the model
+   * - ``boc_4092``
+     - 4,092-chip BOC code (``P = 4``), 4.096 Msps, 30 dB-Hz, T = 500 ms
+       (``T' = 125``), NB0 = 64, Nf = 128, pilot with a 25-chip secondary
+       code at a random phase, rate within 150 Hz/s, Doppler at R(0) within
+       25 Hz of the coarse Doppler, the first 8 of 100 trials
+     - pass record, bit edge 0, rate within half a rate bin, Doppler at
+       ``t_c`` within half a residual bin, tap 2 code chip 4091, fine start
+       values against the Dispatch formulas. At least 7 of the 8 trials.
+   * - ``boc_4092_data``
+     - as ``boc_4092`` with a random data sign on every dump, rates of
+       +150 and -150 Hz/s with Doppler offsets of +25 and -25 Hz, and a
+       code error of -1/2 chip at 33 dB-Hz, where the late tap wins
+     - as ``boc_4092``, every trial
+   * - ``boc_4092_36``
+     - as ``boc_4092`` at 36 dB-Hz with a random data sign on every dump, 4
+       trials
+     - as ``boc_4092``, every trial
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
        candidate on the same channel before that stop
@@ -621,6 +754,21 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
      - NB = 1, 42 dB-Hz, constant data, two candidates drawn from a seed of
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
+
+At 30 dB-Hz (``A^2 = 4``) the sign of a product of two 4 ms dumps comes out
+wrong with a probability of about 3% by the Gaussian estimate, and every
+wrong sign inverts the rest of the residual window. ``boc_4092`` and
+``boc_4092_data`` therefore print a ``KNOWN`` line when they miss their
+criterion. A 4,092-chip candidate that is not processed (status 2 to 5), or
+fewer than half of the ``boc_4092`` trials correct, is an error. Add ``+boc_trials=100`` to the simulation command to run all 100
+trials of ``boc_4092``. ``dv/tb/facq/check_boc_taps.py`` runs the tracking lane model on a
+noise-free 4,092-chip BOC(1,1) signal at 16.368 Msps with the fine-start
+spacing. It checks one dump every 65,472 samples (4 ms) and, relative to the
+prompt, -1/2 on the taps at -1/2 and +1/2 chip and 0 at -1 and +1 chip, each
+within 0.02. The cases at ``P = 4`` are checked against the
+truth of the signal model only. The bit-accurate model does not take ``P = 4`` yet, so no record or
+handover of a 4,092-chip code is compared bit for bit here. That comparison
+is made by the top-level tests.
 
 Every compared candidate passes in these runs, so no fail record is compared
 with the model. Late and aborted records and the rate-stage cells other than
