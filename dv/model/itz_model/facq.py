@@ -51,6 +51,14 @@ def config(fa_cfg):
     return t, nb, nb0, log2_nf
 
 
+def record_config(fa_cfg, period=1):
+    """T and NB that the engine takes for a code of `period` 1 ms periods: T' = floor(T / P) and NB' = 1."""
+    t, nb, nb0, log2_nf = config(fa_cfg)
+    if period > 1:
+        return t // period, 1, nb0, log2_nf
+    return t, nb, nb0, log2_nf
+
+
 def fa_cfg_word(t, nb, nb0, log2_nf):
     return (t & 0x3FF) | (nb & 0x1F) << 10 | (nb0 & 0x7F) << 15 | (log2_nf & 0xF) << 22
 
@@ -64,13 +72,13 @@ def requantize(dumps_iq):
     return sat((x + half) >> shift, 16), shift
 
 
-def rate_bins(nb0, high_dynamic):
-    """a_k in 2^-16 Hz/s and q_k in 2^-32 cycle per dump squared."""
+def rate_bins(nb0, high_dynamic, period=1):
+    """a_k in 2^-16 Hz/s and q_k in 2^-32 cycle per dump squared, for dumps of `period` ms."""
     if not high_dynamic:
         return np.array([0], dtype=np.int64), np.array([0], dtype=np.int64)
     k = np.arange(nb0 + 1, dtype=np.int64)
     a = -32768000 + k * STEP_TABLE[nb0]
-    q = (a * 1099512 + (1 << 23)) >> 24
+    q = (a * (1099512 * period * period) + (1 << 23)) >> 24
     return a, q
 
 
@@ -105,12 +113,12 @@ def products(r, t, nb):
     return sat((np.stack([p_i, p_q], axis=-1) + (1 << 11)) >> 12, 18)
 
 
-def rate_stage(r, t, nb, nb0, high_dynamic):
+def rate_stage(r, t, nb, nb0, high_dynamic, period=1):
     """Rate-stage statistics of every cell. Returns a dict of the best cell and the per-cell data."""
     d = products(r, t, nb)
     count = d.shape[1]
     noise = np.sum(d[:, :t, 0] ** 2 + d[:, :t, 1] ** 2, axis=1)
-    a, q = rate_bins(nb0, high_dynamic)
+    a, q = rate_bins(nb0, high_dynamic, period)
     blocks_per_edge = t // nb
     n = np.arange(count, dtype=np.int64)
     best = None
@@ -184,12 +192,13 @@ def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic):
     return {"peak": peak, "i": i, "g": g, "energy": energy, "exponent": exponent, "k": k, "polarity": polarity}
 
 
-def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_dynamic=True):
+def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_dynamic=True, period=1):
     """Rate and residual stages of one candidate from its kept dumps (3, D, 2).
 
-    Returns a dict with the pass flag, the statistics and the record values.
+    `period` is the code period in ms (4 for a 4,092-chip code). Returns a dict with the pass flag,
+    the statistics and the record values.
     """
-    t, nb, nb0, log2_nf = config(fa_cfg)
+    t, nb, nb0, log2_nf = record_config(fa_cfg, period)
     nf = 1 << log2_nf
     depth = t + 2 * nb - 1
     dumps_iq = np.asarray(dumps_iq, dtype=np.int64)
@@ -198,7 +207,7 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
     r, shift = requantize(dumps_iq[:, :depth])
 
     # rate stage
-    best = rate_stage(r, t, nb, nb0, high_dynamic)
+    best = rate_stage(r, t, nb, nb0, high_dynamic, period)
     rate_pass = best["m"] * (1 << 8) >= (rate_thr & 0xFFFF) * best["noise"]
     rate_statistic = min((best["m"] << 8) >> bitlen(best["noise"]), 0xFFFF)
     result = {
@@ -213,7 +222,9 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
 
     # residual stage on the neighbouring bins
     if rate_pass:
-        bins = [k for k in (best["k"] - 1, best["k"], best["k"] + 1) if 0 <= k < len(a)]
+        # two bins either side at P = 4, where the rate stage resolves the rate less well
+        width = 2 if period > 1 else 1
+        bins = [k for k in range(best["k"] - width, best["k"] + width + 1) if 0 <= k < len(a)]
         # At NB = 1 the second sequence is the first moved by Nf/2, so only the first is run
         polarities = (0,) if nb == 1 else (0, 1)
         for k in bins:
@@ -237,34 +248,47 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
             h = 1 if upper > lower else (-1 if upper < lower else 0)
         rate = int(a[chosen["k"]]) + h * (STEP_TABLE[nb0] >> 2)
         kf = chosen["i"] if chosen["i"] < nf // 2 else chosen["i"] - nf
-        doppler_centre = coarse_doppler + (((4 * kf + chosen["g"]) * 64000) >> log2_nf)
+        # At P = 4 the tone of polarity 0 may lie Nf/2 away, take the position within Nf/4 of bin 0
+        if period > 1:
+            if kf >= nf // 4:
+                kf -= nf // 2
+            elif kf < -(nf // 4):
+                kf += nf // 2
+        # residual bins are 1000 / (P Nf) Hz wide
+        doppler_centre = coarse_doppler + (((4 * kf + chosen["g"]) * 64000) >> (log2_nf + period.bit_length() - 1))
     else:
         rate = int(a[best["k"]])
         doppler_centre = coarse_doppler
-    doppler_start = doppler_centre - ((rate * (2 * best["b0"] + length) * 2147484 + (1 << 39)) >> 40)
+    doppler_start = doppler_centre - ((rate * (2 * best["b0"] + length) * 2147484 * period + (1 << 39)) >> 40)
     result.update(
         passed=bool(rate_pass and result["residual_pass"]),
         rate=rate,
         record_rate=(rate + 128) >> 8,
         doppler_centre=doppler_centre,
         doppler_start=doppler_start,
-        code_chip=(0, 0, CA_CHIPS - 1)[best["tap"]],
+        code_chip=(0, 0, CA_CHIPS * period - 1)[best["tap"]],
         code_frac=(1 << 31, 0, 1 << 31)[best["tap"]],
     )
     return result
 
 
-def handover_supported(candidate):
-    """A candidate is handed over for a 1,023-chip code, for BOC at four samples per chip or more,
-    and in a sideband mode only for a BOC slot."""
+def handover_supported(candidate, periods=(1,)):
+    """A candidate is handed over for a code of one of `periods` 1,023-chip periods, for BOC at four samples
+    per chip or more, and in a sideband mode only for a BOC slot. The default is the 1,023-chip code alone."""
     length = candidate.get("code_len", CA_CHIPS)
     increment = candidate.get("code_inc", CA_CODE_INC)
     boc = candidate.get("boc", 0)
     sideband = candidate.get("sideband", 0)
-    return length == CA_CHIPS and not (boc and increment > BOC_INC_LIMIT) and not (sideband and not boc)
+    return (length in [CA_CHIPS * p for p in periods] and not (boc and increment > BOC_INC_LIMIT)
+            and not (sideband and not boc))
 
 
-def dispatch(candidate, hz_to_nco, nom_code_freq):
+def code_period(candidate):
+    """Code period of a candidate in 1 ms units."""
+    return max(1, candidate.get("code_len", CA_CHIPS) // CA_CHIPS)
+
+
+def dispatch(candidate, hz_to_nco, nom_code_freq, periods=(1,)):
     """Fine start of a candidate: carrier word, code rate and code phase at the fine start sample.
     Candidates without the rate and code fields are taken as 2.048 Msps C/A candidates."""
     # take the field as a 32-bit two's complement word, whether signed or not
@@ -282,7 +306,7 @@ def dispatch(candidate, hz_to_nco, nom_code_freq):
         "code_chip": (phi >> 32) % length,
         "code_frac": phi & 0xFFFFFFFF,
         "epoch_start": (phi >> 32) % length == 0 and phi & 0xFFFFFFFF == 0,
-        "supported": handover_supported(candidate),
+        "supported": handover_supported(candidate, periods),
     }
 
 
@@ -351,6 +375,34 @@ def self_test(verbose=True):
             if (result["b0"] != b0 or abs(rate_error) > rate_limit + 1e-9
                     or abs(doppler_error) > 1000.0 / (1 << log2_nf) / 2 or not result["passed"]):
                 raise AssertionError("fine acquisition missed a 45 dB-Hz signal")
+
+    # 4 ms dumps of a 4,092-chip code with a sign on every dump
+    period = 4
+    for trial in range(2):
+        t, nb0, log2_nf = 500, 64, 7
+        depth = t // period + 1
+        alpha = rng.uniform(-500, 500)
+        f0 = rng.uniform(-50, 50)
+        ts = period * 1e-3
+        times = (np.arange(depth) + 0.5) * ts
+        signs = 1.0 - 2.0 * rng.integers(0, 2, size=depth)
+        phase = 2.0 * np.pi * (f0 * times + alpha * times * times / 2.0)
+        amplitude = np.sqrt(10.0 ** 4.5 * ts)
+        taps = np.array([0.5, 1.0, 0.5])
+        values = amplitude * taps[:, None] * (signs * np.sinc((f0 + alpha * times) * ts) * np.exp(1j * phase))[None, :]
+        values = values + (rng.standard_normal((3, depth)) + 1j * rng.standard_normal((3, depth))) / np.sqrt(2.0)
+        result = fine_acquisition(rn.to_dump_words(values, 2048.0), fa_cfg_word(t, 20, nb0, log2_nf), 4000, 4000, 0,
+                                  True, period)
+        length = result["window"]
+        truth = f0 + alpha * (result["b0"] + length / 2.0) * ts
+        rate_error = result["rate"] / 65536.0 - alpha
+        doppler_error = result["doppler_centre"] / 256.0 - truth
+        if verbose:
+            print(f"facq self-test P=4: edge {result['b0']}, rate error {rate_error:+.2f} Hz/s, Doppler error "
+                  f"{doppler_error:+.3f} Hz, passed {result['passed']}")
+        if (result["b0"] != 0 or abs(rate_error) > 1000.0 / nb0 / 2 or result["code_chip"] not in (0, 4091)
+                or abs(doppler_error) > 1000.0 / period / (1 << log2_nf) / 2 or not result["passed"]):
+            raise AssertionError("fine acquisition missed a 45 dB-Hz signal with 4 ms dumps")
 
     # propagated code phase against floating point
     rate = 32.736e6

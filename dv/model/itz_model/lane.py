@@ -82,11 +82,7 @@ def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code
     s = SIN_T[index]
     yi = block[:, 0] * c + block[:, 1] * s
     yq = block[:, 1] * c - block[:, 0] * s
-    if code.sec_len:
-        sec_index = (sec + periods[:-1]) % code.sec_len
-        sec_bits = np.array([(code.sec_mask >> int(x)) & 1 for x in range(code.sec_len)], dtype=np.int64)[sec_index]
-    else:
-        sec_bits = np.zeros(count, dtype=np.int64)
+    sec_table = np.array([(code.sec_mask >> int(x)) & 1 for x in range(code.sec_len)], dtype=np.int64)
     base = chips[:-1] * 128 + visible[:-1]
     s1 = spacing & 0xFF
     s2 = (spacing >> 8) & 0xFF
@@ -97,6 +93,12 @@ def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code
         position = base + offset
         chip = code.chips[np.mod(position >> 7, code.length)]
         sub = (position >> 6) & 1
+
+        # take the secondary chip of the period that the tap itself lies in
+        if code.sec_len:
+            sec_bits = sec_table[(sec + np.floor_divide(position >> 7, code.length)) % code.sec_len]
+        else:
+            sec_bits = 0
         sign = 1 - 2 * (chip ^ (code.boc & sub) ^ sec_bits)
         cum_i = np.concatenate([[0], np.cumsum(sign * yi)])
         cum_q = np.concatenate([[0], np.cumsum(sign * yq)])
@@ -132,13 +134,14 @@ def fine_dumps(samples, candidate, code, hz_to_nco, nom_code_freq, depth):
 
 def process(samples, candidate, code, registers, sequence, high_dynamic=True, channel=facq.NO_CHANNEL):
     """Model handover record of a candidate processed with the signal from `samples`."""
-    t, nb, nb0, log2_nf = facq.config(registers["fa_cfg"])
+    period = facq.code_period({"code_len": code.length})
+    t, nb, nb0, log2_nf = facq.record_config(registers["fa_cfg"], period)
     depth = t + 2 * nb - 1
     values, reference, info = fine_dumps(samples, candidate, code, registers["hz_to_nco"],
                                          registers["nom_code_freq"], depth)
     doppler = sext(candidate["doppler_hz"], 32)
     result = facq.fine_acquisition(values, registers["fa_cfg"], registers["rate_thr"], registers["res_thr"],
-                                   doppler, high_dynamic)
+                                   doppler, high_dynamic, period)
     record = facq.pass_record(result, candidate, sequence, channel, reference)
     info.update(reference=reference, depth=depth, dumps=values)
     return record, result, info
@@ -172,7 +175,10 @@ def self_test(verbose=True):
                 neg = int(chips[(position >> 7) % 1023])
                 if boc:
                     neg ^= (position >> 6) & 1
-                    neg ^= (0x1234567 >> sec) & 1
+                    # a tap across a period edge takes the neighbouring secondary chip
+                    whole = chip + (((phase >> 57) + offset) >> 7)
+                    tap_sec = (sec - 1) % 25 if whole < 0 else ((sec + 1) % 25 if whole >= 1023 else sec)
+                    neg ^= (0x1234567 >> tap_sec) & 1
                 sign = -1 if neg else 1
                 acc[tap][0] += sign * yi
                 acc[tap][1] += sign * yq

@@ -81,7 +81,7 @@ class Signal:
 
     def __init__(self, code, doppler_hz=0.0, rate_hz_s=0.0, code_phase_chips=0.0, carrier_phase_cycles=0.0,
                  cn0_dbhz=45.0, boc=False, bits=None, bit_offset_periods=0, secondary=None,
-                 chip_rate=CHIP_RATE):
+                 chip_rate=CHIP_RATE, bit_periods=BIT_PERIODS):
         self.code = np.asarray(code, dtype=np.int64)
         self.doppler_hz = doppler_hz
         self.rate_hz_s = rate_hz_s
@@ -93,6 +93,7 @@ class Signal:
         self.bit_offset_periods = bit_offset_periods
         self.secondary = None if secondary is None else np.asarray(secondary, dtype=np.int64)
         self.chip_rate = chip_rate
+        self.bit_periods = bit_periods
 
     def chips_at(self, t):
         """Code phase in chips at times t (carrier aided)."""
@@ -118,7 +119,7 @@ class Signal:
         """Data bit (0 or 1) of a code period, 0 when the signal has no data."""
         if self.bits is None:
             return 0
-        return int(self.bits[((period + self.bit_offset_periods) // BIT_PERIODS) % len(self.bits)])
+        return int(self.bits[((period + self.bit_offset_periods) // self.bit_periods) % len(self.bits)])
 
     def baseband(self, t):
         """Unit-power complex baseband at times t, without the IF."""
@@ -132,7 +133,7 @@ class Signal:
         if self.secondary is not None and len(self.secondary) > 1:
             value = value * (1.0 - 2.0 * self.secondary[period % len(self.secondary)])
         if self.bits is not None:
-            index = np.floor_divide(period + self.bit_offset_periods, BIT_PERIODS)
+            index = np.floor_divide(period + self.bit_offset_periods, self.bit_periods)
             value = value * (1.0 - 2.0 * self.bits[index % len(self.bits)])
         return value * np.exp(2j * np.pi * self.carrier_cycles(t))
 
@@ -147,6 +148,7 @@ class Signal:
             "boc": self.boc,
             "code_length": len(self.code),
             "bit_offset_periods": self.bit_offset_periods,
+            "bit_periods": self.bit_periods,
             "rate_sps": rate_sps,
         }
 

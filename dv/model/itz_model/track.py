@@ -151,7 +151,7 @@ class Channel:
         """(sample, bit) of every data bit that starts between two samples."""
         edges = []
         for period in range(self.period_at(first_sample), self.period_at(last_sample) + 1):
-            if (period + self.signal.bit_offset_periods) % siggen.BIT_PERIODS == 0:
+            if (period + self.signal.bit_offset_periods) % getattr(self.signal, "bit_periods", siggen.BIT_PERIODS) == 0:
                 sample = self.boundary_sample(period)
                 if first_sample <= sample <= last_sample:
                     edges.append((sample, self.signal.bit_at_period(period)))
