@@ -41,7 +41,7 @@ def main():
     out_dir = sys.argv[1]
     name = sys.argv[2] if len(sys.argv) > 2 else "regs"
     os.makedirs(out_dir, exist_ok=True)
-    for prefix in ("track", "e2e", "obs"):
+    for prefix in ("track", "e2e", "obs", "boc"):
         if name.startswith(prefix + "_"):
             sys.path.insert(0, HERE)
             group = __import__("gen_" + prefix)

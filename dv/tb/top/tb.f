@@ -25,4 +25,5 @@ dv/tb/top/bind_ram_rbw.sv
 dv/tb/top/bind_obs.sv
 dv/tb/top/itz_axi_mem.sv
 dv/tb/top/track_probe.sv
+dv/tb/top/boc_probe.sv
 dv/tb/top/tb_itz_gnss.sv

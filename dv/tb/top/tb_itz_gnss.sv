@@ -435,6 +435,7 @@ module tb_itz_gnss;
   `include "tests_track.svh"
   `include "tests_e2e.svh"
   `include "tests_obs.svh"
+  `include "tests_boc.svh"
   `include "top_tests.svh"
 
   initial begin

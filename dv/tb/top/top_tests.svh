@@ -1127,6 +1127,7 @@
         if (!handled) run_track_test(name, handled);
         if (!handled) run_e2e_test(name, handled);
         if (!handled) run_obs_test(name, handled);
+        if (!handled) run_boc_test(name, handled);
         if (!handled) $fatal(1, "unknown test %s", name);
       end
     endcase
