@@ -192,6 +192,22 @@ def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic):
     return {"peak": peak, "i": i, "g": g, "energy": energy, "exponent": exponent, "k": k, "polarity": polarity}
 
 
+def alias_step(x, period):
+    """Whole 125 Hz steps (2^-8 Hz) that move a 4 ms residual tone to within 62.5 Hz of the rate-moved coarse
+    Doppler, where x is the residual offset less the Doppler change to the window centre."""
+    if period == 1:
+        return 0
+    if x < -48000:
+        return 64000
+    if x < -16000:
+        return 32000
+    if x < 16000:
+        return 0
+    if x < 48000:
+        return -32000
+    return -64000
+
+
 def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_dynamic=True, period=1):
     """Rate and residual stages of one candidate from its kept dumps (3, D, 2).
 
@@ -248,18 +264,15 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
             h = 1 if upper > lower else (-1 if upper < lower else 0)
         rate = int(a[chosen["k"]]) + h * (STEP_TABLE[nb0] >> 2)
         kf = chosen["i"] if chosen["i"] < nf // 2 else chosen["i"] - nf
-        # At P = 4 the tone of polarity 0 may lie Nf/2 away, take the position within Nf/4 of bin 0
-        if period > 1:
-            if kf >= nf // 4:
-                kf -= nf // 2
-            elif kf < -(nf // 4):
-                kf += nf // 2
+        change = (rate * (2 * best["b0"] + length) * 2147484 * period + (1 << 39)) >> 40
         # residual bins are 1000 / (P Nf) Hz wide
-        doppler_centre = coarse_doppler + (((4 * kf + chosen["g"]) * 64000) >> (log2_nf + period.bit_length() - 1))
+        offset = ((4 * kf + chosen["g"]) * 64000) >> (log2_nf + period.bit_length() - 1)
+        doppler_centre = coarse_doppler + offset + alias_step(offset - change, period)
     else:
         rate = int(a[best["k"]])
+        change = (rate * (2 * best["b0"] + length) * 2147484 * period + (1 << 39)) >> 40
         doppler_centre = coarse_doppler
-    doppler_start = doppler_centre - ((rate * (2 * best["b0"] + length) * 2147484 * period + (1 << 39)) >> 40)
+    doppler_start = doppler_centre - change
     result.update(
         passed=bool(rate_pass and result["residual_pass"]),
         rate=rate,
@@ -381,8 +394,9 @@ def self_test(verbose=True):
     for trial in range(2):
         t, nb0, log2_nf = 500, 64, 7
         depth = t // period + 1
-        alpha = rng.uniform(-500, 500)
-        f0 = rng.uniform(-50, 50)
+        # the fine NCO has no rate, keep the Doppler excursion of the record inside the 4 ms dump's response
+        alpha = rng.uniform(-150, 150)
+        f0 = rng.uniform(-25, 25)
         ts = period * 1e-3
         times = (np.arange(depth) + 0.5) * ts
         signs = 1.0 - 2.0 * rng.integers(0, 2, size=depth)
