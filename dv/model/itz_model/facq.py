@@ -285,9 +285,9 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
     return result
 
 
-def handover_supported(candidate, periods=(1,)):
+def handover_supported(candidate, periods=(1, 4)):
     """A candidate is handed over for a code of one of `periods` 1,023-chip periods, for BOC at four samples
-    per chip or more, and in a sideband mode only for a BOC slot. The default is the 1,023-chip code alone."""
+    per chip or more, and in a sideband mode only for a BOC slot. The default takes 1,023- and 4,092-chip codes."""
     length = candidate.get("code_len", CA_CHIPS)
     increment = candidate.get("code_inc", CA_CODE_INC)
     boc = candidate.get("boc", 0)
@@ -301,7 +301,7 @@ def code_period(candidate):
     return max(1, candidate.get("code_len", CA_CHIPS) // CA_CHIPS)
 
 
-def dispatch(candidate, hz_to_nco, nom_code_freq, periods=(1,)):
+def dispatch(candidate, hz_to_nco, nom_code_freq, periods=(1, 4)):
     """Fine start of a candidate: carrier word, code rate and code phase at the fine start sample.
     Candidates without the rate and code fields are taken as 2.048 Msps C/A candidates."""
     # take the field as a 32-bit two's complement word, whether signed or not
@@ -437,7 +437,7 @@ def self_test(verbose=True):
     chips = (5_000_000 - 17) * 1.023e6 / rate * (1.0 - 3250.5 / 1575.42e6) - 13000 * 1023 / 4096
     expected = chips % 4092
     got = start["code_chip"] + start["code_frac"] / 2.0 ** 32
-    if abs(got - expected) > 1e-3 or start["supported"]:
+    if abs(got - expected) > 1e-3 or not start["supported"]:
         raise AssertionError(f"propagated 4,092-chip code phase {got} != {expected}")
     if verbose:
         print(f"facq self-test: 4,092-chip code phase {got:.5f} chips, floating point {expected:.5f}")

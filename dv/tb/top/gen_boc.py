@@ -57,8 +57,6 @@ SEARCH_MARGIN = 60_000
 # Checks of a case that print KNOWN with their reason. The generator adds the ones that follow from
 # the model, the others name a design failure shown in the runs.
 KNOWN = {
-    "boc_mem_r8": {"status5": "4,092-chip BOC candidates are retired with status 5 (itz_facq known limit)"},
-    "boc_mem_r32": {"status5": "4,092-chip BOC candidates are retired with status 5 (itz_facq known limit)"},
 }
 ALIAS_REASON = ("a sign on every 4 ms dump leaves the residual stage a 125 Hz ambiguity, and the model shows the "
                 "alias for this stimulus (itz_facq Bit signs, polarity 0 alone at NB' = 1)")
