@@ -931,7 +931,8 @@
   function automatic logic [63:0] agc_port(input logic [167:0] counts, input int log2w);
     logic [63:0] port = '0;
     for (int k = 0; k < 8; k++) begin
-      int value = int'(counts[21*k+:21]) >> (log2w - 8);
+      int value;
+      value = int'(counts[21*k+:21]) >> (log2w - 8);
       port[8*k+:8] = 8'(value > 255 ? 255 : value);
     end
     return port;
@@ -958,8 +959,8 @@
         agc_count_q[agc_level(fe_q, agc_bits)]++;
         agc_filled++;
         if (agc_filled == (1 << agc_log2w)) begin
-          logic [167:0] counts_i = '0;
-          logic [167:0] counts_q = '0;
+          logic [167:0] counts_i;
+          logic [167:0] counts_q;
           for (int k = 0; k < 8; k++) begin
             counts_i[21*k+:21] = 21'(agc_count_i[k]);
             counts_q[21*k+:21] = 21'(agc_count_q[k]);
@@ -977,13 +978,17 @@
         agc_pulses++;
         if (agc_expect_i.size() == 0) fail("agc_valid with no window completed in the model");
         else begin
-          logic [167:0] want_i = agc_expect_i.pop_front();
-          logic [167:0] want_q = agc_expect_q.pop_front();
+          // Assign the expected window apart from the declaration. Variables of an always block are static,
+          // so an initializer would run once at time zero and never pop the queue.
+          logic [167:0] want_i;
+          logic [167:0] want_q;
+          want_i = agc_expect_i.pop_front();
+          want_q = agc_expect_q.pop_front();
           if (agc_i_hist !== agc_port(want_i, agc_log2w) || agc_q_hist !== agc_port(want_q, agc_log2w))
-            // The port comparison disagrees on every window since the design was merged and is listed
-            // in the known issues until its cause is found
-            known($sformatf("AGC window %0d: ports I %h Q %h, model I %h Q %h", agc_pulses, agc_i_hist, agc_q_hist,
+            fail($sformatf("AGC window %0d: ports I %h Q %h, model I %h Q %h", agc_pulses, agc_i_hist, agc_q_hist,
                            agc_port(want_i, agc_log2w), agc_port(want_q, agc_log2w)));
+          else if (agc_pulses <= 3 || agc_pulses % 4 == 0)
+            $display("[%0t] AGC window %0d: ports I %h Q %h match the model", $time, agc_pulses, agc_i_hist, agc_q_hist);
         end
       end
     end
