@@ -1,5 +1,12 @@
 // Top-level tests of search variants, AGC, time marks, overruns, interrupts and reset
 
+  // AGC and symbol sync registers
+  localparam logic [15:0] REG_AGC_CFG = 16'h240;
+  localparam logic [15:0] REG_AGC_STATUS = 16'h244;
+  localparam logic [15:0] REG_AGC_I_HIST0 = 16'h260;
+  localparam logic [15:0] REG_AGC_Q_HIST0 = 16'h280;
+  localparam logic [15:0] REG_SYNC_CFG = 16'h0F0;
+
   // APB server: every access of these tests goes through one call of apb_access, which keeps the generated
   // simulator small because Verilator inlines a task at every call site. Callers wait on an event, because a
   // wait on an expression becomes one trigger per inlined call that is evaluated on every clock edge.
@@ -533,6 +540,7 @@
 
     // Measure both latencies
     repeat (50) @(posedge clk);
+    obs_prepare(source);
     fork
       obs_cause(source, cause);
       obs_irq_edge(1'b1, 200, seen);
@@ -551,17 +559,22 @@
       return;
     end
 
-    // Sweep the cause against the clear, the bit set beforehand
-    for (int delay = 0; delay < 16; delay++) begin
+    // Sweep the cause against the clear, the bit set beforehand. A negative delay holds back the cause.
+    for (int delay = -8; delay < 16; delay++) begin
       repeat (50) @(posedge clk);
+      obs_prepare(source);
       obs_cause(source, cause);
       repeat (50) @(posedge clk);
+      obs_prepare(source);
       fork
         begin
-          repeat (delay) @(posedge clk);
+          repeat (delay > 0 ? delay : 0) @(posedge clk);
           obs_write_at(REG_IRQ_RAW, 32'(1) << source, done);
         end
-        obs_cause(source, cause);
+        begin
+          repeat (delay < 0 ? -delay : 0) @(posedge clk);
+          obs_cause(source, cause);
+        end
       join
       repeat (50) @(posedge clk);
       meet = (longint'(cause) + set_latency) - (longint'(done) + clear_latency);
@@ -577,10 +590,57 @@
     $display("[%0t] source %0d: an event in the clear cycle keeps the bit, %0d such cases", $time, source, met);
   endtask
 
-  // Causes with exact timing: strobes 5 cycles apart, a tick while an epoch is open
+  // Bring a source to one step before its timed cause
+  localparam logic [39:0] ObsMeasBase = 40'h02_0000;
+  localparam logic [39:0] ObsBadBase = 40'h08_0000;
+
+  task automatic obs_prepare(input int source);
+    logic [31:0] data;
+    case (source)
+      16: begin
+        // Restart a window of 256 samples and send all but its last sample
+        obs_write(REG_AGC_CFG, 32'd8);
+        repeat (4) @(posedge clk);
+        drive_samples(255);
+      end
+      IRQ_MEAS_HALT: begin
+        // Hold the responses, then queue an error response for the first record of a fresh ring
+        mem.b_stall_pct = 100;
+        mem.error_addr.delete();
+        mem.error_addr.push_back(ObsBadBase);
+        op_ring(0, ObsBadBase, 4);
+        obs_apply("measurement ring on an error address");
+        obs_strobes_resume();
+        pulse_epoch_tick();
+        for (int k = 0; k < 400 && mem.resp_queue.size() == 0; k++) repeat (50) @(posedge clk);
+        obs_strobes_pause();
+        if (mem.resp_queue.size() == 0) fail("no measurement record reached the memory with the responses held");
+        repeat (100) @(posedge clk);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Causes with exact timing: strobes 5 cycles apart, a tick while an epoch is open, the last sample of an
+  // AGC window, the release of a held error response
   task automatic obs_cause(input int source, output longint unsigned at);
     case (source)
       IRQ_FE_ERROR: obs_strobe_pair(5, at);
+      16: begin
+        fe_strobe <= 1'b1;
+        fe_i <= 4'($urandom);
+        fe_q <= 4'($urandom);
+        @(posedge clk);
+        at = cycle;
+        fe_strobe <= 1'b0;
+        samples_sent++;
+      end
+      IRQ_MEAS_HALT: begin
+        @(negedge clk);
+        mem.b_stall_pct = 0;
+        do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready));
+        at = cycle;
+      end
       2: begin
         epoch_tick <= 1'b1;
         @(posedge clk);
@@ -615,7 +675,7 @@
     logic refused;
     longint unsigned at;
     string what;
-    int sources[$] = '{0, 2, 14, 1, 12, 9, 3, 4, 5, 6, 11, 15, 8, 7};
+    int sources[$] = '{0, 2, 14, 1, 12, 9, 3, 4, 5, 6, 11, 15, 8, 7, 16};
     localparam logic [39:0] MeasBase = 40'h02_0000;
     localparam logic [39:0] AcqBase = 40'h06_0000;
     localparam logic [39:0] BadBase = 40'h08_0000;
@@ -730,6 +790,18 @@
           obs_apply("channel start in the past");
           repeat (3000) @(posedge clk);
         end
+        16: begin
+          // Windows of 256 samples until one ends, then the longest window, so no other ends during the check
+          what = "AGC window completed";
+          obs_write(REG_IRQ_RAW, 32'(1) << 16);
+          obs_write(REG_AGC_CFG, 32'd8);
+          for (int k = 0; k < 40; k++) begin
+            repeat (500) @(posedge clk);
+            obs_read(REG_IRQ_RAW, data);
+            if (data[16]) break;
+          end
+          obs_write(REG_AGC_CFG, 32'd20);
+        end
         default: what = "";
       endcase
       obs_irq_check(source, what);
@@ -744,11 +816,30 @@
     obs_strobes_pause();
 
     // An event in the cycle of its clear wins
-    foreach (sources[n]) if (sources[n] == 14 || sources[n] == 2) obs_clear_race(sources[n]);
+    obs_clear_race(IRQ_FE_ERROR);
+    obs_clear_race(2);
+
+    // Stop channel 0 with the strobes running, so later epochs close without it
+    obs_strobes_resume();
+    obs_write(ch_reg(0, CH_CTRL), 32'h3);
+    for (int k = 0; k < 100; k++) begin
+      repeat (5000) @(posedge clk);
+      obs_read(ch_reg(0, CH_STATUS), data);
+      if (!data[5]) break;
+    end
+    if (data[5]) fail($sformatf("channel 0 still active after its stop, status %h", data));
+    repeat (20000) @(posedge clk);
+    obs_strobes_pause();
+
+    obs_clear_race(16);
+    obs_write(REG_AGC_CFG, 32'd20);
+    obs_clear_race(IRQ_MEAS_HALT);
+    mem.error_addr.delete();
+    mem.b_stall_pct = 0;
 
     obs_read(REG_IRQ_RAW, data);
     $display("[%0t] IRQ_RAW %h at the end", $time, data);
-    $display("[%0t] not raised: source 10 and 13 (no navigation records without symbol sync, which needs a tracked signal for longer than the test time), 16 (no AGC in this design), 17 (no symbol sync in a short run)", $time);
+    $display("[%0t] sources 10, 13 and 17 are raised by obs_irq_sync and obs_irq_drop", $time);
     $display("[%0t] obs_irq done", $time);
   endtask
 
@@ -905,10 +996,6 @@
   endtask
 
   // AGC statistics model: counts of the open window, expected windows in order
-  localparam logic [15:0] REG_AGC_CFG = 16'h240;
-  localparam logic [15:0] REG_AGC_STATUS = 16'h244;
-  localparam logic [15:0] REG_AGC_I_HIST0 = 16'h260;
-  localparam logic [15:0] REG_AGC_Q_HIST0 = 16'h280;
   bit agc_on = 1'b0;
   int agc_bits = 4;
   int agc_log2w = 16;
@@ -1099,6 +1186,156 @@
     $display("[%0t] obs_agc done, %0d windows", $time, agc_windows);
   endtask
 
+  // Navigation sources by their own causes: channels in hold mode on a synthetic signal with a 128-chip code
+  // at 60/256 chip per sample (546.13 samples per period) and alternating data bits of 20 periods. The bit edge
+  // lies at period 0 mod 20 and moves to 10 mod 20 at period NavMovePeriod, where the sign does not change.
+  localparam logic [39:0] NavBadBase = 40'h0A_0000;
+  localparam logic [63:0] NavCodeFreq = 64'h3C00_0000_0000_0000;
+  localparam int NavChannels = 4;
+  localparam longint NavMovePeriod = 70;
+  logic [127:0] nav_code;
+  bit nav_on = 1'b0;
+  longint nav_start = -1;
+
+  function automatic void nav_sample(input longint n, output logic [3:0] i, output logic [3:0] q);
+    longint pos;
+    longint period;
+    longint bit_index;
+    q = n[0] ? 4'hF : 4'h0;
+    if (nav_start < 0 || n < nav_start) begin
+      i = 4'($urandom);
+      return;
+    end
+    pos = (n - nav_start) * 60;
+    period = pos >>> 15;
+    bit_index = (period - (period >= NavMovePeriod ? 10 : 0)) / 20;
+    i = (nav_code[(pos >>> 8) % 128] ^ bit_index[0]) ? 4'h8 : 4'h7;
+  endfunction
+
+  function automatic longint nav_period();
+    if (nav_start < 0 || longint'(samples_sent) < nav_start) return -1;
+    return ((longint'(samples_sent) - nav_start) * 60) >>> 15;
+  endfunction
+
+  // Strobe the synthetic signal every 12 cycles until stopped
+  task automatic nav_strobe_loop();
+    logic [3:0] i;
+    logic [3:0] q;
+    while (nav_on) begin
+      nav_sample(longint'(samples_sent), i, q);
+      fe_strobe <= 1'b1;
+      fe_i <= i;
+      fe_q <= q;
+      @(posedge clk);
+      fe_strobe <= 1'b0;
+      samples_sent++;
+      repeat (11) @(posedge clk);
+    end
+  endtask
+
+  task automatic nav_resume();
+    nav_on = 1'b1;
+    fork
+      nav_strobe_loop();
+    join_none
+  endtask
+
+  task automatic nav_pause();
+    nav_on = 1'b0;
+    repeat (40) @(posedge clk);
+  endtask
+
+  // Start a channel in hold mode on slot 1 with one-period prompts at the signal's code phase 0
+  function automatic void op_nav_start(input int ch, input longint start);
+    op_write(ch_reg(ch, 16'h04), 32'h0000_0107);
+    op_write(ch_reg(ch, 16'h08), 32'h0000_8040);
+    for (int offset = 16'h0C; offset <= 16'h24; offset += 4) op_write(ch_reg(ch, 16'(offset)), 32'h0);
+    op_write(ch_reg(ch, 16'h28), 32'(start));
+    op_write(ch_reg(ch, 16'h2C), 32'(start >> 32));
+    op_write(ch_reg(ch, 16'h30), NavCodeFreq[31:0]);
+    op_write(ch_reg(ch, 16'h34), NavCodeFreq[63:32]);
+    op_write(ch_reg(ch, CH_CTRL), 32'h1);
+  endfunction
+
+  // Poll a bit of a register every step cycles, with the signal running
+  task automatic nav_wait_bit(input logic [15:0] addr, input int index, input int limit, input string what);
+    logic [31:0] data;
+    int waited = 0;
+    obs_read(addr, data);
+    while (!data[index] && waited < limit) begin
+      repeat (5000) @(posedge clk);
+      waited += 5000;
+      obs_read(addr, data);
+    end
+    if (!data[index]) fail($sformatf("%s not seen within %0d cycles, register %h reads %h", what, limit, addr, data));
+    else $display("[%0t] %s at code period %0d", $time, what, nav_period());
+  endtask
+
+  // Sources 17 and 10, and with drop set source 13: sync, a moved edge, a loss that closes the partial groups
+  // into records, an error response that halts the ring, and full FIFOs behind the halted ring
+  task automatic obs_irq_nav(input bit drop);
+    logic [31:0] data;
+    logic [31:0] index;
+    int dropped;
+    do_reset(10);
+    nav_code = {$urandom, $urandom, $urandom, $urandom};
+    op_write(REG_CODE_SLOT, 32'h1);
+    for (int w = 0; w < 4; w++) op_write(16'h204, nav_code[32*w+:32]);
+    op_write(REG_CODE_LEN, 32'd128);
+    mem.error_addr.delete();
+    mem.error_addr.push_back(NavBadBase);
+    op_ring(1, NavBadBase, 4);
+    op_write(REG_SYNC_CFG, 32'h0000_0F01);
+    op_front_end(32'h1);
+    op_write(REG_OWN_CLAIM_LO, 32'((1 << NavChannels) - 1));
+    obs_apply("setup");
+    samples_sent = 0;
+    nav_start = -1;
+    nav_resume();
+    repeat (2000) @(posedge clk);
+    nav_start = longint'(samples_sent) + 600;
+    for (int ch = 0; ch < NavChannels; ch++) op_nav_start(ch, nav_start);
+    obs_apply("channel start");
+    $display("[%0t] %0d channels start at sample %0d, bit sync lead 1, edge moves at period %0d", $time, NavChannels,
+             nav_start, NavMovePeriod);
+
+    // Bit sync, then the loss after the edge has moved
+    nav_wait_bit(ch_reg(0, CH_STATUS), 11, 1_500_000, "bit sync on channel 0");
+    nav_wait_bit(REG_IRQ_RAW, 17, 4_000_000, "symbol sync lost (source 17)");
+    nav_wait_bit(REG_IRQ_RAW, 10, 400_000, "navigation ring halted (source 10)");
+    nav_pause();
+    for (int ch = 0; ch < NavChannels; ch++) begin
+      obs_read(ch_reg(ch, CH_STATUS), data);
+      $display("[%0t] channel %0d status %h", $time, ch, data);
+      if (!data[13] || !data[5]) fail($sformatf("channel %0d status %h, expected active with the loss flag", ch, data));
+    end
+    obs_read(REG_RING0 + 16'(32 * 1) + RING_STATUS, data);
+    obs_read(REG_RING0 + 16'(32 * 1) + RING_WR, index);
+    if (!data[0] || index[16:0] != 0)
+      fail($sformatf("navigation ring status %h, write index %0d, expected halted at 0", data, index[16:0]));
+    if (mem.bursts_written == 0) fail("no navigation record reached the memory");
+    if (!drop) begin
+      obs_irq_check(17, "symbol synchronization lost");
+      obs_irq_check(10, "navigation ring halted");
+      $display("[%0t] obs_irq_sync done", $time);
+      return;
+    end
+
+    // Symbols go on behind the halted ring until a channel FIFO overflows
+    nav_resume();
+    nav_wait_bit(REG_IRQ_RAW, 13, 12_000_000, "navigation symbol dropped (source 13)");
+    nav_pause();
+    dropped = 0;
+    for (int ch = 0; ch < NavChannels; ch++) begin
+      obs_read(ch_reg(ch, CH_STATUS), data);
+      $display("[%0t] channel %0d status %h, %0d symbols dropped", $time, ch, data, data[31:24]);
+      dropped += int'(data[31:24]);
+    end
+    if (dropped == 0) fail("source 13 raised, but no channel counts a dropped symbol");
+    obs_irq_check(13, "navigation symbol dropped");
+    $display("[%0t] obs_irq_drop done", $time);
+  endtask
+
   task automatic run_obs_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -1107,6 +1344,8 @@
       obs_search();
       "obs_reset": obs_reset();
       "obs_irq": obs_irq();
+      "obs_irq_sync": obs_irq_nav(1'b0);
+      "obs_irq_drop": obs_irq_nav(1'b1);
       "obs_overrun": obs_overrun();
       "obs_time_mark": obs_time_mark();
       "obs_agc": obs_agc();
