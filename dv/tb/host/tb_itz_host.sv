@@ -558,6 +558,8 @@ module tb_itz_host;
   int fail_nav_aw = -1;
   int failures_sent = 0;
   bit b_taken = 0;
+  bit b_hold = 0;
+  int error_ring = -1;
   int later_at_error = 0;
   bit [AW-1:0] ring_base[3];
   int ring_log2[3];
@@ -586,7 +588,7 @@ module tb_itz_host;
         aw_t a;
         a.addr = awaddr;
         a.ring = ring_of(awaddr);
-        a.resp = 2'b00;
+        a.resp = a.ring == error_ring ? 2'b10 : 2'b00;
         check(a.ring >= 0, $sformatf("AW address %h outside every ring", awaddr));
         check(awlen == 3 && awsize == 3 && awburst == 1 && awid == 0, "AW burst shape");
         if (a.ring == 1) nav_aw_count++;
@@ -623,7 +625,7 @@ module tb_itz_host;
         bvalid  = 0;
         b_taken = 0;
       end
-      if (!bvalid && b_q.size() > 0 && b_q[0].due <= cycle) begin
+      if (!bvalid && !b_hold && b_q.size() > 0 && b_q[0].due <= cycle) begin
         // Fail one navigation record once at least two later ones are outstanding
         if (fail_nav_aw >= 0 && failures_sent == 0 && b_q[0].ring == 1 &&
             nav_aw_count >= fail_nav_aw) begin
@@ -1616,6 +1618,156 @@ module tb_itz_host;
     end
   endtask
 
+  // ---------------------------------------------------------------- clear meeting an event, every source
+  // APB write that returns the number of the cycle whose ending edge completes it
+  task automatic wr_at(input bit [15:0] addr, input bit [31:0] data, output longint done);
+    int waits = 0;
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = addr;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1;
+    do begin
+      @(negedge clk);
+      waits++;
+      check(waits <= 16, $sformatf("APB write at %h waited %0d cycles", addr, waits));
+    end while (!pready);
+    check(!pslverr, $sformatf("write %h = %h refused", addr, data));
+    @(posedge clk);
+    done = cycle;
+    psel <= 0;
+    penable <= 0;
+  endtask
+
+  task automatic irq_edge(input bit level, output longint at);
+    at = -1;
+    for (int k = 0; k < 200; k++) begin
+      @(posedge clk);
+      if (irq === level) begin
+        at = cycle;
+        return;
+      end
+    end
+  endtask
+
+  // Bring a source to one step before its cause: a ring with one record whose error response is held, or a
+  // disabled measurement ring
+  task automatic race_prepare(input int source);
+    int r = source - 9;
+    if (source >= 9 && source <= 11) begin
+      b_hold = 1;
+      error_ring = r;
+      ring_setup(r, 40'h00_0007_0000 + 40'(r) * 40'h1000, 2);
+      @(negedge clk);
+      rec_valid[r] = 1;
+      rec_data[r] = make_record(r, 0);
+      while (!rec_ready[r]) @(negedge clk);
+      @(negedge clk);
+      rec_valid[r] = 0;
+      for (int k = 0; k < 200 && b_q.size() == 0; k++) @(negedge clk);
+      check(b_q.size() == 1, $sformatf("source %0d: %0d responses held, expected 1", source, b_q.size()));
+      repeat (4) @(negedge clk);
+    end else if (source == 12) begin
+      wr32(ring_reg(0, 'h14), 0);
+    end
+  endtask
+
+  // Cause of a source, returning the number of the cycle whose ending edge samples it
+  task automatic race_cause(input int source, output longint at);
+    if (source >= 9 && source <= 11) begin
+      @(posedge clk);
+      b_hold = 0;
+      do @(posedge clk); while (!(bvalid && bready));
+      at = cycle;
+      check(bresp == 2'b10, $sformatf("source %0d: response %0d, expected an error", source, bresp));
+    end else if (source == 12) begin
+      bit taken;
+      @(negedge clk);
+      rec_valid[0] = 1;
+      rec_data[0] = make_record(0, 0);
+      @(posedge clk);
+      at = cycle;
+      taken = rec_ready[0];
+      @(negedge clk);
+      rec_valid[0] = 0;
+      check(taken, "record to the disabled measurement ring not taken");
+    end else begin
+      @(negedge clk);
+      irq_events[source] = 1;
+      @(posedge clk);
+      at = cycle;
+      @(negedge clk);
+      irq_events[source] = 0;
+    end
+  endtask
+
+  // Measure the event and clear latencies on irq, then sweep the cause against the clear. The bit must stay
+  // set exactly when the event reaches it in or after the clear cycle.
+  task automatic race_source(input int source);
+    longint cause_at, done, seen;
+    longint set_latency, clear_latency, meet;
+    bit [31:0] d;
+    int met = 0;
+    wr32(R_IRQ_ENABLE, 32'(1) << source);
+    wr32(R_IRQ_RAW, 32'(1) << source);
+    race_prepare(source);
+    fork
+      race_cause(source, cause_at);
+      irq_edge(1, seen);
+    join
+    set_latency = seen - cause_at;
+    fork
+      wr_at(R_IRQ_RAW, 32'(1) << source, done);
+      irq_edge(0, seen);
+    join
+    clear_latency = seen - done;
+    check(seen > 0 && set_latency > 0 && clear_latency > 0, $sformatf(
+          "source %0d: latencies %0d and %0d not measured", source, set_latency, clear_latency));
+    for (int delay = -8; delay < 16; delay++) begin
+      race_prepare(source);
+      race_cause(source, cause_at);
+      repeat (4) @(negedge clk);
+      race_prepare(source);
+      fork
+        begin
+          repeat (delay > 0 ? delay : 0) @(negedge clk);
+          wr_at(R_IRQ_RAW, 32'(1) << source, done);
+        end
+        begin
+          repeat (delay < 0 ? -delay : 0) @(negedge clk);
+          race_cause(source, cause_at);
+        end
+      join
+      repeat (6) @(negedge clk);
+      meet = (cause_at + set_latency) - (done + clear_latency);
+      if (meet == 0) met++;
+      rd32(R_IRQ_RAW, d);
+      check(d[source] == (meet >= 0), $sformatf(
+            "source %0d: event %0d cycles after the clear, raw bit %0d", source, meet, d[source]));
+      wr32(R_IRQ_RAW, 32'(1) << source);
+    end
+    check(met > 0, $sformatf("source %0d: no event met its clear", source));
+    $display("[%0d] source %0d: event to irq %0d cycles, clear to irq %0d cycles, %0d clears met an event and lost",
+             cycle, source, set_latency, clear_latency, met);
+  endtask
+
+  task automatic test_clear_race();
+    int saved_delay = b_delay_max;
+    $display("[%0d] write-one-to-clear meeting an event, every source", cycle);
+    b_delay_max = 0;
+    wr32(R_IRQ_RAW, 32'h3_FFFF);
+    for (int source = 0; source < 18; source++) race_source(source);
+    b_hold = 0;
+    error_ring = -1;
+    b_delay_max = saved_delay;
+    wr32(R_IRQ_ENABLE, 32'h0);
+    wr32(R_IRQ_RAW, 32'h3_FFFF);
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     int seed;
@@ -1692,6 +1844,7 @@ module tb_itz_host;
     ring_setup(2, 40'h00_0003_0000, 4);
     run_dma(40, 40, 40, 0);
     check(next_seq[1] == 40 && next_seq[2] == 40, "traffic after reset");
+    test_clear_race();
 
     $display("[%0d] all checks done", cycle);
     $display("TEST PASSED");
