@@ -1751,7 +1751,7 @@ module tb_itz_host;
       wr32(R_IRQ_RAW, 32'(1) << source);
     end
     check(met > 0, $sformatf("source %0d: no event met its clear", source));
-    $display("[%0d] source %0d: event to irq %0d cycles, clear to irq %0d cycles, %0d clears met an event and lost",
+    $display("[%0d] source %0d: event to irq %0d cycles, clear to irq %0d cycles, event kept in %0d meeting clears",
              cycle, source, set_latency, clear_latency, met);
   endtask
 
