@@ -7,8 +7,8 @@ VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --x-assign unique --x-initial unique
 UNITS := trk facq fe rsmp code fft cacq loop sync meas host
 # Longest cases first, so that the side-by-side run ends with short ones
-TOP_TESTS := top:boc_ca_r8 top:e2e_ca top_terr:e2e_ca top:boc_mem_r8 top_terr:boc_mem_r8 top:e2e_noise top:e2e_search_fine top:e2e_ho_edge \
-             top:e2e_repeat_fast top:e2e_repeat_slow
+TOP_TESTS := top:boc_ca_r8 top:e2e_ca top_terr:e2e_ca top:boc_mem_r8 top_terr:boc_mem_r8 \
+             top:e2e_noise top:e2e_search_fine top:e2e_ho_edge top:e2e_repeat_fast top:e2e_repeat_slow
 TOP_TESTS += top:track_lock_r8 top:track_lock_r32 top:track_code_wrap top:track_stop top:track_reassign \
              top:track_commit_len top:track_commit_race top_terr:track_lock_r8
 TOP_TESTS += top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_err top:cancel \
