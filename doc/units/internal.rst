@@ -127,7 +127,9 @@ Dumps (``itz_trk`` to ``itz_loop``)
 sample after the integration, ``dump_gen`` the channel's generation at the
 dump. ``dump_code_frac`` is the whole 64-bit code chip fraction at the
 start of the boundary sample, after an update that applies there. The loop
-engine uses it to find the exact switch boundary of a handover. A full dump
+engine uses it to find the exact switch boundary of a handover.
+``dump_boc`` is the subcarrier flag of the slot that the dump was
+correlated with, which selects the loop set of a handover. A full dump
 path holds the lane before it writes the dump.
 
 Stops (``itz_trk``)

@@ -50,7 +50,8 @@
 `define ITZ_TRK_DUMP_MODE_LSB      392
 `define ITZ_TRK_DUMP_GEN_LSB       394
 `define ITZ_TRK_DUMP_CH_LSB        398
-`define ITZ_TRK_DUMP_W             404
+`define ITZ_TRK_DUMP_BOC_LSB       404
+`define ITZ_TRK_DUMP_W             405
 
 // Latch word width
 `define ITZ_TRK_LATCH_W            192

@@ -464,6 +464,7 @@ module itz_trk_lane #(
     end
     if (acc_done_reg && boundary_valid_reg && !dump_valid_reg) begin
       dump_reg <= {
+        boc_reg,
         ch_reg,
         gen_reg,
         boundary_mode_reg,

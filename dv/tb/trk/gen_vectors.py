@@ -126,8 +126,8 @@ def write_scenario(out, sc, samples, slots):
             required = int(d["sample"] < sc.count - sc.required_margin and chan["until"] is None
                            and sc.name != "overrun")
             total += required
-            dump_lines.append("%d %d %d %d %d %x %d %s" % (
-                chan["ch"], chan["inc"], d["index"], required, d["sample"], d["frac"], d["mode"],
+            dump_lines.append("%d %d %d %d %d %x %d %d %s" % (
+                chan["ch"], chan["inc"], d["index"], required, d["sample"], d["frac"], d["mode"], d["boc"],
                 " ".join(str(a) for a in d["acc"])))
         for index, upd in chan["updates"].items():
             upd_lines.append("%d %d %d %d %x %d %d %d %d %x %x %x %x %d %x %x %x %x %d" % (

@@ -68,6 +68,7 @@ module tb_itz_trk;
   logic [47:0] dump_sample;
   logic [279:0] dump_acc;
   logic [63:0] dump_code_frac;
+  logic dump_boc;
   logic stop_valid;
   logic [5:0] stop_ch;
   logic [1:0] stop_reason;
@@ -103,6 +104,7 @@ module tb_itz_trk;
   logic [47:0] dump_sample_h;
   logic [279:0] dump_acc_h;
   logic [63:0] dump_code_frac_h;
+  logic dump_boc_h;
   logic stop_valid_h;
   logic [5:0] stop_ch_h;
   logic [1:0] stop_reason_h;
@@ -128,6 +130,7 @@ module tb_itz_trk;
   logic [47:0] dump_sample_t;
   logic [279:0] dump_acc_t;
   logic [63:0] dump_code_frac_t;
+  logic dump_boc_t;
   logic stop_valid_t;
   logic [5:0] stop_ch_t;
   logic [1:0] stop_reason_t;
@@ -189,6 +192,7 @@ module tb_itz_trk;
       .dump_sample      (dump_sample_h),
       .dump_acc         (dump_acc_h),
       .dump_code_frac   (dump_code_frac_h),
+      .dump_boc         (dump_boc_h),
       .stop_valid       (stop_valid_h),
       .stop_ch          (stop_ch_h),
       .stop_reason      (stop_reason_h),
@@ -255,6 +259,7 @@ module tb_itz_trk;
       .dump_sample      (dump_sample_t),
       .dump_acc         (dump_acc_t),
       .dump_code_frac   (dump_code_frac_t),
+      .dump_boc         (dump_boc_t),
       .stop_valid       (stop_valid_t),
       .stop_ch          (stop_ch_t),
       .stop_reason      (stop_reason_t),
@@ -286,6 +291,7 @@ module tb_itz_trk;
   assign dump_sample = build_hd ? dump_sample_h : dump_sample_t;
   assign dump_acc = build_hd ? dump_acc_h : dump_acc_t;
   assign dump_code_frac = build_hd ? dump_code_frac_h : dump_code_frac_t;
+  assign dump_boc = build_hd ? dump_boc_h : dump_boc_t;
   assign stop_valid = build_hd ? stop_valid_h : stop_valid_t;
   assign stop_ch = build_hd ? stop_ch_h : stop_ch_t;
   assign stop_reason = build_hd ? stop_reason_h : stop_reason_t;
@@ -363,6 +369,7 @@ module tb_itz_trk;
     longint unsigned sample;
     longint unsigned frac;
     int mode;
+    int boc;
     int acc[10];
   } dump_t;
 
@@ -473,9 +480,9 @@ module tb_itz_trk;
       code = $fscanf(fd, "%d", d.ch);
       if (code != 1) $fatal(1, "bad exp_dumps.txt");
       if (d.ch < 0) break;
-      code = $fscanf(fd, "%d %d %d %d %h %d", d.inc, d.index, d.required, d.sample, d.frac,
-                     d.mode);
-      if (code != 6) $fatal(1, "bad dump line");
+      code = $fscanf(fd, "%d %d %d %d %h %d %d", d.inc, d.index, d.required, d.sample, d.frac,
+                     d.mode, d.boc);
+      if (code != 7) $fatal(1, "bad dump line");
       for (int k = 0; k < 10; k++) begin
         code = $fscanf(fd, "%d", d.acc[k]);
         if (code != 1) $fatal(1, "bad dump accumulator");
@@ -694,10 +701,11 @@ module tb_itz_trk;
       end else begin
         dump_t e;
         e = expected[exp_q[key].pop_front()];
-        if (dump_sample != 48'(e.sample) || dump_code_frac != e.frac || dump_mode != 2'(e.mode)) begin
-          $display("MISMATCH %s: ch %0d dump %0d state: sample %0d/%0d frac %0h/%0h mode %0d/%0d",
+        if (dump_sample != 48'(e.sample) || dump_code_frac != e.frac || dump_mode != 2'(e.mode) ||
+            dump_boc != 1'(e.boc)) begin
+          $display("MISMATCH %s: ch %0d dump %0d state: sample %0d/%0d frac %0h/%0h mode %0d/%0d boc %0d/%0d",
                    scen, ch, e.index, dump_sample, e.sample, dump_code_frac, e.frac, dump_mode,
-                   e.mode);
+                   e.mode, dump_boc, e.boc);
           errors++;
         end
         for (int k = 0; k < 10; k++) begin

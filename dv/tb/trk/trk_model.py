@@ -241,7 +241,7 @@ def run_channel(st, start, end, samples, slots, updates, epoch=None, high_dynami
                 pending = None
                 cut = (k, bst)
             dumps.append(dict(index=index, sample=n + k, acc=total, frac=bst.cphase,
-                              mode=seg.st.mode))
+                              mode=seg.st.mode, boc=slots[seg.st.slot].boc))
             if index in updates:
                 pending = updates[index]
             index += 1
