@@ -350,7 +350,12 @@ Loop coefficient sets
 
 Four sets of eight registers at ``0x100 + 0x20*set + 4*k``. Each channel
 selects one set. The meaning of each register is given in the ``itz_loop``
-unit document. The whole 1,024-bit block is presented to the loop engine as
+unit document. A fine start selects set 0, and a handover then moves the
+channel to the set named by [31:30] of register 4 (C/A slot) or register 5
+(BOC(1,1) slot) of set 0. Bits [31:30] of register 3 give the log2 of the
+code period in ms for the C/N0 estimate (2 for a 4 ms BOC(1,1) code). These
+fields are 0 after reset, so every handover stays on set 0 unless you
+write them. The whole 1,024-bit block is presented to the loop engine as
 ``cfg_loop_coef`` with set ``s``, register ``k`` at bits
 ``[(8*s+k)*32 +: 32]``.
 

@@ -290,6 +290,7 @@ module itz_gnss #(
   wire [        SIDX_W-1:0] dump_sample;
   wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc;
   wire [              63:0] dump_code_frac;
+  wire                      dump_boc;
 
   // Channel stop events from lanes
   wire                      stop_valid;
@@ -888,6 +889,7 @@ module itz_gnss #(
       .dump_sample      (dump_sample),
       .dump_acc         (dump_acc),
       .dump_code_frac   (dump_code_frac),
+      .dump_boc         (dump_boc),
       .stop_valid       (stop_valid),
       .stop_ch          (stop_ch),
       .stop_reason      (stop_reason),
@@ -964,6 +966,7 @@ module itz_gnss #(
       .dump_sample          (dump_sample),
       .dump_acc             (dump_acc),
       .dump_code_frac       (dump_code_frac),
+      .dump_boc             (dump_boc),
       .stop_valid           (stop_valid),
       .stop_ch              (stop_ch),
       .cmd_valid            (lcmd_valid),

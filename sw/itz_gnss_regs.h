@@ -162,6 +162,11 @@
 
 /* Loop coefficient sets */
 #define ITZ_LOOP_COEF(set, k)       (0x100u + 0x20u * (set) + 4u * (k))
+#define ITZ_LOOP_COEF_PERIOD_K      3u
+#define ITZ_LOOP_COEF_CA_SET_K      4u
+#define ITZ_LOOP_COEF_BOC_SET_K     5u
+#define ITZ_LOOP_COEF_SEL_SHIFT     30u
+#define ITZ_LOOP_COEF_SEL_MASK      (0x3u << 30)
 
 /* Record rings, r = ITZ_RING_MEAS, ITZ_RING_NAV or ITZ_RING_ACQ */
 #define ITZ_RING_MEAS               0u

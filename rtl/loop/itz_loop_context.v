@@ -11,6 +11,8 @@ module itz_loop_context (
     input  wire                      job_take,
     input  wire [               1:0] job_kind,
     input  wire [               1:0] commit_loop_set,
+    input  wire [               1:0] ho_set,
+    input  wire                      ho_boc,
     // captured dump
     input  wire [    `ITZ_GEN_W-1:0] dump_gen,
     input  wire [   `ITZ_SIDX_W-1:0] dump_sample,
@@ -88,6 +90,7 @@ module itz_loop_context (
   localparam [5:0] S_READ = `ITZ_LOOP_S_READ;
   localparam [5:0] S_LOAD = `ITZ_LOOP_S_LOAD;
   localparam [5:0] S_CLASS = `ITZ_LOOP_S_CLASS;
+  localparam [5:0] S_H_MUL1 = `ITZ_LOOP_S_H_MUL1;
   localparam [5:0] S_H_SET = `ITZ_LOOP_S_H_SET;
   localparam [5:0] S_MERGE = `ITZ_LOOP_S_MERGE;
   localparam [5:0] S_START_SET = `ITZ_LOOP_S_START_SET;
@@ -259,6 +262,11 @@ module itz_loop_context (
           end
         end
 
+        // Change the set once, while the handover products need no coefficient
+        S_H_MUL1: begin
+          loop_set_reg <= ho_set;
+        end
+
         // Switch to track mode in a new generation
         S_H_SET: begin
           mode_prev_reg    <= MODE_FINE;
@@ -267,7 +275,7 @@ module itz_loop_context (
           gen_reg          <= gen_reg + 1'b1;
           trans_reg        <= 1'b1;
           mode_changed_reg <= 1'b1;
-          bitsync_due_reg  <= 1'b1;
+          bitsync_due_reg  <= !ho_boc;
           bit_edge_reg     <= edge_ref;
           ho_used_reg      <= 1'b1;
         end

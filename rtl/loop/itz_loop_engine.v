@@ -41,6 +41,7 @@ module itz_loop_engine #(
     input  wire [               `ITZ_SIDX_W-1:0] dump_sample,
     input  wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc,
     input  wire [                          63:0] dump_code_frac,
+    input  wire                                  dump_boc,
     // channel flags seen at job start
     input  wire                                  chan_active,
     input  wire                                  chan_stopping,
@@ -172,6 +173,7 @@ module itz_loop_engine #(
   reg signed [            AW-1:0] vli_reg;
   reg signed [            AW-1:0] vlq_reg;
   reg        [              63:0] d_frac_reg;
+  reg                             d_boc_reg;
 
   // Channel context
   wire                            is_current;
@@ -258,6 +260,9 @@ module itz_loop_engine #(
   // Coefficient set of the channel
   wire       [          8*32-1:0] coef_set = cfg_loop_coef[loop_set_reg*256+:256];
 
+  // Set taken by a handover, by the code of the slot
+  wire       [               1:0] ho_set = d_boc_reg ? coef_set[5*32+30+:2] : coef_set[4*32+30+:2];
+
   assign req_rd_en = (state_reg == S_READ);
   assign req_rd_addr = ch_reg;
   assign idle = (state_reg == S_IDLE);
@@ -273,6 +278,8 @@ module itz_loop_engine #(
       .job_take         (state_reg == S_IDLE && job_valid),
       .job_kind         (job_kind),
       .commit_loop_set  (commit_loop_set),
+      .ho_set           (ho_set),
+      .ho_boc           (d_boc_reg),
       .dump_gen         (d_gen_reg),
       .dump_sample      (d_sample_reg),
       .dump_frac        (d_frac_reg),
@@ -476,6 +483,7 @@ module itz_loop_engine #(
             d_gen_reg    <= dump_gen;
             d_sample_reg <= dump_sample;
             d_frac_reg   <= dump_code_frac;
+            d_boc_reg    <= dump_boc;
             vei_reg      <= dump_acc[0*2*AW+:AW];
             veq_reg      <= dump_acc[0*2*AW+AW+:AW];
             ei_reg       <= dump_acc[1*2*AW+:AW];

@@ -30,6 +30,7 @@ module itz_loop_filter #(
     input  wire [              31:0] div_quot,
     input  wire [              31:0] coef_thr,
     input  wire [              15:0] coef_win,
+    input  wire [               1:0] cn0_period,
     input  wire [               4:0] dump_int,
     input  wire                      cm_set_freq,
     input  wire [              63:0] cm_carr_freq,
@@ -472,7 +473,8 @@ module itz_loop_filter #(
               log_pn_reg  <= log2q((noise_reg[63] || noise_reg == 64'sd0) ? 64'd1 : noise_reg);
             end
             default: begin
-              cn0_log <= log_ps_reg - log_pn_reg - log2q({59'd0, dump_int});
+              cn0_log <= log_ps_reg - log_pn_reg - log2q({59'd0, dump_int}) -
+                  {6'd0, cn0_period, 4'd0};
             end
           endcase
         end

@@ -193,6 +193,7 @@ module itz_loop_update #(
       .div_quot(div_quot),
       .coef_thr(coef_thr),
       .coef_win(coef_win[15:0]),
+      .cn0_period(coef_fll2[31:30]),
       .dump_int(dump_int),
       .cm_set_freq(cm_fields[`ITZ_FLD_CARR_FREQ]),
       .cm_carr_freq(cm_carr_freq),

@@ -120,6 +120,66 @@ def write_switch(out_dir, fine_freq, ho_freq, ho_rate, ho_phase, ho_code):
                 handle.write("{} {}\n".format(hex_word(sample, 48), hex_word(frac, 64)))
 
 
+def write_boc_handover(out_dir, sets, high_dynamic, suffix):
+    """Handover of a 4,092-chip BOC slot on set 0, then scripted 4 ms dumps on the set it selects."""
+    rng = random.Random(4092)
+    fine_freq = round(1525.0 / FS * 2**64)
+    ho_freq = round(1531.75 / FS * 2**64)
+    ho_rate = round(60.0 / FS**2 * 2**64)
+    ho_phase = 0x2000_0000
+    ho_code = 0x20
+    ref = 3000000
+    code_freq = model.Channel(sets[0], NOM_CODE).code_terms(fine_freq, 0, 0)[0]
+    bounds = fine_boundaries(ref, 100, 0x80000000, code_freq, 3, length=4092)
+    switch = model.switch_boundary(bounds[1][0], bounds[1][0] - bounds[0][0], bounds[1][1], bounds[0][1], code_freq)
+    assert switch == bounds[2][0], (switch, bounds)
+    chosen = model.handover_set(sets[0], True)
+    assert chosen == 3 and model.handover_set(sets[0], False) == 0
+    coefs = sets[chosen]
+    freq, phase_step, code_step = model.handover(switch, ref, ho_freq, ho_rate, ho_phase, ho_code, fine_freq)
+    channel = model.Channel(coefs, NOM_CODE, high_dynamic=high_dynamic)
+    code_terms = channel.start(freq, ho_rate, 0, 1, 2)
+    channel.prev_sample = switch
+    channel.have_prev = True
+    count = 40
+    print("gen_vectors: BOC handover on set {} at sample {}, {} scripted 4 ms dumps, {}".format(
+        chosen, switch, count, "high-dynamic" if high_dynamic else "terrestrial"))
+    with open(os.path.join(out_dir, "loop_boc4{}.txt".format(suffix)), "w") as handle:
+        handle.write(" ".join([hex_word(ref, 48), hex_word(fine_freq, 64), hex_word(ho_freq, 64),
+                               hex_word(ho_rate, 32), hex_word(ho_phase, 32), hex_word(ho_code, 32)]) + "\n")
+        for sample, frac in bounds:
+            handle.write("{} {}\n".format(hex_word(sample, 48), hex_word(frac, 64)))
+        handle.write(" ".join([hex_word(freq, 64), hex_word(phase_step, 32), hex_word(code_step, 44),
+                               hex_word(coefs[7] >> 16, 16), hex_word(code_terms[0], 64),
+                               hex_word(code_terms[1], 32)]) + "\n")
+        handle.write("{}\n".format(count))
+        sample = switch
+        phase = 0.05
+        for index in range(count):
+            sample += 4 * SAMPLES_PER_MS + rng.choice((-1, 0, 1))
+            phase += rng.uniform(-0.02, 0.02)
+            level = 200000 * (-1 if (index // 9) % 2 else 1)
+            pi = int(level * math.cos(2 * math.pi * phase)) + rng.randint(-9000, 9000)
+            pq = int(level * math.sin(2 * math.pi * phase)) + rng.randint(-9000, 9000)
+            ei = int(0.62 * pi) + rng.randint(-9000, 9000)
+            eq = int(0.62 * pq) + rng.randint(-9000, 9000)
+            li = int(0.58 * pi) + rng.randint(-9000, 9000)
+            lq = int(0.58 * pq) + rng.randint(-9000, 9000)
+            vei = int(-0.2 * pi) + rng.randint(-9000, 9000)
+            veq = int(-0.2 * pq) + rng.randint(-9000, 9000)
+            vli = int(-0.2 * pi) + rng.randint(-9000, 9000)
+            vlq = int(-0.2 * pq) + rng.randint(-9000, 9000)
+            taps = (ei, eq, pi, pq, li, lq)
+            outer = (vei, veq, vli, vlq)
+            result = channel.dump(sample, taps, outer)
+            handle.write(" ".join([hex_word(sample, 48)] + [hex_word(t, 28) for t in taps + outer] + [
+                hex_word(result["mask"], 12), hex_word(result["carr_freq"], 64), hex_word(result["carr_rate"], 32),
+                hex_word(result["carr_jerk"], 32), hex_word(result["code_freq"], 64),
+                hex_word(result["code_rate"], 32), hex_word(result["code_step"], 44),
+                hex_word(result["status"], 16)]) + "\n")
+        print("gen_vectors: BOC handover, C/N0 after {} dumps {} dB-Hz".format(count, channel.cn0))
+
+
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
     print("gen_vectors: coefficient sets for fs = 16.368 Msps, T = 1 ms")
@@ -128,6 +188,9 @@ def main():
     sets[1][7] = (7 << 12) | (3 << 8) | (2 << 4) | 2
     sets[2] = model.loop_coefficients(FS, 1e-3, spacing=0.25, boc=True)
     sets[1][6] = (24 << 24) | (20 << 16) | 12000
+    # Set 3 tracks 4 ms BOC(1,1) periods, and set 0 hands BOC slots over to it
+    sets[3] = model.loop_coefficients(FS, 4e-3, spacing=0.25, boc=True, period_ms=4)
+    sets[0][5] |= 3 << 30
     coefs = [word for regs in sets for word in regs]
 
     # Open-loop run on set 1: a started track channel fed scripted dumps
@@ -179,6 +242,8 @@ def main():
             handle.write(hex_word(value, bits) + "\n")
     print("gen_vectors: handover case written")
     write_switch(out_dir, fine_freq, ho_freq, ho_rate, ho_phase, ho_code)
+    for high_dynamic, suffix in ((True, ""), (False, "_terr")):
+        write_boc_handover(out_dir, sets, high_dynamic, suffix)
     print("gen_vectors: done")
 
 

@@ -85,12 +85,13 @@ def jerk_shift(fs, pll_bw=15.0, ratio=0.1):
 
 
 def loop_coefficients(fs, t, pll_bw=15.0, fll_bw=10.0, dll_bw=1.0, spacing=1.0, boc=False,
-                      bump=4, ho_spacing=0x4010):
+                      bump=4, ho_spacing=0x4010, period_ms=1):
     """Register values of one coefficient set for sample rate fs and integration t.
 
     For a BOC(1,1) set, spacing is the early-late spacing in chips of the track
     mode, the DLL gain uses the BOC slope, bump-jumping is on with threshold
-    bump and a handover loads the spacing word ho_spacing.
+    bump and a handover loads the spacing word ho_spacing. period_ms is the
+    code period (1 or 4 ms) that the C/N0 estimate divides out.
     """
     w_p = pll_bw / 0.7845
     w_f = fll_bw / 0.53
@@ -108,13 +109,18 @@ def loop_coefficients(fs, t, pll_bw=15.0, fll_bw=10.0, dll_bw=1.0, spacing=1.0, 
         make_coef(2.4 * w_p * freq_unit),
         make_coef(1.1 * w_p**2 * t * freq_unit),
         make_coef(w_p**3 * t * rate_unit),
-        make_coef(1.414 * w_f * freq_unit),
+        make_coef(1.414 * w_f * freq_unit) | (int(round(math.log2(period_ms))) << 30),
         make_coef(w_f**2 * rate_unit),
         make_coef(w_d * gain * 2**49 / fs),
         (32 << 24) | (28 << 16) | 16384,
         window,
     ]
     return regs
+
+
+def handover_set(coefs, boc):
+    """Set that a handover loads, from [31:30] of register 4 (C/A slot) or 5 (BOC slot) of the current set."""
+    return (coefs[5 if boc else 4] >> 30) & 3
 
 
 def sat64(value):
@@ -271,7 +277,9 @@ class Channel:
         # C/N0 window
         if self.cn0_count == (1 << window):
             noise = wrap((self.cn0_pow >> window) - power_signal, 64)
-            log_value = wrap(log2q(power_signal) - log2q(noise if noise > 0 else 1) - log2q(self.int_len), 12)
+            period = (k[3] >> 30) & 3
+            log_value = wrap(log2q(power_signal) - log2q(noise if noise > 0 else 1) - log2q(self.int_len)
+                             - 16 * period, 12)
             db = (mul(log_value, 771) + 124928) >> 12
             self.cn0 = 0 if power_signal == 0 else max(0, min(255, db))
             self.cn0_count = 0

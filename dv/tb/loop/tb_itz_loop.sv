@@ -74,6 +74,7 @@ module tb_itz_loop_run #(
   logic [SW-1:0] dump_sample;
   logic [5*2*AW-1:0] dump_acc;
   logic [63:0] dump_code_frac = '0;
+  logic dump_boc = 1'b0;
   logic stop_valid = 0;
   logic [5:0] stop_ch;
   logic cmd_valid;
@@ -271,9 +272,10 @@ module tb_itz_loop_run #(
 
   task automatic send_dump(input logic [5:0] ch, input logic [3:0] gen, input logic [1:0] mode,
                            input logic [SW-1:0] sample, input logic [5*2*AW-1:0] acc,
-                           input logic [63:0] frac = '0);
+                           input logic [63:0] frac = '0, input logic boc = 1'b0);
     @(negedge clk);
     dump_code_frac = frac;
+    dump_boc = boc;
     dump_ch = ch;
     dump_gen = gen;
     dump_mode = mode;
@@ -691,6 +693,113 @@ module tb_itz_loop_run #(
     $fclose(sfd);
   endtask
 
+
+  // Test: a BOC slot and a C/A slot handed over in one configuration
+  task automatic test_boc_handover();
+    cmd_t c;
+    logic [SW-1:0] ref_sample, sample;
+    logic [SW-1:0] fine_sample[3];
+    logic [63:0] fine_frac[3];
+    logic [63:0] fine_freq, ho_freq, e_freq, e_code_freq, e_cfreq, d_freq;
+    logic [31:0] ho_rate, ho_phase, ho_code, e_phase, e_code_rate, e_rate, e_jerk, e_crate;
+    logic [43:0] e_code, e_step;
+    logic [15:0] e_spacing, e_status;
+    logic [11:0] e_mask;
+    logic [AW-1:0] t[10];
+    int count, bitsyncs, prompts, cn0_last;
+    int bfd;
+    bfd = $fopen(vec({"loop_boc4", SUFFIX, ".txt"}), "r");
+    if (bfd == 0) $fatal(1, "missing loop_boc4 vectors");
+    if ($fscanf(bfd, "%h %h %h %h %h %h", ref_sample, fine_freq, ho_freq, ho_rate, ho_phase, ho_code) != 6)
+      $fatal(1, "bad loop_boc4 header");
+    for (int j = 0; j < 3; j++)
+      if ($fscanf(bfd, "%h %h", fine_sample[j], fine_frac[j]) != 2) $fatal(1, "bad loop_boc4 fine line");
+    if ($fscanf(bfd, "%h %h %h %h %h %h", e_freq, e_phase, e_code, e_spacing, e_code_freq, e_code_rate) != 6)
+      $fatal(1, "bad loop_boc4 handover line");
+    if ($fscanf(bfd, "%d", count) != 1) $fatal(1, "bad loop_boc4 count");
+
+    // Same fine run twice, on a BOC slot and on a C/A slot
+    for (int boc = 1; boc >= 0; boc--) begin
+      logic [5:0] ch = boc ? 6'd40 : 6'd41;
+      $display("[tb %s] boc_handover: channel %0d, %s slot handed over from set 0", tag, ch,
+               boc ? "4,092-chip BOC(1,1)" : "C/A");
+      bitsyncs = bitsync_count;
+      send_fst(ch, ref_sample, fine_freq);
+      wait_cmd(c);
+      check(c.kind == `ITZ_CMD_START && c.mode == `ITZ_MODE_FINE, "fine start");
+      for (int j = 0; j < 3; j++) begin
+        if (j == 1) begin
+          ho_ref_sample = ref_sample;
+          ho_carr_freq = ho_freq;
+          ho_carr_rate = ho_rate;
+          ho_carr_phase = ho_phase;
+          ho_code_step = ho_code;
+          ho_bit_edge = 5'd7;
+          send_handover(ch, 1'b1);
+        end
+        send_dump(ch, 4'd2, `ITZ_MODE_FINE, fine_sample[j], pack_taps(10, 10, 2000, 30, 9, 9), fine_frac[j],
+                  1'(boc));
+        wait_cmd(c);
+        if (j != 1) begin
+          check(c.is_null, "fine dump answered by a null update");
+        end else begin
+          check(!c.is_null && c.mode == `ITZ_MODE_TRACK, "handover switches to track");
+          check(c.carr_freq == e_freq, $sformatf("handover carrier frequency %h expected %h", c.carr_freq, e_freq));
+          check(c.carr_phase == e_phase, $sformatf("handover phase step %h expected %h", c.carr_phase, e_phase));
+          check({c.code_chip, c.code_frac} == e_code, $sformatf("handover code step %h expected %h",
+                                                                {c.code_chip, c.code_frac}, e_code));
+          check(c.code_freq == e_code_freq && c.code_rate == e_code_rate, "handover code terms");
+          if (boc)
+            check(c.mask[`ITZ_FLD_SPACING] && c.spacing == e_spacing,
+                  $sformatf("BOC handover loads the spacing %h of set 3, mask %h spacing %h", e_spacing, c.mask,
+                            c.spacing));
+          else check(!c.mask[`ITZ_FLD_SPACING], "C/A handover keeps the fine spacing of set 0");
+        end
+      end
+      if (boc) begin
+        // Scripted 4 ms dumps against the model on set 3
+        prompts = prompt_count;
+        for (int n = 0; n < count; n++) begin
+          if ($fscanf(bfd, "%h %h %h %h %h %h %h %h %h %h %h", sample, t[0], t[1], t[2], t[3], t[4], t[5], t[6],
+                      t[7], t[8], t[9]) != 11)
+            $fatal(1, "bad loop_boc4 dump line");
+          if ($fscanf(bfd, "%h %h %h %h %h %h %h %h", e_mask, d_freq, e_rate, e_jerk, e_cfreq, e_crate, e_step,
+                      e_status) != 8)
+            $fatal(1, "bad loop_boc4 expect line");
+          send_dump(ch, 4'd3, `ITZ_MODE_TRACK, sample, pack_taps(
+                    $signed(t[0]), $signed(t[1]), $signed(t[2]), $signed(t[3]), $signed(t[4]), $signed(t[5]),
+                    $signed(t[6]), $signed(t[7]), $signed(t[8]), $signed(t[9])), '0, 1'b1);
+          wait_cmd(c);
+          repeat (3) @(posedge clk);
+          check(!c.is_null && c.mask == e_mask, $sformatf("4 ms dump %0d mask %h expected %h", n, c.mask, e_mask));
+          check(c.carr_freq == d_freq && c.carr_rate == e_rate && c.carr_jerk == e_jerk,
+                $sformatf("4 ms dump %0d carrier terms %h %h %h expected %h %h %h", n, c.carr_freq, c.carr_rate,
+                          c.carr_jerk, d_freq, e_rate, e_jerk));
+          check(c.code_freq == e_cfreq && c.code_rate == e_crate,
+                $sformatf("4 ms dump %0d code terms %h %h expected %h %h", n, c.code_freq, c.code_rate, e_cfreq,
+                          e_crate));
+          if (e_mask[`ITZ_FLD_CODE_PHASE]) check({c.code_chip, c.code_frac} == e_step, "bump-jump step");
+          check(status_of(ch) == e_status, $sformatf("4 ms dump %0d status %h expected %h", n, status_of(ch),
+                                                     e_status));
+        end
+        cn0_last = status_of(ch)[15:8];
+        check(prompt_count == prompts + count, "one prompt per 4 ms dump");
+        check(bitsync_count == bitsyncs, "no bit edge from a BOC handover");
+        $display("[tb %s] boc_handover: %0d updates of set 3 match the model, C/N0 %0d dB-Hz", tag, count,
+                 cn0_last);
+      end else begin
+        // The first track dump carries the bit edge
+        send_dump(ch, 4'd3, `ITZ_MODE_TRACK, fine_sample[2] + 48'd16368, pack_taps(1000, 0, 50000, 100, 900, 0));
+        wait_cmd(c);
+        repeat (3) @(posedge clk);
+        check(!c.is_null && !c.mask[`ITZ_FLD_CODE_PHASE], "C/A track update on set 0");
+        check(bitsync_count == bitsyncs + 1 && last_bitsync_ch == ch, "bit edge from a C/A handover");
+      end
+      pulse_stop(ch);
+    end
+    $fclose(bfd);
+  endtask
+
   // Closed loop with a behavioral correlator
   real sig_freq, sig_rate, sig_jerk, sig_phase, sig_code, nco_phase, nco_freq, nco_rate, nco_jerk;
   real nco_code, nco_code_freq, nco_code_rate;
@@ -728,7 +837,8 @@ module tb_itz_loop_run #(
   endfunction
 
   task automatic test_closed_loop(input logic [5:0] ch, input real rate_hz, input real jerk_hz, input bit boc = 0,
-                                  input real code0 = 0.3, input int dumps = 1500, input bit handover = 0);
+                                  input real code0 = 0.3, input int dumps = 1500, input bit handover = 0,
+                                  input int chips = 1023);
     cmd_t c;
     cmd_t ho_cmd;
     logic [255:0] saved_set;
@@ -751,6 +861,9 @@ module tb_itz_loop_run #(
     longint sample = 2000000;
     int length;
     int lock_at = -1;
+    int bitsyncs = bitsync_count;
+    bit boc_slot = (chips != 1023);
+    real period_s = chips / 1023.0 * 1e-3;
     logic [3:0] gen = 4'd5;
     sig_freq = 1500.0 / FS;
     sig_rate = rate_hz / (FS * FS);
@@ -758,18 +871,19 @@ module tb_itz_loop_run #(
     sig_phase = 0.3;
     sig_code = code0;
     amplitude = 40000.0;
-    noise_sigma = amplitude / $sqrt(2.0 * 31623.0 * 1e-3);
+    noise_sigma = amplitude / $sqrt(2.0 * 31623.0 * period_s);
     if (handover) begin
-      // Fine start on set 0 holding the BOC set, two fine dumps of an exact code NCO, then the handover
-      $display("[tb %s] closed loop: channel %0d, BOC(1,1) after a handover on set 0, 45 dB-Hz, %0.0f Hz/s, 5 Hz and %0.4f chip off at the switch",
-               tag, ch, rate_hz, code0);
+      // Fine start on set 0, two fine dumps of an exact code NCO, then the handover. A 1,023-chip code runs
+      // with the BOC set copied into set 0, a 4,092-chip BOC slot takes set 3 through set 0.
+      $display("[tb %s] closed loop: channel %0d, BOC(1,1) %0d chips after a handover on set 0, 45 dB-Hz, %0.0f Hz/s, 5 Hz and %0.4f chip off at the switch",
+               tag, ch, chips, rate_hz, code0);
       saved_set = cfg_loop_coef[0+:256];
-      cfg_loop_coef[0+:256] = cfg_loop_coef[2*256+:256];
+      if (!boc_slot) cfg_loop_coef[0+:256] = cfg_loop_coef[2*256+:256];
       fine_freq_word = 64'($rtoi((1525.0 / FS) * 1099511627776.0)) << 24;
       send_fst(ch, sample[SW-1:0], fine_freq_word);
       wait_cmd(c);
       fine_phase = (128'd100 << 64) + (128'h8000_0000 << 32);
-      fine_period = 128'd1023 << 64;
+      fine_period = 128'(chips) << 64;
       for (int j = 1; j <= 3; j++) begin
         fine_steps = (j * fine_period - fine_phase + {64'd0, c.code_freq} - 1) / {64'd0, c.code_freq};
         fine_sample = sample[SW-1:0] + fine_steps[SW-1:0];
@@ -783,7 +897,7 @@ module tb_itz_loop_run #(
           ho_bit_edge = 5'd0;
           send_handover(ch, 1'b1);
         end
-        send_dump(ch, 4'd6, `ITZ_MODE_FINE, fine_sample, pack_taps(10, 10, 2000, 30, 9, 9), fine_frac);
+        send_dump(ch, 4'd6, `ITZ_MODE_FINE, fine_sample, pack_taps(10, 10, 2000, 30, 9, 9), fine_frac, boc_slot);
         wait_cmd(ho_cmd);
         if (j == 2) begin
           check(!ho_cmd.is_null && ho_cmd.mode == `ITZ_MODE_TRACK && ho_cmd.mask[`ITZ_FLD_SPACING] &&
@@ -819,7 +933,7 @@ module tb_itz_loop_run #(
     nco_code = 0.0;
     for (n = 0; n < dumps; n++) begin
       // Integrate one code period
-      length = $rtoi((1023.0 - nco_code) / nco_code_freq) + 1;
+      length = $rtoi((chips - nco_code) / nco_code_freq) + 1;
       ip = 0; qp = 0; ie = 0; qe = 0; il = 0; ql = 0; ive = 0; qve = 0; ivl = 0; qvl = 0;
       data = ((n / 20) % 3 == 1) ? -1.0 : 1.0;
       for (int m = 0; m < steps; m++) begin
@@ -857,13 +971,13 @@ module tb_itz_loop_run #(
       // Advance the signal and the NCO to the boundary
       t = length;
       sig_phase = sig_phase + sig_freq * t + 0.5 * sig_rate * t * t + sig_jerk * t * t * t / 6.0;
-      sig_code = sig_code + (1.023e6 / FS + sig_freq / 1540.0) * t - 1023.0;
+      sig_code = sig_code + (1.023e6 / FS + sig_freq / 1540.0) * t - chips;
       sig_freq = sig_freq + sig_rate * t + 0.5 * sig_jerk * t * t;
       sig_rate = sig_rate + sig_jerk * t;
       nco_phase = nco_phase + nco_freq * t + 0.5 * nco_rate * t * t + nco_jerk * t * t * t / 6.0;
       nco_freq = nco_freq + nco_rate * t + 0.5 * nco_jerk * t * t;
       nco_rate = nco_rate + nco_jerk * t;
-      nco_code = nco_code + nco_code_freq * t + 0.5 * nco_code_rate * t * t - 1023.0;
+      nco_code = nco_code + nco_code_freq * t + 0.5 * nco_code_rate * t * t - chips;
       nco_code_freq = nco_code_freq + nco_code_rate * t;
       sample += length;
       // Apply the update answered at the previous boundary
@@ -888,7 +1002,8 @@ module tb_itz_loop_run #(
                 $rtoi(amplitude * ip + noise_sigma * gauss()), $rtoi(amplitude * qp + noise_sigma * gauss()),
                 $rtoi(amplitude * il + noise_sigma * gauss()), $rtoi(amplitude * ql + noise_sigma * gauss()),
                 $rtoi(amplitude * ive + noise_sigma * gauss(1)), $rtoi(amplitude * qve + noise_sigma * gauss(1)),
-                $rtoi(amplitude * ivl + noise_sigma * gauss(1)), $rtoi(amplitude * qvl + noise_sigma * gauss(1))));
+                $rtoi(amplitude * ivl + noise_sigma * gauss(1)), $rtoi(amplitude * qvl + noise_sigma * gauss(1))),
+                '0, boc_slot);
       wait_cmd(held);
       code_err = sig_code - nco_code;
       if (n >= dumps / 2 && (code_err > max_late_err || -code_err > max_late_err))
@@ -925,6 +1040,7 @@ module tb_itz_loop_run #(
     check(code_err < 0.1 && code_err > -0.1, "code error below 0.1 chip");
     check(status_of(ch)[15:8] > 40 && status_of(ch)[15:8] < 50, "C/N0 estimate within 5 dB of 45 dB-Hz");
     check(status_of(ch)[4], "code lock");
+    if (boc_slot) check(bitsync_count == bitsyncs, "no bit edge from a BOC handover");
     if (handover) cfg_loop_coef[0+:256] = saved_set;
     pulse_stop(ch);
   endtask
@@ -1094,6 +1210,11 @@ module tb_itz_loop_run #(
       test_closed_loop(6'd28, 60.0, 0.0, 1'b1, 0.125, 1500, 1'b1);
       test_closed_loop(6'd29, 60.0, 0.0, 1'b1, -0.125, 1500, 1'b1);
     end
+    if (selected("boc4")) begin
+      test_closed_loop(6'd34, 60.0, 0.0, 1'b1, 0.125, 1500, 1'b1, 4092);
+      test_closed_loop(6'd35, 60.0, 0.0, 1'b1, -0.125, 1500, 1'b1, 4092);
+    end
+    if (selected("boc_handover")) test_boc_handover();
     if (selected("slot")) test_slot();
     if (selected("hold")) test_hold();
     if (selected("reset")) test_reset();
