@@ -10,7 +10,7 @@ UNITS := trk facq fe rsmp code fft cacq loop sync meas host
 TOP_TESTS := top:e2e_ca top_terr:e2e_ca top:e2e_noise top:e2e_search_fine top:e2e_ho_edge \
              top:e2e_repeat_fast top:e2e_repeat_slow
 TOP_TESTS += top:track_lock_r8 top:track_lock_r32 top:track_code_wrap top:track_stop top:track_reassign \
-             top:track_commit_len top:track_commit_race top_terr:track_lock_r8
+             top:track_commit_len top:track_commit_race top_terr:track_lock_r8 top:track_boc_lock
 TOP_TESTS += top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_err top:cancel \
              top:stop_restart top:late top:repeat top_terr:regs top_terr:acq_r8
 TOP_TESTS += top:obs_boc16k_width top:obs_boc16k_power top:obs_boc_two top:obs_boc_ssb_lo top:obs_boc_ssb_hi \

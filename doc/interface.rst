@@ -779,7 +779,8 @@ cycle. ``B_p``, ``B_f`` and ``B_d`` are the PLL, FLL and DLL bandwidths
 of the channel's coefficient set (``w_p = B_p / 0.7845`` and ``w_f = B_f /
 0.53`` as in the ``itz_loop`` unit document), ``T`` the integration time,
 ``d`` the early-late spacing in chips, and ``c`` the C/N0 as a ratio after an
-implementation loss of 2 dB.
+implementation loss of 2 dB. For a 4,092-chip BOC(1,1) channel ``T`` is 4 ms
+and ``d`` is 0.25 chip.
 
 .. list-table::
    :header-rows: 1

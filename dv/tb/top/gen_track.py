@@ -23,7 +23,11 @@ NOM_CODE_FREQ = 0x0C4
 SYNC_CFG = 0x0F0
 COEF_SET = 0x100
 CODE_SLOT = 0x200
+CODE_DATA = 0x204
+CODE_LEN = 0x208
 CODE_GEN = 0x20C
+CODE_SEC_LEN = 0x210
+CODE_SEC0 = 0x214
 OWN_CLAIM = 0xF00
 
 MODE_TRACK = 2
@@ -47,6 +51,17 @@ ERRORS = [dict(carrier_cycles=0.02, doppler_hz=0.3, rate_hz_s=1.0, code_chips=0.
 # Loop bandwidths (Hz) and integration of coefficient set 0
 LOOP = dict(pll_bw=30.0, fll_bw=5.0, dll_bw=5.0, t=0.001)
 
+# BOC(1,1) memory code: 4,092 chips (4 ms), 25-chip secondary code, narrow spacing of 0.25 chip
+BOC_LEN = 4092
+BOC_SEC_LEN = 25
+BOC_SPACING = 0x4010
+BOC_SPACING_CHIPS = 0.25
+# A chip is exactly eight samples at 8.184 Msps, so the narrow DLL sees flat steps of 1/8 chip that only the code
+# Doppler moves. The Doppler of 2,900 Hz slides the samples by a step every 66 ms.
+BOC_SIGNAL = (2900.0, 15.0, 48.0)
+# Largest code error of a coarse cell: half a sample at 4.096 Msps
+BOC_ERRORS = dict(carrier_cycles=0.02, doppler_hz=0.3, rate_hz_s=1.0, code_chips=0.125)
+
 # Test settings, sized for about 5 minutes at 17,000 simulated cycles per second. The 8.184 Msps cases strobe
 # every 12 cycles instead of every 52, because tracking does not depend on the strobe cadence. Runs last 12 to
 # 50 ms, with a 30 Hz PLL, a 5 Hz DLL and C/N0 of 47 to 50 dB-Hz, so lock comes within a few milliseconds. The
@@ -67,6 +82,8 @@ CASES = {
                              epochs_ms=[5.0, 31.0, 47.0], nav=False, strobe=12.0, pll_bw=10.0, no_data=True),
     "track_commit_race": dict(rate=8.184e6, bits=4, seed=27, signals=[3], channels=[12], run_ms=34.0, nav=False,
                               strobe=12.0),
+    "track_boc_lock": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=212.0,
+                           epochs_ms=[120.0, 150.0, 180.0, 205.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True),
 }
 
 START_MS = 0.25
@@ -84,8 +101,51 @@ def ms_sample(ms, rate):
     return int(round(ms * 1e-3 * rate))
 
 
+def boc_signal(case, rng):
+    """Pilot with a BOC(1,1) memory code and a secondary code, no data."""
+    doppler, dop_rate, cn0 = BOC_SIGNAL
+    code = siggen.memory_code(BOC_LEN, case["seed"])
+    secondary = siggen.memory_code(BOC_SEC_LEN, case["seed"] + 1)
+    signal = siggen.Signal(code, doppler_hz=doppler, rate_hz_s=dop_rate, code_phase_chips=float(rng.uniform(0, BOC_LEN)),
+                           carrier_phase_cycles=float(rng.uniform()), cn0_dbhz=cn0, boc=True, secondary=secondary)
+    signal.prn = 0
+    return signal
+
+
+def code_length(case):
+    return BOC_LEN if case.get("boc") else 1023
+
+
+def integration(case):
+    return 4e-3 if case.get("boc") else LOOP["t"]
+
+
+def spacing_chips(case):
+    return BOC_SPACING_CHIPS if case.get("boc") else SPACING_CHIPS
+
+
+def secondary_mask(signal):
+    return sum(int(chip) << k for k, chip in enumerate(signal.secondary))
+
+
+def slot_writes(slot, signal):
+    """Code slot load: G2 state of a C/A code, or the chips, length, subcarrier and secondary code."""
+    if not signal.boc:
+        return [(CODE_SLOT, slot), (CODE_GEN, 1 << 31 | siggen.g2_state_word(siggen.g2_initial_state(signal.prn)))]
+    writes = [(CODE_SLOT, slot)]
+    chips = [int(c) for c in signal.code]
+    for word in range(len(chips) // 32 + (1 if len(chips) % 32 else 0)):
+        writes.append((CODE_DATA, sum(chips[32 * word + k] << k for k in range(32) if 32 * word + k < len(chips))))
+    mask = secondary_mask(signal)
+    writes += [(CODE_LEN, len(chips) | 1 << 16), (CODE_SEC_LEN, len(signal.secondary))]
+    writes += [(CODE_SEC0 + 4 * k, (mask >> (32 * k)) & track.M32) for k in range(4)]
+    return writes
+
+
 def make_signals(case, rng):
     rate = case["rate"]
+    if case.get("boc"):
+        return [boc_signal(case, rng)]
     signals = []
     for order, index in enumerate(case["signals"]):
         prn, doppler, dop_rate, cn0 = SIGNALS[index]
@@ -118,11 +178,16 @@ def apb_lines(writes):
 
 def coefficient_writes(rate, case, coef_set=0, lock_shift=2):
     pll_bw = case.get("pll_bw", LOOP["pll_bw"])
-    regs = loop_model.loop_coefficients(rate, LOOP["t"], pll_bw=pll_bw, fll_bw=LOOP["fll_bw"],
-                                        dll_bw=LOOP["dll_bw"], spacing=SPACING_CHIPS)
+    boc = bool(case.get("boc"))
+    regs = loop_model.loop_coefficients(rate, integration(case), pll_bw=pll_bw, fll_bw=LOOP["fll_bw"],
+                                        dll_bw=LOOP["dll_bw"], spacing=spacing_chips(case), boc=boc,
+                                        period_ms=4 if boc else 1)
     # Slip at 1/8 cycle, code lock at 35 dB-Hz, PLL lock at 0.5. C/N0 over 16 dumps, lock filter shift 2
     regs[6] = (32 << 24) | (35 << 16) | 16384
     regs[7] = (lock_shift << 4) | 4
+    if boc:
+        # Bump-jumping after 4 dumps, the BOC spacing for a handover
+        regs[7] |= 4 << 8 | BOC_SPACING << 16
     return [(COEF_SET + 0x20 * coef_set + 4 * k, value) for k, value in enumerate(regs)]
 
 
@@ -191,7 +256,7 @@ def main(out_dir, name):
     setup += coefficient_writes(rate, case)
     setup += coefficient_writes(rate, case, coef_set=1, lock_shift=1)
     for slot, signal in enumerate(signals, start=1):
-        setup += [(CODE_SLOT, slot), (CODE_GEN, 1 << 31 | siggen.g2_state_word(siggen.g2_initial_state(signal.prn)))]
+        setup += slot_writes(slot, signal)
     claim = sum(1 << ch for ch in case["channels"])
     setup += [(OWN_CLAIM, claim & track.M32), (OWN_CLAIM + 4, claim >> 32)]
     with open(os.path.join(out_dir, "setup.apb"), "w") as handle:
@@ -202,7 +267,7 @@ def main(out_dir, name):
     channels = []
     starts = []
     for order, number in enumerate(case["channels"]):
-        errors = {} if hold else ERRORS[order % len(ERRORS)]
+        errors = {} if hold else BOC_ERRORS if case.get("boc") else ERRORS[order % len(ERRORS)]
         signal = signals[order]
         first = start
         if hold:
@@ -215,13 +280,13 @@ def main(out_dir, name):
             code_freq = track.code_freq_word(signal.chip_rate * (1.0 + signal.doppler_hz / siggen.L1_HZ), rate)
             starts += channel.start_registers(MODE_HOLD, 20, SPACING, 1, code_freq=code_freq)
         else:
-            starts += channel.start_registers(MODE_TRACK, 1, SPACING, 0)
+            starts += channel.start_registers(MODE_TRACK, 1, BOC_SPACING if case.get("boc") else SPACING, 0)
     with open(os.path.join(out_dir, "start.apb"), "w") as handle:
         handle.write(apb_lines(starts))
 
     lines = [f"param rate_sps {int(rate)}\n", f"param strobe_milli {int(round(case['strobe'] * 1000))}\n", f"param run_samples {run_samples}\n",
              f"param nav {int(case['nav'])}\n", f"param channels {len(channels)}\n",
-             f"param start {start}\n"]
+             f"param start {start}\n", f"param code_len {code_length(case)}\n"]
     for channel in channels:
         lines.append(f"chan {channel.number} {channel.signal.prn} {channel.slot} {channel.start}\n")
         print(f"gen_track: channel {channel.number} PRN {channel.signal.prn} Doppler {channel.signal.doppler_hz} Hz "
@@ -233,7 +298,7 @@ def main(out_dir, name):
             # cycle, the code phase kept, and the frequency within the pull of the proportional term
             return {"carrier_cycles": 0.125, "code_chips": 0.1, "doppler_hz": 10.0}
         return track.bounds(channel.signal.cn0_dbhz, case.get("pll_bw", LOOP["pll_bw"]), LOOP["fll_bw"],
-                            LOOP["dll_bw"], LOOP["t"], SPACING_CHIPS)
+                            LOOP["dll_bw"], integration(case), spacing_chips(case))
 
     for channel in channels:
         bound = bound_of(channel)
@@ -349,14 +414,19 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True):
                             carr_freq=freq, carr_rate=registers[base + 0x14], code_chip=registers[base + 0x20] & 0xFFF,
                             code_frac=registers[base + 0x1C], code_freq=code_freq, code_rate=code_rate,
                             mode=MODE_TRACK)
-    slots = {0: trk_model.Slot(channel.signal.code, 0, 0, 0)}
-    end = min(len(samples) - 1, max(epochs) + int(2.5e-3 * rate))
+    signal = channel.signal
+    if signal.boc:
+        slots = {0: trk_model.Slot(signal.code, 1, len(signal.secondary), secondary_mask(signal))}
+    else:
+        slots = {0: trk_model.Slot(signal.code, 0, 0, 0)}
+    # Segments span at least two code periods
+    piece = int(2.5e-3 * rate * len(signal.code) / 1023)
+    end = min(len(samples) - 1, max(epochs) + piece)
     sample = channel.start
     pending = None
     latches = {}
     while sample < end:
-        segment = trk_model.Segment(state, slots[0], sample, min(int(2.5e-3 * rate), end - sample), samples,
-                                    high_dynamic)
+        segment = trk_model.Segment(state, slots[0], sample, min(piece, end - sample), samples, high_dynamic)
         boundaries = [int(k) for k in segment.boundaries if k > 0]
         stop = boundaries[0] if boundaries else segment.count
         for epoch in epochs:
@@ -370,7 +440,7 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True):
         at_boundary = segment.state_at(stop)
         if pending is not None:
             at_boundary = trk_model.apply_update(at_boundary, pending, slots, high_dynamic)
-        pending = loop.dump(sample + stop, tuple(taps[2:8]))
+        pending = loop.dump(sample + stop, tuple(taps[2:8]), tuple(taps[0:2]) + tuple(taps[8:10]))
         sample += stop
         state = at_boundary
     return latches

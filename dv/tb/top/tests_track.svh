@@ -171,7 +171,7 @@
     foreach (track_expect[k]) begin
       if (track_expect[k].epoch == epoch && track_expect[k].ch == ch) begin
         track_meas_t want = track_expect[k];
-        longint modulus = longint'(1023) << 32;
+        longint modulus = (track_param.exists("code_len") ? track_param["code_len"] : longint'(1023)) << 32;
         longint code_meas = longint'({record[107:96], record[95:64]});
         longint code_error = (code_meas - longint'(want.code)) % modulus;
         longint carr_error = track_signed(record[191:128] - want.carr);
@@ -784,7 +784,7 @@
   task automatic run_track_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
-      "track_lock_r8", "track_lock_r32": test_track_lock();
+      "track_lock_r8", "track_lock_r32", "track_boc_lock": test_track_lock();
       "track_code_wrap": test_track_code_wrap();
       "track_stop": test_track_restart(1'b0);
       "track_reassign": test_track_restart(1'b1);
