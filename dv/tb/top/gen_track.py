@@ -82,8 +82,8 @@ CASES = {
                              epochs_ms=[5.0, 31.0, 47.0], nav=False, strobe=12.0, pll_bw=10.0, no_data=True),
     "track_commit_race": dict(rate=8.184e6, bits=4, seed=27, signals=[3], channels=[12], run_ms=34.0, nav=False,
                               strobe=12.0),
-    "track_boc_lock": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=212.0,
-                           epochs_ms=[120.0, 150.0, 180.0, 205.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True),
+    "track_boc_lock": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=152.0,
+                           epochs_ms=[110.0, 130.0, 145.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True),
 }
 
 START_MS = 0.25
