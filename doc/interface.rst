@@ -352,7 +352,12 @@ Loop coefficient sets
 
 Four sets of eight registers at ``0x100 + 0x20*set + 4*k``. Each channel
 selects one set. The meaning of each register is given in the ``itz_loop``
-unit document. The whole 1,024-bit block is presented to the loop engine as
+unit document. A fine start selects set 0, and a handover then moves the
+channel to the set named by [31:30] of register 4 (C/A slot) or register 5
+(BOC(1,1) slot) of set 0. Bits [31:30] of register 3 give the log2 of the
+code period in ms for the C/N0 estimate (2 for a 4 ms BOC(1,1) code). These
+fields are 0 after reset, so every handover stays on set 0 unless you
+write them. The whole 1,024-bit block is presented to the loop engine as
 ``cfg_loop_coef`` with set ``s``, register ``k`` at bits
 ``[(8*s+k)*32 +: 32]``.
 
@@ -776,7 +781,8 @@ cycle. ``B_p``, ``B_f`` and ``B_d`` are the PLL, FLL and DLL bandwidths
 of the channel's coefficient set (``w_p = B_p / 0.7845`` and ``w_f = B_f /
 0.53`` as in the ``itz_loop`` unit document), ``T`` the integration time,
 ``d`` the early-late spacing in chips, and ``c`` the C/N0 as a ratio after an
-implementation loss of 2 dB.
+implementation loss of 2 dB. For a 4,092-chip BOC(1,1) channel ``T`` is 4 ms
+and ``d`` is 0.25 chip.
 
 .. list-table::
    :header-rows: 1
