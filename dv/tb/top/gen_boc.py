@@ -283,7 +283,8 @@ def build(out_dir, name, case):
 
     # loop coefficient set 0, which every fine start selects
     coefficients = loop_model.loop_coefficients(rate, period * 1e-3, pll_bw=loops["pll_bw"], fll_bw=loops["fll_bw"],
-                                                dll_bw=loops["dll_bw"], spacing=loops["spacing"], boc=kind == "boc")
+                                                dll_bw=loops["dll_bw"], spacing=loops["spacing"], boc=kind == "boc",
+                                                period_ms=period)
 
     # register scripts
     setup = [(gen_top_acq.FE_CFG, 2 | gen_top_acq.FE_SHIFT << 4), (gen_top_acq.FE_IF_FREQ, if_word),
