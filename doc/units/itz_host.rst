@@ -61,13 +61,18 @@ Two kinds of access are forwarded and finish later:
      - cycle after ``code_wr_ack``, with ``pslverr = code_wr_err``
    * - ``CH_CTRL`` with command 1, 2 or 3, not refused
      - one commit on ``commit_valid``
-     - cycle after the commit is taken
+     - cycle after the commit is staged
 
-The 16-cycle bound of the interface specification holds when ``itz_code``
-acknowledges within 13 cycles of ``code_wr_valid`` and ``itz_loop`` takes a
-commit within 12 cycles of ``commit_valid``. A queued stop that already holds
-the commit port adds its own wait. ``itz_host`` has no time-out of its own, because a
-valid may not be withdrawn once raised.
+A channel command is staged in the commit register as soon as that register
+is free, and the channel is pending from then on, so the write does not wait
+for the loop engine. The engine takes an update or stop in the cycle it is
+offered, and a start once it is idle. A command written while an earlier
+start still waits in the commit register therefore waits for that start,
+which can take one loop engine job (up to 143 cycles). The 16-cycle bound of
+the interface specification holds when ``itz_code`` acknowledges within 13
+cycles of ``code_wr_valid`` and the commit register is free or holds an update
+or stop. ``itz_host`` has no time-out of its own, because a valid may not be
+withdrawn once raised.
 
 Code loading
 ^^^^^^^^^^^^
@@ -134,7 +139,8 @@ A command is refused when the channel is not owned by the host, when its
 commit is pending, or, for start, when ``chan_active`` is high. A start sends
 every mask bit, a commit sends the field mask, and a stop sends an empty mask.
 Start and commit clear the field mask. The channel is pending from the moment
-its commit is staged until ``commit_done_valid``. Each completion answers the
+its commit is staged, before the APB write finishes, until
+``commit_done_valid``. Each completion answers the
 oldest command of the channel (start, then update, then stop). A start or
 update completion sets or clears ``CH_STATUS[3]`` and, when not cancelled,
 writes ``CH_COMMIT_AT``. A stop completion leaves bit 3 unchanged.
@@ -243,7 +249,7 @@ Verification
 
 The testbench (``dv/tb/host``) is self-checking with fixed seeds. It contains
 an APB requester, stubs of ``itz_code`` (random acknowledge delay, refusal per
-slot) and ``itz_loop`` (random ``commit_ready``), and an AXI memory model with
+slot) and ``itz_loop`` (random ``commit_ready``, held low on request), and an AXI memory model with
 random AW and W ready, response delays of 0 to 30 cycles, and memory that is
 written only when the response is sent. The software model drains the rings
 through APB and compares every record with the injected one. The checkers
@@ -279,6 +285,10 @@ through APB and compares every record with the injected one. The checkers
        cancelled commit, start refused while active, release of an active
        channel
      - pass
+   * - commit written while the loop stub holds ``commit_ready`` low for
+       150 cycles
+     - pass, the write finishes within 16 cycles, ``CH_STATUS[2]`` is set
+       and further writes are refused until the stub takes the commit
    * - DMA, 300/120/120 records, rings of 8, 4 and 16, slow software so that
        every ring fills, error response with at least two later navigation
        records outstanding, restart

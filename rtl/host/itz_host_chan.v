@@ -238,7 +238,6 @@ module itz_host_chan #(
 
   // Commit staging
   reg               commit_valid_reg;
-  reg               from_host_reg;
   reg               hold_reg;
   reg  [  CH_W-1:0] hold_ch_reg;
   reg  [       1:0] hold_kind_reg;
@@ -269,12 +268,12 @@ module itz_host_chan #(
   wire handshake = commit_valid_reg && commit_ready;
   wire [ROW_W-1:0] hold_row = row_valid_reg[hold_ch_reg] ? ram_rdata : {ROW_W{1'b0}};
 
-  assign cmd_done = handshake && from_host_reg;
+  // Finish the APB write once the command is staged, the pending bit answers for the loop engine
+  assign cmd_done = host_load;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_valid_reg <= 1'b0;
-      from_host_reg <= 1'b0;
       hold_reg <= 1'b0;
       hold_ch_reg <= {CH_W{1'b0}};
       hold_kind_reg <= 2'd0;
@@ -292,7 +291,6 @@ module itz_host_chan #(
 
       if (host_load) begin
         commit_valid_reg <= 1'b1;
-        from_host_reg <= 1'b1;
         stage_ch_reg <= hold_ch_reg;
         stage_kind_reg <= hold_kind_reg;
         case (hold_kind_reg)
@@ -302,13 +300,11 @@ module itz_host_chan #(
         endcase
       end else if (stop_load) begin
         commit_valid_reg <= 1'b1;
-        from_host_reg <= 1'b0;
         stage_ch_reg <= stop_pick;
         stage_kind_reg <= `ITZ_CMD_STOP;
         stage_mask_reg <= {FLD_W{1'b0}};
       end else if (handshake) begin
         commit_valid_reg <= 1'b0;
-        from_host_reg <= 1'b0;
       end
     end
   end

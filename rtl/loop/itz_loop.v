@@ -116,6 +116,8 @@ module itz_loop #(
   reg     [           NCH-1:0] stopdone_flag_reg;
   reg     [         2*NCH-1:0] cstate_reg;
   reg     [        16*NCH-1:0] status_reg;
+  reg     [           NCH-1:0] held_update_reg;
+  reg     [           NCH-1:0] held_stop_reg;
 
   // Commit done output
   reg                          done_valid_reg;
@@ -203,10 +205,13 @@ module itz_loop #(
   end
 
   // Request acceptance
+  // An update or stop for the channel of the running job is taken at once and held until the job ends,
+  // so the engine never sees the request state of its channel change under it.
   wire commit_ch_busy = engine_busy && (engine_ch == commit_ch);
-  wire commit_update_ok = !commit_ch_busy && (cstate_reg[2*commit_ch+:2] == `ITZ_LOOP_CS_IDLE) &&
+  wire commit_update_ok = (cstate_reg[2*commit_ch+:2] == `ITZ_LOOP_CS_IDLE) &&
+      !held_update_reg[commit_ch] && !(stop_valid && stop_ch == commit_ch);
+  wire commit_stop_ok = !stop_wait_reg[commit_ch] && !held_stop_reg[commit_ch] &&
       !(stop_valid && stop_ch == commit_ch);
-  wire commit_stop_ok = !commit_ch_busy && !stop_wait_reg[commit_ch] && !(stop_valid && stop_ch == commit_ch);
   assign commit_ready = commit_is_start ? take_start :
       (commit_kind == `ITZ_CMD_STOP) ? commit_stop_ok : commit_update_ok;
   assign fst_ready = take_fine;
@@ -218,6 +223,19 @@ module itz_loop #(
   wire commit_stop_take = commit_valid && commit_ready && (commit_kind == `ITZ_CMD_STOP);
   wire commit_bad_take = commit_valid && commit_ready && (commit_kind == 2'd0);
   wire ho_take = ho_valid && ho_ready;
+
+  // Release held requests once the engine has left their channel
+  wire [NCH-1:0] engine_onehot = engine_busy ? ({{(NCH - 1) {1'b0}}, 1'b1} << engine_ch) : {NCH{1'b0}};
+  wire [NCH-1:0] commit_onehot = {{(NCH - 1) {1'b0}}, 1'b1} << commit_ch;
+  wire [NCH-1:0] update_apply = (held_update_reg & ~engine_onehot) |
+      ((commit_update_take && !commit_ch_busy) ? commit_onehot : {NCH{1'b0}});
+  wire [NCH-1:0] stop_apply = (held_stop_reg & ~engine_onehot) |
+      ((commit_stop_take && !commit_ch_busy) ? commit_onehot : {NCH{1'b0}});
+  wire [NCH-1:0] held_update_next = (held_update_reg & engine_onehot) |
+      ((commit_update_take && commit_ch_busy) ? commit_onehot : {NCH{1'b0}});
+  wire [NCH-1:0] held_stop_next = (held_stop_reg & engine_onehot) |
+      ((commit_stop_take && commit_ch_busy) ? commit_onehot : {NCH{1'b0}});
+  integer ca;
 
   // Pending commit and handover words
   itz_ram_1r1w #(
@@ -380,6 +398,8 @@ module itz_loop #(
       stopdone_flag_reg <= {NCH{1'b0}};
       cstate_reg        <= {2 * NCH{1'b0}};
       status_reg        <= {16 * NCH{1'b0}};
+      held_update_reg   <= {NCH{1'b0}};
+      held_stop_reg     <= {NCH{1'b0}};
     end else begin : update
       reg [NCH-1:0] active_next;
       reg [NCH-1:0] stopping_next;
@@ -413,19 +433,24 @@ module itz_loop #(
       end
 
       // Host commits
-      if (commit_update_take || commit_bad_take) begin
-        if (active_reg[commit_ch] && !stopping_reg[commit_ch] && commit_update_take) begin
-          cstate_next[2*commit_ch+:2] = `ITZ_LOOP_CS_PEND;
-        end else begin
-          cancel_next[commit_ch] = 1'b1;
-        end
+      if (commit_bad_take) begin
+        cancel_next[commit_ch] = 1'b1;
       end
-      if (commit_stop_take) begin
-        if (active_reg[commit_ch]) begin
-          stop_wait_next[commit_ch] = 1'b1;
-          stop_req_next[commit_ch]  = 1'b1;
-        end else begin
-          stopdone_next[commit_ch] = 1'b1;
+      for (ca = 0; ca < NCH; ca = ca + 1) begin
+        if (update_apply[ca]) begin
+          if (active_reg[ca] && !stopping_reg[ca]) begin
+            cstate_next[2*ca+:2] = `ITZ_LOOP_CS_PEND;
+          end else begin
+            cancel_next[ca] = 1'b1;
+          end
+        end
+        if (stop_apply[ca]) begin
+          if (active_reg[ca]) begin
+            stop_wait_next[ca] = 1'b1;
+            stop_req_next[ca]  = 1'b1;
+          end else begin
+            stopdone_next[ca] = 1'b1;
+          end
         end
       end
 
@@ -490,6 +515,8 @@ module itz_loop #(
       stopdone_flag_reg <= stopdone_next;
       cstate_reg        <= cstate_next;
       status_reg        <= status_next;
+      held_update_reg   <= held_update_next;
+      held_stop_reg     <= held_stop_next;
     end
   end
 

@@ -456,12 +456,13 @@ module tb_itz_host;
   } commit_t;
 
   commit_t commits[$];
+  bit commit_stall = 0;
 
   always @(negedge clk) begin
     if (!rst_n) begin
       commit_ready = 0;
     end else begin
-      commit_ready = ($urandom % 4) != 0;
+      commit_ready = !commit_stall && (($urandom % 4) != 0);
       if (commit_valid && commit_ready) begin
         commit_t c;
         c.ch = commit_ch;
@@ -1576,6 +1577,29 @@ module tb_itz_host;
     nav_drop_count = 0;
   endtask
 
+  // A channel command finishes within the bound while the loop engine holds it back
+  task automatic test_command_stall();
+    commit_t c;
+    int c9 = 9;
+    $display("[%0d] channel command with the loop engine stalled", cycle);
+    commits.delete();
+    wr32(R_CLAIM_LO, 32'h1 << c9);
+    wr32(ch_addr(c9, 'h0C), 32'h1);
+    commit_stall = 1;
+    wr32(ch_addr(c9, 'h00), 32'h2);
+    rd_expect(ch_addr(c9, 'h38), 32'h0000_0006, "CH_STATUS pending while the loop engine holds the commit");
+    wr_refused(ch_addr(c9, 'h0C), 32'h2);
+    wr_refused(ch_addr(c9, 'h00), 32'h3);
+    repeat (150) @(negedge clk);
+    check(commits.size() == 0, "commit taken while the loop engine stalls");
+    commit_stall = 0;
+    expect_commit(c9, 2, 12'd1 << `ITZ_FLD_CARR_FREQ, c);
+    check(c.carr_freq == 64'h1, "stalled commit payload");
+    commit_done(c9, 0, 48'h3000);
+    rd_expect(ch_addr(c9, 'h38), 32'h0000_0002, "pending cleared after the stalled commit");
+    wr32(R_RELEASE_LO, 32'h1 << c9);
+  endtask
+
   // ---------------------------------------------------------------- reset tests
   task automatic first_access_after_reset();
     bit [31:0] d;
@@ -1633,6 +1657,7 @@ module tb_itz_host;
     test_code();
     test_owner();
     test_channel();
+    test_command_stall();
 
     // DMA with backpressure, full rings and an error in the middle of outstanding records
     $display("[%0d] DMA with an error response on the navigation ring", cycle);

@@ -1046,6 +1046,90 @@ module tb_itz_loop_run #(
     check(c.kind == `ITZ_CMD_UPDATE && !c.is_null, "first dump after reset closes the loop");
   endtask
 
+  // Send a commit and count the cycles until it is taken
+  task automatic send_commit_count(input logic [1:0] kind, input logic [5:0] ch, input logic [11:0] mask,
+                                   output int waits, output bit busy_at_take);
+    @(negedge clk);
+    commit_kind = kind;
+    commit_ch = ch;
+    commit_mask = mask;
+    commit_valid = 1'b1;
+    waits = 0;
+    #1;
+    while (!commit_ready) begin
+      waits++;
+      if (waits > 50000) $fatal(1, "commit_ready stuck low");
+      @(negedge clk);
+      #1;
+    end
+    busy_at_take = dut.engine_busy && dut.engine_ch == ch;
+    @(posedge clk);
+    #1 commit_valid = 1'b0;
+  endtask
+
+  task automatic wait_engine_on(input logic [5:0] ch);
+    int guard = 0;
+    while (!(dut.engine_busy && dut.engine_ch == ch)) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 2000) $fatal(1, "engine never ran a job of channel %0d", ch);
+    end
+  endtask
+
+  // Test: a commit and a stop for the channel of the running job are taken within the bound
+  task automatic test_busy();
+    cmd_t c;
+    done_t d;
+    int waits;
+    bit busy;
+    logic [SW-1:0] first = 48'd17368;
+    logic [SW-1:0] period = 48'd16368;
+    logic [63:0] freq = 64'h0000_0012_3456_789A;
+    $display("[tb %s] busy: commit and stop during jobs of channel 15", tag);
+    host_start(6'd15, `ITZ_MODE_TRACK, 2'd0, 64'h10_0000_0000, 32'd0, 32'd0, 48'd1000);
+    wait_cmd(c);
+    wait_done(d);
+
+    // Commit while the engine answers the first dump
+    commit_carr_freq = freq;
+    send_dump(6'd15, 4'd1, `ITZ_MODE_TRACK, first, pack_taps(1000, 0, 50000, 100, 900, 0));
+    wait_engine_on(6'd15);
+    send_commit_count(`ITZ_CMD_UPDATE, 6'd15, 12'd1 << `ITZ_FLD_CARR_FREQ, waits, busy);
+    $display("[tb %s] busy: commit taken after %0d cycles, engine on the channel %0d", tag, waits, busy);
+    check(busy, "commit taken while the engine runs a job of its channel");
+    check(waits <= 12, $sformatf("commit waited %0d cycles, the bound is 12", waits));
+    wait_cmd(c);
+    check(c.kind == `ITZ_CMD_UPDATE && c.ch == 15 && c.carr_freq != freq, "commit held out of the running job");
+    check(done_queue.size() == 0, "held commit not done early");
+
+    // The next dump carries the commit and the one after completes it
+    send_dump(6'd15, 4'd1, `ITZ_MODE_TRACK, first + period, pack_taps(1000, 0, 50000, 100, 900, 0));
+    wait_cmd(c);
+    check(c.kind == `ITZ_CMD_UPDATE && c.mask[`ITZ_FLD_CARR_FREQ] && c.carr_freq == freq,
+          $sformatf("commit merged into the next update, mask %h frequency %h", c.mask, c.carr_freq));
+    send_dump(6'd15, 4'd1, `ITZ_MODE_TRACK, first + 2 * period, pack_taps(1000, 0, 50000, 100, 900, 0));
+    wait_cmd(c);
+    wait_done(d);
+    check(d.ch == 15 && !d.cancelled, "held commit completed");
+
+    // Stop while the engine answers a dump
+    send_dump(6'd15, 4'd1, `ITZ_MODE_TRACK, first + 3 * period, pack_taps(1000, 0, 50000, 100, 900, 0));
+    wait_engine_on(6'd15);
+    send_commit_count(`ITZ_CMD_STOP, 6'd15, 12'd0, waits, busy);
+    $display("[tb %s] busy: stop taken after %0d cycles, engine on the channel %0d", tag, waits, busy);
+    check(busy, "stop taken while the engine runs a job of its channel");
+    check(waits <= 12, $sformatf("stop waited %0d cycles, the bound is 12", waits));
+    wait_cmd(c);
+    check(c.kind == `ITZ_CMD_UPDATE && c.ch == 15, "running job answered first");
+    wait_cmd(c);
+    check(c.kind == `ITZ_CMD_STOP && c.ch == 15, "held stop sent after the job");
+    pulse_stop(6'd15);
+    wait_done(d);
+    check(d.ch == 15 && !d.cancelled, "stop done");
+    repeat (3) @(posedge clk);
+    check(status_of(15)[2] == 1'b0, "channel 15 inactive after the stop");
+  endtask
+
   // One group of tests when +test=<group> is given, all of them otherwise
   string only = "";
 
@@ -1096,6 +1180,7 @@ module tb_itz_loop_run #(
     end
     if (selected("slot")) test_slot();
     if (selected("hold")) test_hold();
+    if (selected("busy")) test_busy();
     if (selected("reset")) test_reset();
     update_cycles = max_update_cycles;
     done = 1'b1;

@@ -231,9 +231,6 @@ module tb_itz_gnss;
   localparam int APB_WAIT_CODE = 1030;
   int apb_waits_max = 0;
 
-  // Reason printed instead of an error when a channel command waits longer than the bound
-  string apb_command_wait_known = "";
-
   // APB access, returns the slave error flag
   // Signals change and are sampled at the falling edge, so the sampled PREADY, PRDATA and PSLVERR are the
   // values that the rising edge in the middle of the next half period completes the transfer with.
@@ -260,9 +257,7 @@ module tb_itz_gnss;
     rdata = s_apb_prdata;
     err = s_apb_pslverr;
     if (waits < 1) fail($sformatf("apb access at %h completed without a wait state", addr));
-    if (waits > limit && apb_command_wait_known != "" && addr >= 16'h1000 && addr[5:0] == 6'h00)
-      known($sformatf("%s (access at %h, %0d wait cycles)", apb_command_wait_known, addr, waits));
-    else if (waits > limit) fail($sformatf("apb access at %h took %0d wait cycles, more than %0d", addr, waits, limit));
+    if (waits > limit) fail($sformatf("apb access at %h took %0d wait cycles, more than %0d", addr, waits, limit));
     if (waits > apb_waits_max && limit == APB_WAIT_MAX) apb_waits_max = waits;
     @(posedge clk);
     #0.1;

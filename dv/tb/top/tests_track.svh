@@ -111,7 +111,6 @@
     track_load();
     track_rate = real'(track_get("rate_sps"));
     sample_period = real'(track_get("strobe_milli")) / 1000.0;
-    apb_command_wait_known = "channel command held while the loop engine runs a job of its channel, above the 16-cycle bound";
     load_samples({vec_dir, "/samples.txt"});
     do_reset(10);
     apb_script({vec_dir, "/setup.apb"});
