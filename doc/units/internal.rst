@@ -178,9 +178,9 @@ in that cycle. A post before the previous epoch completed replaces its mask. ``i
 ``latch_valid`` pulse per channel of that mask, with ``latch_ok`` low when
 the channel stopped before it reached ``S_e``. ``latch_rd_data`` (valid the
 cycle after ``latch_rd_en``) holds [31:0] code fraction, [43:32] code chip,
-[50:44] secondary index, [95:64] carrier phase, [127:96] carrier cycles,
-[191:128] carrier frequency, all at the start of ``S_e``. Bits [63:51] read
-zero.
+[50:44] secondary index, [52:51] mode, [95:64] carrier phase, [127:96]
+carrier cycles, [191:128] carrier frequency, all at the start of ``S_e``.
+Bits [63:53] read zero.
 
 Records
 -------

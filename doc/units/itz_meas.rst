@@ -62,10 +62,16 @@ may hold an older epoch's data.
 
    * - Record field
      - Source
-   * - PLL lock, code lock, mode, C/N0
-     - ``chan_status`` bits 3, 4, [1:0] and [15:8] when the record is built
+   * - PLL lock, code lock, C/N0
+     - ``chan_status`` bits 3, 4 and [15:8] when the record is built
    * - cycle slip
      - OR of bit 5 over every cycle since the channel's previous record
+
+The mode is not taken from ``chan_status``, because the loop engine reports a
+new mode as soon as it sends the update, up to one integration before the
+lane applies it. The lane writes its mode at ``S_e`` into bits [52:51] of the
+latch word, and the record carries those bits (zero for a channel that did
+not latch).
 
 The slip accumulator of a channel is cleared when its record is built and
 whenever ``chan_status`` bit 2 (active) is low. Bit 5 is a level that stays
@@ -159,8 +165,9 @@ and expected records from its channel-status model. The bound checker
 
    * - Case
      - Result (``make unit U=meas``, seed 11)
-   * - 60 epochs over changing channel sets, including empty and full masks
-     - pass, 1,077 records compared
+   * - 60 epochs over changing channel sets, including empty and full masks,
+       with the channel status changed after about one latch report in three
+     - pass, 1,044 records compared, 232 status changes
    * - ticks in a strobe cycle and in the cycle after a strobe
      - pass, 23 and 32 cases
    * - dropped ticks before the latches and after the epoch record

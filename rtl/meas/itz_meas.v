@@ -169,7 +169,7 @@ module itz_meas (
     epoch_count_reg,
     sel_status[15:8],
     2'd0,
-    sel_status[1:0],
+    sel_latch[52:51],
     sel_slip,
     sel_status[4],
     sel_status[3],
@@ -475,7 +475,7 @@ module itz_meas (
   end
 
   // Status bits not carried in records and spare latch bits
-  wire unused_inputs = &{1'b0, sel_status[7:6], sel_status[2], sel_latch[63:51], mark_level};
+  wire unused_inputs = &{1'b0, sel_status[7:6], sel_status[2:0], sel_latch[63:53], mark_level};
 
   // Outputs
   assign epoch_count = epoch_count_reg;

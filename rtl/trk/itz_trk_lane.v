@@ -478,7 +478,7 @@ module itz_trk_lane #(
   always @(posedge clk) begin
     if (advance && epoch_arm_reg && offset_reg[8:0] == epoch_offset_reg) begin
       latch_reg <= {
-        carr_freq, carr_acc[95:64], carr_acc[63:32], 13'd0, sec, chip, code_phase[63:32]
+        carr_freq, carr_acc[95:64], carr_acc[63:32], 11'd0, mode_reg, sec, chip, code_phase[63:32]
       };
     end
   end

@@ -241,6 +241,7 @@ module tb_itz_meas;
 
   // ---------------------------------------------------------------- channel status model
   bit slip_acc[NUM_CH];
+  int status_moves = 0;
   int done_pulses = 0, drop_pulses = 0, mark_pulses = 0;
   always @(posedge clk) begin
     if (rst_n) begin
@@ -321,6 +322,12 @@ module tb_itz_meas;
       @(negedge clk);
       latch_valid = 0;
       latch_ch = $urandom;
+
+      // Move the loop status after some reports, the mode must still come from the latch
+      if ($urandom % 3 == 0) begin
+        new_status();
+        status_moves++;
+      end
     end
 
     // Expected records
@@ -342,7 +349,7 @@ module tb_itz_meas;
         r[17] = s[3];
         r[18] = s[4];
         r[19] = slip_acc[c] | s[5];
-        r[21:20] = s[1:0];
+        r[21:20] = l[52:51];
         r[31:24] = s[15:8];
         r[63:32] = 32'(epochs_done);
         r[95:64] = l[31:0];
@@ -533,7 +540,9 @@ module tb_itz_meas;
              tick_inflight);
     $display("[%0d] marks: random %0d, on a strobe %0d, one before %0d, one after %0d, two before %0d",
              cyc, mark_cover[0], mark_cover[1], mark_cover[2], mark_cover[3], mark_cover[4]);
+    $display("[%0d] loop status moved %0d times between latch reports", cyc, status_moves);
     check(tick_on_strobe > 0 && tick_inflight > 0, "tick timing cases");
+    check(status_moves > 0, "status moves between latch reports");
     for (int k = 0; k < 5; k++) check(mark_cover[k] > 0, "time mark timing cases");
     check(done_pulses == epochs_done && mark_pulses == mark_recs_seen, "completion pulses");
     check(drop_pulses > 0 && drop_pending == 0, "dropped ticks");

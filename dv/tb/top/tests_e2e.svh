@@ -533,9 +533,7 @@
                      ticks[tick], record[21:20], record[255:192], tick == 0 ? 1 : 2, want);
             if (record[7:0] != 8'h02 || int'(record[13:8]) != channel || !record[16])
               fail($sformatf("measurement record %h, expected a valid record of channel %0d", record, channel));
-            // The mode field is read from the loop status when the record is built, so only the latched
-            // frequency shows the mode at S_e before the switch
-            if ((tick == 1 && record[21:20] != 2'd2) || record[255:192] !== want)
+            if (record[21:20] != (tick == 0 ? 2'd1 : 2'd2) || record[255:192] !== want)
               fail($sformatf("%s the switch: mode %0d and frequency %h, expected mode %0d and %h",
                              tick == 0 ? "before" : "after", record[21:20], record[255:192], tick == 0 ? 1 : 2, want));
           end
