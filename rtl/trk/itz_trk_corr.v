@@ -108,13 +108,11 @@ module itz_trk_corr (
   wire at_end1 = (chip_wide == code_len - 13'd1);
   wire at_end2 = (chip_wide >= code_len - 13'd2);
 
-  // Count whole chips between each tap and the prompt
-  wire [8:0] frac = {2'd0, b_base_reg[6:0]};
-  wire [8:0] early_far = frac - {1'b0, very_early_late};
-  wire [8:0] early_near = frac - {1'b0, early_late};
-  wire [8:0] late_near = frac + {1'b0, early_late};
-  wire [8:0] late_far = frac + {1'b0, very_early_late};
-  wire unused_steps = ^{early_far[6:0], early_near[6:0], late_near[6:0], late_far[6:0]};
+  // Count whole chips between each tap and the prompt, modulo four
+  wire [1:0] early_far = tap_pos[0][8:7] - b_base_reg[8:7];
+  wire [1:0] early_near = tap_pos[1][8:7] - b_base_reg[8:7];
+  wire [1:0] late_near = tap_pos[3][8:7] - b_base_reg[8:7];
+  wire [1:0] late_far = tap_pos[4][8:7] - b_base_reg[8:7];
 
   // Give each tap the secondary chip of the period its code chip lies in
   function tap_early_chip;
@@ -140,11 +138,11 @@ module itz_trk_corr (
   endfunction
 
   wire [TAPS-1:0] tap_sec;
-  assign tap_sec[0] = tap_early_chip(early_far[8:7]);
-  assign tap_sec[1] = tap_early_chip(early_near[8:7]);
+  assign tap_sec[0] = tap_early_chip(early_far);
+  assign tap_sec[1] = tap_early_chip(early_near);
   assign tap_sec[2] = b_sec_now_reg;
-  assign tap_sec[3] = tap_late_chip(late_near[8:7]);
-  assign tap_sec[4] = tap_late_chip(late_far[8:7]);
+  assign tap_sec[3] = tap_late_chip(late_near);
+  assign tap_sec[4] = tap_late_chip(late_far);
 
   reg [TAPS-1:0] replica_neg;
   integer tap;
