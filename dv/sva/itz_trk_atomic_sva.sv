@@ -292,7 +292,7 @@ module itz_trk_atomic_sva #(
       if (epoch_hit) begin
         ref_arm <= 1'b0;
         ref_latch_pending <= 1'b1;
-        ref_latch_word <= {ref_f, ref_p[95:64], ref_p[63:32], 13'd0, ref_sec, ref_k, ref_q[63:32]};
+        ref_latch_word <= {ref_f, ref_p[95:64], ref_p[63:32], 11'd0, ref_mode, ref_sec, ref_k, ref_q[63:32]};
       end else if (latch_grant) begin
         ref_latch_pending <= 1'b0;
       end
