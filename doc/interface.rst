@@ -111,8 +111,11 @@ APB behaviour
 Every access takes at least one wait state. Reads of registers return in the
 second cycle of the access phase. Accesses that are forwarded to a unit (code
 loading, channel commands) wait for that unit and finish in at most 16 cycles,
-because ``itz_code`` acknowledges a code write within 13 cycles and
-``itz_loop`` accepts a commit within 12 cycles.
+because ``itz_code`` acknowledges a code write within 13 cycles and a channel
+command finishes once it is queued for the loop engine. The exception is a
+channel command written while a start command of another channel still waits
+for the loop engine to become idle. That command waits as long as one loop
+engine job.
 ``pslverr`` is asserted on:
 
 - an address that is not in the map below, read or write,
@@ -444,7 +447,8 @@ Code loading
 A slot is in use while an active channel names it or a search runs on it.
 Refused writes end with ``pslverr``. A code-loading write while
 ``CODE_STATUS[0]`` is set waits until the generator finishes (at most 1,030
-cycles), which is the one exception to the 16-cycle bound on APB accesses.
+cycles), which is an exception to the 16-cycle bound on APB accesses, as is
+a channel command queued behind a waiting start (``APB behaviour``).
 
 AGC statistics
 ^^^^^^^^^^^^^^
@@ -756,6 +760,10 @@ Word Bits       Field
 2    [63:32]    carrier cycle count at S_e
 3    [63:0]     carrier frequency (Doppler) at S_e, 2^-64 cycle per sample
 ==== ========== ===================================================
+
+The mode is the one the channel used at S_e, so a switch from fine to track
+mode shows from the first epoch after its boundary. PLL lock, code lock and
+C/N0 are those of the last loop update before the record is written.
 
 Measurement accuracy
 ^^^^^^^^^^^^^^^^^^^^
