@@ -68,7 +68,7 @@ is free, and the channel is pending from then on, so the write does not wait
 for the loop engine. The engine takes an update or stop in the cycle it is
 offered, and a start once it is idle. A command written while an earlier
 start still waits in the commit register therefore waits for that start,
-which can take one loop engine job (up to 143 cycles). The 16-cycle bound of
+which can take as long as one loop engine job. The 16-cycle bound of
 the interface specification holds when ``itz_code`` acknowledges within 13
 cycles of ``code_wr_valid`` and the commit register is free or holds an update
 or stop. ``itz_host`` has no time-out of its own, because a valid may not be
