@@ -81,11 +81,11 @@ Tests
        acquisition ring write index, the interrupt bits and every
        coarse-only record bit for bit against the model
      - acquisition results bit-identical to the model
-     - passes, with the known issue on the record layout
+     - passes
    * - ``acq_r32``
      - as ``acq_r8`` at 32.736 Msps, strobes 12 or 13 cycles apart
      - as above
-     - passes, with the known issue on the record layout
+     - passes
    * - ``search_time``
      - target search (N = 2,048, K = 10, +-10 kHz at 500 Hz steps, 41
        hypotheses, one mask) of an 8.184 Msps signal strobed every 13
@@ -115,8 +115,10 @@ Tests
        right after a stop command, and a commit that applies at a dump
        boundary (``CH_COMMIT_AT`` and the commit interrupt)
      - design-review row R3
-     - passes, with two known issues. The cancellation itself is not
-       reached, see `Known issues`_
+     - passes. The released channel ends free and stopped with its commit
+       cancelled (``CH_STATUS`` 0x08) and the commit interrupt set, and the
+       commit written right after a stop is refused as the specification
+       states
    * - ``stop_restart``
      - four hold-mode channels stopped 20 to 300 samples after the end of a
        block that holds a dump boundary, so the dump is in flight, then
@@ -184,7 +186,7 @@ Tests
        no overrun. The model starts each channel afresh from its restart, so
        any state kept from before the stop shows as a mismatch
      - design-review row 2 (dump in the FIFO and in the loop engine)
-     - passes, with the known issue on channel-command waits
+     - passes, every channel command within 16 cycles
    * - ``track_reassign``
      - as ``track_stop``, but the six channels are released in one
        ``OWN_RELEASE`` write, claimed again and started on other signals,
@@ -211,7 +213,7 @@ Tests
        the probe). ``CH_COMMIT_AT`` must be a code period end, and an epoch
        after it must equal the NCO arithmetic with every field applied there
      - commit racing a dump boundary
-     - passes, with the known issue on channel-command waits
+     - passes, every channel command within 16 cycles
 
 The terrestrial build runs ``regs``, ``acq_r8`` and ``track_lock_r8``. The
 first two pass. ``track_lock_r8`` was last run on a build without the code
@@ -325,9 +327,8 @@ free channel a claim is granted.
        last collected dump. An epoch latched in the integration before the
        expected switch boundary must show the fine start frequency, and one
        latched 300 samples after it must show track mode and exactly the
-       handover frequency extrapolated with the handover rate. The mode field
-       is read from the loop status when the record is built, so it is
-       checked only after the switch. A handover just before a dump is not
+       handover frequency extrapolated with the handover rate, with fine and
+       track mode in the records. A handover just before a dump is not
        reached: the next dump comes at least 98,000 cycles after the last
        collected one, and holding the strobes delays only the dump, so that
        case needs a candidate whose processing waits behind other slots
@@ -608,19 +609,6 @@ Known issues
 
    * - Test
      - Issue
-   * - ``acq_r8``, ``acq_r32``, ``search_time``, ``dma_err``
-     - Coarse-only records follow the ``itz_facq`` unit document (channel 63,
-       the fine start sample in word 1, the propagated code phase in word 2)
-       and match the model. The interface specification gives channel 0,
-       the snapshot tag sample, and ``n1`` with log2 N. The two documents
-       disagree, so the test prints ``KNOWN``.
-   * - ``cancel``
-     - ``OWN_RELEASE`` of a host channel with a commit pending frees the
-       owner but leaves the channel running with the commit pending
-       (``CH_STATUS`` 0xE4), and no commit interrupt is raised. The
-       specification lists release as a stop reason that cancels the
-       commit. A free channel that still runs can also be claimed by fine
-       acquisition.
    * - ``e2e_ca``
      - From the handover to the last epoch (about 65 ms) the tracked channel
        is in track mode without PLL lock and reports a C/N0 of 25 dB-Hz for
@@ -635,21 +623,6 @@ Known issues
        coefficient set at 8.184 Msps and the rate error are open. A polling
        fault of the test stopped the first run before its epochs, and the
        rerun after the fix gives the result above.
-   * - ``cancel``
-     - A commit written right after a stop command is refused with
-       ``pslverr``. The specification lists no such refusal. With this and
-       the release behaviour above, no host action reaches a stop with a
-       commit pending, so the cancellation of design-review row R3 is not
-       exercised at the top level.
-   * - ``track_stop``, ``track_commit_race``
-     - A ``CH_CTRL`` write waits up to 143 cycles while the loop engine runs
-       a job of that channel: a stop of channel 2 while its dump is in the
-       engine (143 cycles), and commits written from 1 cycle before to 10
-       cycles after the channel's dump (56 to 85 cycles). The interface
-       specification bounds channel commands to 16 cycles. The ``itz_loop``
-       unit document holds ``commit_ready`` low for the channel whose job is
-       in the engine, and a track update takes 152 cycles. The tests print
-       ``KNOWN``.
    * - every top-level test
      - The read-before-write checker flags reads of entries that were not
        written since reset in the coarse accumulator banks
