@@ -21,6 +21,16 @@ SLOT = 3
 PFA = 1e-3
 PERIOD = RATE / 1e3
 
+# Loop set 0 of the tracking case. A record of T = 20 ms cannot resolve the rate, so the handover may be
+# off by up to 500 Hz/s (1,000 Hz/s when noise picks the far end bin at NB0 = 1), and the frequency
+# extrapolated from the window centre to the switch by 25 to 50 Hz. In the loop model a 15 Hz PLL with a
+# 10 Hz FLL needs about 200 dumps to pull that in, a 30 Hz PLL with a 20 Hz FLL at most 70 (60 runs of
+# dv/tb/loop/pull_in.py), so the faster set is programmed and the epochs follow 100 ms after the handover.
+LOOP = {"pll_bw": 30.0, "fll_bw": 20.0, "dll_bw": 4.0}
+TICKS_MS = (100, 112, 124)
+# Start error of the code phase at the switch: half a resampled sample at 2.048 Msps
+CODE_START_ERROR = 0.25
+
 # Fine acquisition of the tests: T = 20 ms and N_B = 20 give one block per edge hypothesis, so sign
 # selection does not raise the noise-only statistic and the chi-square thresholds hold as they are.
 FINE = {"t": 20, "nb": 20, "nb0": 1, "log2_nf": 6}
@@ -28,11 +38,24 @@ FINE_TIMING = {"t": 20, "nb": 1, "nb0": 64, "log2_nf": 10}
 
 SCENARIOS = {
     # seed, C/N0, coarse threshold, blocks, log2 N, hypotheses, track periods after the handover
-    "e2e_ca": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=70, noise_signals=1),
+    "e2e_ca": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=130, noise_signals=1),
     "e2e_noise": dict(seed=12, cn0=45.0, threshold=None, blocks=4, log2n=11, track=0, noise_signals=0),
     "e2e_ho_edge": dict(seed=13, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=0, noise_signals=0,
                         fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, constant_data=True),
 }
+
+
+def accuracy_bounds(cn0, elapsed, t=1e-3, spacing=1.0):
+    """Code and Doppler bounds of the measurement accuracy table for loop set 0."""
+    c = 10.0 ** ((cn0 - 2.0) / 10.0)
+    w_p = LOOP["pll_bw"] / 0.7845
+    w_f = LOOP["fll_bw"] / 0.53
+    s_c = math.sqrt(LOOP["pll_bw"] / c * (1 + 1 / (2 * t * c))) / (2 * math.pi)
+    s_d = math.sqrt(1 / (2 * t * c) * (1 + 1 / (2 * t * c))) / (2 * math.pi)
+    s_f = math.sqrt((2.4 * w_p * math.sqrt(s_d ** 2 + s_c ** 2)) ** 2 + 2 * (1.414 * w_f * s_d) ** 2)
+    s_k = math.sqrt(LOOP["dll_bw"] * spacing / (2 * c) * (1 + 2 / ((2 - spacing) * t * c)))
+    code = 5 * s_k + 1 / 128 + CODE_START_ERROR * math.exp(-4 * LOOP["dll_bw"] * elapsed)
+    return code, 5 * s_f + 0.05
 
 
 def write_lines(path, lines):
@@ -208,12 +231,17 @@ def build(out_dir, name, settings):
     # tracking: epoch ticks after the PLL has settled, truth of each
     if settings["track"]:
         handover = expect["collect_end_hd"]
-        ticks = [int(handover + (k + 0.37) * PERIOD) for k in (40, 52, 64)]
+        ticks = [int(handover + (k + 0.37) * PERIOD) for k in TICKS_MS]
         for index, tick in enumerate(ticks):
             chips, doppler = signal_truth(signal, tick)
             expect[f"tick{index}"] = tick
             expect[f"tick{index}_chip_ppm"] = int(round((chips % siggen.CA_LEN) * 1e6))
             expect[f"tick{index}_doppler_mhz"] = int(round(doppler * 1000))
+        code_bound, doppler_bound = accuracy_bounds(settings["cn0"], TICKS_MS[0] * 1e-3)
+        expect["code_bound_ppm"] = int(round(code_bound * 1e6))
+        expect["doppler_bound_mhz"] = int(round(doppler_bound * 1000))
+        print(f"gen_e2e: epochs {TICKS_MS} ms after the collection, bounds {code_bound:.4f} chip and "
+              f"{doppler_bound:.2f} Hz")
         expect["release"] = int(handover + (settings["track"] - 2) * PERIOD)
 
         # data bits by input sample, for the symbols
@@ -227,7 +255,7 @@ def build(out_dir, name, settings):
         expect["bit_step"] = int(PERIOD) // 4
 
     # loop coefficient set 0 for 1 ms at the input rate
-    coefficients = loop_model.loop_coefficients(RATE, 1e-3, pll_bw=15.0, fll_bw=10.0, dll_bw=4.0)
+    coefficients = loop_model.loop_coefficients(RATE, 1e-3, **LOOP)
 
     # register scripts
     setup = [(gen_top_acq.FE_CFG, 2 | gen_top_acq.FE_SHIFT << 4), (gen_top_acq.FE_IF_FREQ, if_word),

@@ -197,32 +197,30 @@
   endtask
 
   // Channel measurement record against the signal truth
-  // Report a tracking check of the end-to-end case as known while its cause is open
-  task automatic e2e_track_fail(input string msg);
-    known({"tracking after handover: ", msg});
-  endtask
-
   task automatic e2e_check_measurement(input logic [255:0] record, input int tick, input int channel);
     real chip = real'(record[107:96]) + real'(record[95:64]) / 4294967296.0;
     real truth_chip = real'(e2e($sformatf("tick%0d_chip_ppm", tick))) / 1.0e6;
     real chip_error = chip - truth_chip;
     real doppler = real'($signed(record[255:192])) * E2eRate / 18446744073709551616.0;
     real truth_doppler = real'(e2e($sformatf("tick%0d_doppler_mhz", tick))) / 1000.0;
+    real code_bound = real'(e2e("code_bound_ppm")) / 1.0e6;
+    real doppler_bound = real'(e2e("doppler_bound_mhz")) / 1000.0;
     if (chip_error > 511.5) chip_error -= 1023.0;
     if (chip_error < -511.5) chip_error += 1023.0;
     $display("[%0t] epoch %0d channel %0d: code %0.4f chip (error %0.4f), Doppler %0.2f Hz (error %0.2f), PLL lock %0d, code lock %0d, C/N0 %0d dB-Hz, carrier phase %0.3f cycle",
              $time, tick, channel, chip, chip_error, doppler, doppler - truth_doppler, record[17], record[18],
              record[31:24], real'(record[159:128]) / 4294967296.0);
     if (record[7:0] != 8'h02 || int'(record[13:8]) != channel || !record[16])
-      e2e_track_fail($sformatf("measurement record %h, expected a valid record of channel %0d", record, channel));
-    if (record[21:20] != 2'd2) e2e_track_fail($sformatf("channel %0d in mode %0d at the epoch, expected track", channel, record[21:20]));
-    if (!record[17]) e2e_track_fail($sformatf("channel %0d without PLL lock at epoch %0d", channel, tick));
+      fail($sformatf("measurement record %h, expected a valid record of channel %0d", record, channel));
+    if (record[21:20] != 2'd2) fail($sformatf("channel %0d in mode %0d at the epoch, expected track", channel, record[21:20]));
+    if (!record[17]) fail($sformatf("channel %0d without PLL lock at epoch %0d", channel, tick));
+    if (!record[18]) fail($sformatf("channel %0d without code lock at epoch %0d", channel, tick));
 
-    // No accuracy is specified for the records, so a loose bound is used
-    if (chip_error > 0.2 || chip_error < -0.2)
-      e2e_track_fail($sformatf("code phase error %0.4f chip at epoch %0d, bound 0.2 chip", chip_error, tick));
-    if (doppler - truth_doppler > 5.0 || truth_doppler - doppler > 5.0)
-      e2e_track_fail($sformatf("Doppler error %0.2f Hz at epoch %0d, bound 5 Hz", doppler - truth_doppler, tick));
+    // Bounds of the measurement accuracy table for the programmed bandwidths, from the generator
+    if (chip_error > code_bound || chip_error < -code_bound)
+      fail($sformatf("code phase error %0.4f chip at epoch %0d, bound %0.4f chip", chip_error, tick, code_bound));
+    if (doppler - truth_doppler > doppler_bound || truth_doppler - doppler > doppler_bound)
+      fail($sformatf("Doppler error %0.2f Hz at epoch %0d, bound %0.2f Hz", doppler - truth_doppler, tick, doppler_bound));
   endtask
 
   // Navigation records of the tracked channel against the generated bits
@@ -235,10 +233,10 @@
       int count = int'(record[19:16]);
       longint start = longint'(record[64+:48]);
       if (record[7:0] != 8'h04 || int'(record[13:8]) != channel) begin
-        e2e_track_fail($sformatf("navigation record %0d: %h, expected type 04 for channel %0d", k, record, channel));
+        fail($sformatf("navigation record %0d: %h, expected type 04 for channel %0d", k, record, channel));
         continue;
       end
-      if (!record[20]) e2e_track_fail($sformatf("navigation record %0d does not carry the fine-acquisition bit_edge flag", k));
+      if (!record[20]) fail($sformatf("navigation record %0d does not carry the fine-acquisition bit_edge flag", k));
       $display("[%0t] navigation record %0d: %0d symbols from symbol %0d, start sample %0d", $time, k, count,
                record[63:32], start);
       for (int s = 0; s < count && s < 8; s++) begin
@@ -246,7 +244,7 @@
         int truth = e2e_bit_at(start + longint'(real'(s) * 20.0 * E2ePeriod + 10.0 * E2ePeriod));
         int sign = symbol_value < 0 ? 1 : 0;
         if (truth < 0) begin
-          e2e_track_fail($sformatf("symbol %0d of record %0d lies outside the generated bits", s, k));
+          fail($sformatf("symbol %0d of record %0d lies outside the generated bits", s, k));
           continue;
         end
         if (symbols == 0) polarity = sign ^ truth;
@@ -256,9 +254,9 @@
       end
     end
     $display("MEASURE nav_symbols %0d", symbols);
-    if (symbols < 2) e2e_track_fail($sformatf("%0d navigation symbols, expected at least 2", symbols));
+    if (symbols < 2) fail($sformatf("%0d navigation symbols, expected at least 2", symbols));
     if (agreeing != symbols)
-      e2e_track_fail($sformatf("%0d of %0d symbols agree with the generated bits (one common sign allowed)", agreeing, symbols));
+      fail($sformatf("%0d of %0d symbols agree with the generated bits (one common sign allowed)", agreeing, symbols));
   endtask
 
   // Generated signal through acquisition, handover, tracking and every record ring
@@ -277,6 +275,7 @@
         if (channel < 0 || channel >= 48) begin
           fail("no passed record of the signal candidate, tracking not checked");
         end else begin
+          e2e_probe_pkg::watch_channel = channel;
 
           // Wait for track mode and PLL lock, stop polling a little before the first tick
           while (longint'(samples_sent) < e2e("tick0") - 2000) begin
@@ -285,14 +284,14 @@
             if (lock_sample < 0 && data[7:6] == 2'd2 && data[8]) begin
               lock_sample = longint'(samples_sent);
               $display("[%0t] channel %0d in track mode with PLL lock at sample %0d, %0.1f ms after the collection",
-                       $time, channel, lock_sample, real'(lock_sample - e2e("collect_end_hd")) / E2ePeriod);
+                       $time, channel, lock_sample, real'(lock_sample - e2e({"collect_end_", e2e_build()})) / E2ePeriod);
             end
           end
           apb_read(ch_reg(channel, CH_STATUS), data);
           $display("[%0t] CH_STATUS of channel %0d: %h", $time, channel, data);
-          if (lock_sample < 0) e2e_track_fail($sformatf("channel %0d not in track mode with PLL lock, CH_STATUS %h", channel, data));
+          if (lock_sample < 0) fail($sformatf("channel %0d not in track mode with PLL lock, CH_STATUS %h", channel, data));
           if (lock_sample >= 0)
-            $display("MEASURE e2e_pll_lock_ms %0.1f", real'(lock_sample - e2e("collect_end_hd")) / E2ePeriod);
+            $display("MEASURE e2e_pll_lock_ms %0.1f", real'(lock_sample - e2e({"collect_end_", e2e_build()})) / E2ePeriod);
 
           // Three epochs, one tick between two strobes each
           for (int tick = 0; tick < 3; tick++) begin
@@ -319,7 +318,7 @@
           apb_write(channel < 32 ? REG_OWN_RELEASE_LO : REG_OWN_RELEASE_HI, 32'(1) << (channel % 32));
           ring_wait(1, 1, 400_000, index);
           $display("[%0t] navigation ring write index %0d after the release", $time, index[16:0]);
-          if (index[16:0] == 0) e2e_track_fail("no navigation record");
+          if (index[16:0] == 0) fail("no navigation record");
           else e2e_check_navigation(int'(index[16:0]), channel);
           apb_read(REG_IRQ_RAW, data);
           $display("[%0t] IRQ_RAW %h", $time, data);
@@ -331,6 +330,7 @@
     join_any
     while (!(done)) @(posedge clk);
     disable fork;
+    e2e_probe_pkg::watch_channel = -1;
     mem.aw_stall_pct = 0;
     mem.w_stall_pct = 0;
     mem.b_stall_pct = 0;
