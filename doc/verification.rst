@@ -264,9 +264,8 @@ The samples are strobed every 12 cycles, the closest spacing the front end
 accepts, because the design sees only sample indices. Even so the cases run
 longer than the 5-minute aim: ``e2e_noise`` took 388 CPU seconds (27 minutes
 of wall time at a load average above 20), ``e2e_search_fine`` 242 s and each
-``e2e_repeat`` case about 160 s. ``e2e_ca`` drives about 14 million cycles
-(59 ms of fine collection and 70 ms of tracking at 8.184 Msps), about 13 CPU
-minutes at the measured rate. Records reach memory
+``e2e_repeat`` case about 160 s. ``e2e_ca`` drives about 20 million cycles
+(59 ms of fine collection and 130 ms of tracking at 8.184 Msps). Records reach memory
 through 20 % AXI backpressure on every channel. The channel field of a
 processed record is not compared, because the specification does not say which
 free channel a claim is granted.
@@ -286,20 +285,24 @@ free channel a claim is granted.
        handover record bit for bit against the model, and against the truth:
        bit edge, reference sample, Doppler at the window centre within half
        a residual bin. The rate is printed and not compared, because a
-       20 ms record cannot resolve it. The channel reaches track mode and
-       PLL lock, three epochs give epoch and channel records, and the code
-       phase and Doppler of each are compared with the truth within 0.2 chip
-       and 5 Hz (the specification states no accuracy, so these bounds are
-       loose). A release of the channel closes its symbol group, and the
+       20 ms record cannot resolve it. Loop set 0 has a 30 Hz PLL, a 20 Hz
+       FLL and a 4 Hz DLL, for the pull-in after a 20 ms record (``itz_loop``
+       unit document, Pull-in after a handover). The channel reaches track
+       mode and PLL lock, three epochs 100, 112 and 124 ms after the
+       collection give epoch and channel records with PLL and code lock, and
+       the code phase and Doppler of each are compared with the truth within
+       the bounds of the measurement accuracy table (0.111 chip, including a
+       start error of 0.25 chip decayed over 100 ms, and 15.5 Hz). A release of the channel closes its symbol group, and the
        navigation record carries the fine-acquisition edge flag and symbols
        whose signs follow the generated bits up to one common sign
      - requirement of bit-identical acquisition results, closed-loop
        tracking, records of all three rings
-     - fails. The handover record equals the model and lies within the
-       truth bounds. In track mode the code phase at the three epochs is
-       within 0.009 chip of the truth, but the PLL does not lock, the
-       Doppler error is 27, 10 and 6 Hz and no navigation record is written
-       after the release (see `Known issues`_)
+     - acquisition and tracking pass in the high-dynamic build: PLL lock
+       21.1 ms after the collection, code error 0.0012, 0.0018 and 0.0007
+       chip and Doppler error -0.12, 2.20 and 2.47 Hz at the epochs, C/N0
+       42 dB-Hz. No navigation record is written after the release, which
+       prints ``KNOWN`` (see `Known issues`_). Not run in the terrestrial
+       build with this loop set
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
@@ -569,9 +572,8 @@ Not covered yet
 
 These items of the test plan have no top-level test yet:
 
-- Closed-loop tracking after a handover. ``e2e_ca`` checks lock, measurement
-  records and navigation symbols after its handover, and prints ``KNOWN``
-  for them (see below).
+- Navigation symbols after a handover. ``e2e_ca`` prints ``KNOWN`` for
+  them (see below).
 - A handover arriving just before a dump (design-review row 3). Holding the
   strobes delays only the dump, so it needs a candidate queued behind busy
   fine slots.
@@ -622,19 +624,16 @@ Known issues
        commit. A free channel that still runs can also be claimed by fine
        acquisition.
    * - ``e2e_ca``
-     - From the handover to the last epoch (about 65 ms) the tracked channel
-       is in track mode without PLL lock and reports a C/N0 of 25 dB-Hz for
-       a 45 dB-Hz signal. No navigation record reaches the ring within
-       400,000 cycles of the release, which was not analysed further. The
-       handover carried a rate of +500 Hz/s against a true 105.7 Hz/s, because a 20 ms record cannot resolve the rate, so the
-       frequency at the switch was about 21 Hz off. A closed loop built in
-       Python from ``loop_model.py``, the lane equations and the same
-       coefficient set behaves alike (no lock in 70 dumps, C/N0 estimate 26
-       to 28 dB-Hz, lock flickering after about 90 dumps in a longer run), so
-       the failure is not shown to be in the design. The tracking span, the
-       coefficient set at 8.184 Msps and the rate error are open. A polling
-       fault of the test stopped the first run before its epochs, and the
-       rerun after the fix gives the result above.
+     - No navigation record reaches the ring within 400,000 cycles of the
+       release. The channel stays owned by fine acquisition after its
+       handover, ``OWN_RELEASE`` then frees the owner and sends a revoke
+       that fine acquisition ignores because the candidate's slot is already
+       free, and only host channels are stopped by a release
+       (``released_host`` in ``itz_host_own.v``). The channel then keeps
+       running, so its partial symbol group is never closed. This cause was
+       found by reading the RTL, and the run does not confirm it yet. The host cannot stop it
+       with ``CH_CTRL`` either, because it does not own it. The interface
+       specification says a released fine channel is stopped.
    * - ``cancel``
      - A commit written right after a stop command is refused with
        ``pslverr``. The specification lists no such refusal. With this and
