@@ -375,7 +375,7 @@ module itz_host_chan #(
           stop_pending_reg[i] <= 1'b1;
         end
 
-        // Released host channels that run or wait for a commit get stopped
+        // Stop released channels that run or wait for a commit
         if (released_host[i] && (chan_active[i] || pending[i])) begin
           stop_req_reg[i] <= 1'b1;
         end else if (stop_load && (stop_pick == i[CH_W-1:0])) begin

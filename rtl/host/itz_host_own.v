@@ -171,6 +171,6 @@ module itz_host_own (
   assign return_ok = return_ok_reg;
   assign revoke_valid = revoke_valid_reg;
   assign revoke_ch = revoke_ch_reg;
-  assign released_host = host_release & is_host;
+  assign released_host = host_release & (is_host | is_fine);
 
 endmodule

@@ -1386,6 +1386,7 @@ module tb_itz_host;
   task automatic test_owner();
     int ch, tag, tag2;
     bit ok;
+    commit_t c;
     bit [31:0] d;
     $display("[%0d] ownership", cycle);
     grants.delete();
@@ -1418,9 +1419,15 @@ module tb_itz_host;
     fine_claim(ch, tag);
     check(ch == 1, "next claim takes channel 1");
     revokes.delete();
+    chan_active[ch] = 1;
     wr32(R_RELEASE_LO, 32'h2);
     repeat (2) @(negedge clk);
     check(revokes.size() == 1 && revokes[0] == 1, "release of a fine channel revokes it");
+
+    // Releasing a running fine channel stops it
+    expect_commit(ch, 3, 12'h000, c);
+    commit_done(ch, 0, 48'h3000);
+    chan_active[ch] = 0;
     do_return(ch, tag, ok);
     check(!ok, "stale return accepted");
     fine_claim(ch, tag2);

@@ -223,9 +223,9 @@
       fail($sformatf("Doppler error %0.2f Hz at epoch %0d, bound %0.2f Hz", doppler - truth_doppler, tick, doppler_bound));
   endtask
 
-  // A release does not stop a channel whose candidate was handed over, so its partial group stays open
+  // Navigation after the release of the handed-over channel
   task automatic e2e_nav_fail(input string msg);
-    known({"navigation after the release: ", msg});
+    fail({"navigation after the release: ", msg});
   endtask
 
   // Navigation records of the tracked channel against the generated bits
