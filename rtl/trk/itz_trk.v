@@ -283,7 +283,7 @@ module itz_trk #(
       .wr_en  (mailbox_write),
       .wr_addr(cmd_ch),
       .wr_data(mailbox_word),
-      .rd_en  (disp_valid),
+      .rd_en  (disp_valid && disp_mailbox),
       .rd_addr(disp_ch),
       .rd_data(mb_rd_data)
   );
