@@ -99,11 +99,13 @@ Reset
 While ``rst_n`` is low, ``s_apb_pready`` is low, ``fe_strobe`` is ignored,
 ``m_axi_awvalid`` and ``m_axi_wvalid`` are low and ``irq`` is low. All
 control state and all registers return to their reset values. RAM contents
-are not reset and no behaviour depends on them after reset (every RAM entry is
-written before it is read). The first APB access and the first sample in the
-cycle after ``rst_n`` rises are accepted. The block has one reset, so there is
-no reset of a single domain. The interconnect and the memory are expected to
-be reset with the block. Outstanding AXI writes are abandoned by a reset.
+are not reset and no behaviour depends on them after reset. A read of an entry
+that was not written since reset never reaches a register, a decision or a
+record, and the unit documents list such reads. The first APB access and the
+first sample in the cycle after ``rst_n`` rises are accepted. The block has
+one reset, so there is no reset of a single domain. The interconnect and the
+memory are expected to be reset with the block. Outstanding AXI writes are
+abandoned by a reset.
 
 APB behaviour
 -------------

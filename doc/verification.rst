@@ -430,8 +430,12 @@ and ``obs_reset`` are listed for it as well.
 Every top-level test also runs the read-before-write checker
 (``dv/sva/itz_ram_rbw_sva.sv``), bound to every ``itz_ram_1rw`` and
 ``itz_ram_1r1w`` instance. It fails a test on a read of an entry that was not
-written since the last reset. Instances whose reads are known issues print
-``KNOWN`` once and do not fail (section `Known issues`_).
+written since the last reset, unless a unit document lists the instance in
+the table of its section "Reads before the first write". A listed instance
+prints one ``ram_rbw:`` line with the document and the read at its first such
+read, and its count at the end. ``scripts/run_tests.sh`` generates the list
+from the tables with ``scripts/gen_ram_rbw_list.py`` before it builds the
+testbench, and a listed pattern that names no RAM wrapper fails the test.
 
 Causes that the ports cannot produce
 ------------------------------------
@@ -650,15 +654,3 @@ Known issues
        unit document holds ``commit_ready`` low for the channel whose job is
        in the engine, and a track update takes 152 cycles. The tests print
        ``KNOWN``.
-   * - every top-level test
-     - The read-before-write checker flags reads of entries that were not
-       written since reset in the coarse accumulator banks
-       (``u_cacq.u_accum``) and staging table (``u_cacq.u_stage.u_table``),
-       the code and secondary-code RAMs (``u_code.u_code_ram``,
-       ``u_code.u_mask_ram``), the loop engine's handover RAM
-       (``u_loop.u_handover_ram``), the symbol-sync state and mask RAMs
-       (``u_sync.u_state_ram``, ``u_sync.u_mask_ram``), the tracking update
-       mailbox (``u_trk.u_mailbox_ram``) and the channel shadow and
-       commit-time RAMs of the host (``u_host.u_chan.u_shadow``,
-       ``u_host.u_chan.u_commit_at``). The specification lists none of these
-       reads as guarded, so each instance prints ``KNOWN`` once.

@@ -24,10 +24,19 @@ for test in "$@"; do
   top=${top:-tb_itz_$unit}
   if [ -z "${built[$unit]:-}" ] && [ "${SKIP_BUILD:-0}" != 1 ]; then
     echo "== $unit: build"
+    gen_dir=$out/gen
+    mkdir -p "$gen_dir"
+    if grep -q "itz_ram_rbw_sva.sv" "$dir/tb.f" &&
+        ! python3 scripts/gen_ram_rbw_list.py "$gen_dir/itz_ram_rbw_list.svh" > "$out/gen.log" 2>&1; then
+      echo "FAIL $label: RAM read-before-write list (see $out/gen.log)"
+      tail -5 "$out/gen.log"
+      fail=1
+      continue
+    fi
     cov_flags=""
     [ "${COVERAGE:-0}" = 1 ] && cov_flags="--coverage-line --coverage-user"
     if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
-        -I"$rtl_root" -I"$dir" -Idv/sva -O2 --x-assign unique --x-initial unique \
+        -I"$rtl_root" -I"$dir" -Idv/sva -I"$gen_dir" -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
         -Mdir "$out/obj" -j "${VERILATOR_JOBS:-4}" > "$out/build.log" 2>&1; then
       echo "FAIL $label: build (see $out/build.log)"

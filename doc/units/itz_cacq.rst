@@ -240,23 +240,34 @@ read service requires.
 A reset clears the search, the staging state and the candidate queue. A
 command in the first cycle after reset is accepted.
 
-The RAMs are not cleared, and after power-up they hold random values. Three
-reads can return a value that was never written, and none of them reaches a
-decision or a record:
+Reads before the first write
+----------------------------
 
-- The accumulator reads the cells of a beat on every job, also on the first
-  job of a plane. That job stores ``P`` and takes its own exponent, so the
-  cell read is replaced by zero before the add, and the stored plane
-  exponent flop is not used either.
-- The staging read of hypothesis ``h + 1`` runs also for the last
-  hypothesis, where ``h + 1`` equals the count. That entry is marked absent,
-  so it is never a contender, and the window stops before it could become
-  the entry under test.
-- The peak scan reads the plane after its last job. Every job writes all N
-  cells of its plane, so the scan reads only cells of the current search.
+The RAMs are not cleared, and after power-up they hold random values. The
+reads below can return a value that was never written, and none of them
+reaches a decision or a record. The peak scan reads a plane only after its
+last job, and every job writes all N cells of its plane, so the scan reads
+only cells of the current search.
 
-The unit tests run with random initial RAM contents, which exercises the
-first two cases.
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (below ``itz_gnss``)
+     - Read
+     - Why it is harmless
+   * - ``u_cacq.u_accum.g_bank[*].u_ram``
+     - Cells of a beat on the first job of a plane
+     - That job stores ``P`` and takes its own exponent. The cell read is
+       replaced by zero before the add, and the stored plane exponent flop is
+       not used either.
+   * - ``u_cacq.u_stage.u_table``
+     - Hypothesis ``h + 1`` during the last hypothesis, where ``h + 1``
+       equals the count
+     - The entry is marked absent, so it is never a contender, and the window
+       stops before it could become the entry under test.
+
+The unit tests run with random initial RAM contents, which exercises both
+reads.
 
 Cycle budget
 ------------

@@ -30,31 +30,41 @@ Storage
 The RAMs are not reset. After a reset every slot has length zero and must be
 loaded again before it is read, although the chips stay in the RAM.
 
-Reads that can meet never-written RAM contents are guarded as follows.
+Reads before the first write
+----------------------------
+
+The reads below can meet RAM contents that were never written since reset.
+None of them reaches an answer.
 
 .. list-table::
    :header-rows: 1
 
-   * - Read
-     - Guard or reason
-   * - Window of a slot of length zero
+   * - Instance (below ``itz_gnss``)
+     - Read
+     - Why it is harmless
+   * - ``u_code.u_code_ram``
+     - Window of a slot of length zero
      - The window is answered as zero chips, so a slot that was never loaded
        since reset gives a defined answer.
-   * - Secondary row
-     - A flag per slot, reset to zero, is set by the row's first write. Until
-       then the read service answers zeros and a write merges its piece into
-       zeros, so pieces that are never written read as zero.
-   * - Words past the chips of a window
+   * - ``u_code.u_code_ram``
+     - Words past the chips of a window
      - The third word and word 0 of a request are read whether they are
        needed or not. The window assembly discards every bit at or above the
        slot length, so their contents never reach the answer.
-   * - Other half of a chip word in a data write
+   * - ``u_code.u_code_ram``
+     - Other half of a chip word in a data write
      - Written back unchanged. It is either loaded by its own write or lies
        at or above the slot length.
+   * - ``u_code.u_mask_ram``
+     - Secondary row
+     - A flag per slot, reset to zero, is set by the row's first write. Until
+       then the read service answers zeros and a write merges its piece into
+       zeros, so pieces that are never written read as zero.
 
 Chips below the length that were never written are answered as the RAM
 holds them. You must load every chip of a slot before a channel or a search
-uses it.
+uses it. The read-before-write checker of the top-level tests cannot tell
+these reads from the listed ones, because it works per instance.
 
 Loading
 -------

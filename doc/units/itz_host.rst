@@ -151,6 +151,35 @@ commit port.
 cleared by writing one to the channel's bit in ``OVERRUN_LO/HI``. A set and a
 clear in one cycle leave it set. ``CH_STATUS[5]`` is ``chan_active``.
 
+Reads before the first write
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both channel RAMs are read in the setup phase of every access to a channel
+page, also when the row was never written. The flags that select the read
+data are reset, set in the cycle of the RAM write and never cleared outside
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (below ``itz_gnss``)
+     - Read
+     - Why it is harmless
+   * - ``u_host.u_chan.u_shadow``
+     - Shadow row of the addressed channel, for a register read, the merge
+       of a shadow write and the row of a staged start or commit
+     - The row is replaced by zeros while the channel's row flag is clear.
+       The first shadow write then stores the merged row whole, so every
+       later read of the row returns written data.
+   * - ``u_host.u_chan.u_commit_at``
+     - ``CH_COMMIT_AT`` of the addressed channel
+     - The channel's commit-time flag is sampled with the read, and the
+       register answers zero while it is clear. The flag is set by the first
+       completion that is not cancelled, in the cycle of the RAM write.
+
+The unit test reads ``CH_MODE`` and ``CH_COMMIT_AT`` of channel 7 right
+after reset, with random initial RAM contents, and expects zero.
+
 Ownership
 ---------
 

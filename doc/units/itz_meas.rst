@@ -72,6 +72,24 @@ whenever ``chan_status`` bit 2 (active) is low. Bit 5 is a level that stays
 high until the next loop update, so a slip that is still flagged when a record
 is built is reported again in the next epoch.
 
+Reads before the first write
+----------------------------
+
+The latch RAM sits in ``itz_trk`` and is not reset. It is written only by a
+latch with ``latch_ok`` high, but step 4 reads it for every channel of the
+mask.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (below ``itz_gnss``)
+     - Read
+     - Why it is harmless
+   * - ``u_trk.u_latch_ram``
+     - Latch data of a channel whose report had ``latch_ok`` low
+     - The channel is invalid in this epoch, and its data words are replaced
+       by zero. The valid flags are reset and cleared when an epoch opens.
+
 Dropped ticks and the enable
 ----------------------------
 

@@ -162,19 +162,22 @@ guarded by reset flops.
 .. list-table::
    :header-rows: 1
 
-   * - RAM
-     - Guard
-   * - State
+   * - Instance (below ``itz_gnss``)
+     - Read
+     - Why it is harmless
+   * - ``u_sync.u_state_ram``
+     - State word of a channel before its first state write
      - A channel's ``written`` flag is set by its first state write. The
        sequencer loads an all-zero state instead of the read data while the
        flag is clear.
-   * - Mask
+   * - ``u_sync.u_mask_ram``
+     - Mask row of a channel, read with every prompt
      - The loaded mask and length are forced to zero unless the channel's
        entry is valid for the prompt's slot. The valid flags are reset and are
        set only by a completed fetch.
-   * - Symbol and header
-     - Read only for a group that was written, because the group count of
-       the channel is reset.
+
+The symbol and header RAMs are read only for a group that was written,
+because the group count of the channel is reset.
 
 Verification
 ------------

@@ -1,66 +1,55 @@
 // RAM read-before-write checker
 
-// The interface specification (section Reset) requires that every RAM entry
-// is written before it is read, counted from the last reset. A read of an
-// entry with no write since reset fails, unless the instance is listed below.
-//
-// Guarded reads: instances whose unwritten reads the specification lists as
-// guarded, each with the section that says why. There are none today.
-//
-// Known reads: instances whose unwritten reads are known issues of the
-// design. They print KNOWN once and do not fail until the guarded designs
-// are merged. The coarse accumulator banks and staging table, the code and
-// secondary-code RAMs, the loop handover RAM and the symbol-sync state and
-// mask RAMs are being guarded. The tracking mailbox and the host shadow and
-// commit-time RAMs are not.
+// A read of an entry that was not written since the last reset fails the
+// test, unless a unit document lists the instance in its section "Reads
+// before the first write". The list is generated from those tables by
+// scripts/gen_ram_rbw_list.py when the testbench is built.
 package itz_ram_rbw_pkg;
 
-  // Instance path fragments of guarded reads and their references
-  string guarded_paths[$] = '{};
-  string guarded_refs[$] = '{};
-
-  // Instance path fragments of known unguarded reads
-  string known_paths[$] = '{
-      "u_cacq.u_accum.",
-      "u_cacq.u_stage",
-      "u_code.u_code_ram",
-      "u_code.u_mask_ram",
-      "u_loop.u_commit_ram",
-      "u_loop.u_handover_ram",
-      "u_sync.u_state_ram",
-      "u_sync.u_mask_ram",
-      "u_trk.u_mailbox_ram",
-      "u_host.u_chan.u_shadow",
-      "u_host.u_chan.u_commit_at"
-  };
+  `include "itz_ram_rbw_list.svh"
 
   // Reset count, kept by the reset watcher on the top level
   int unsigned resets = 0;
   bit in_reset = 1'b1;
   int failures = 0;
-  int known_reads = 0;
+  int listed_reads_seen = 0;
+  int pattern_instances[int];
 
-  function automatic bit contains(input string text, input string part);
-    if (part.len() == 0 || part.len() > text.len()) return 1'b0;
-    for (int start = 0; start + part.len() <= text.len(); start++)
-      if (text.substr(start, start + part.len() - 1) == part) return 1'b1;
-    return 1'b0;
+  // Match a pattern in which '*' stands for any text
+  function automatic bit glob(input string pattern, input string text);
+    int p = 0;
+    int t = 0;
+    int star = -1;
+    int mark = 0;
+    while (t < text.len()) begin
+      if (p < pattern.len() && pattern[p] == 8'h2A) begin
+        star = p;
+        mark = t;
+        p++;
+      end else if (p < pattern.len() && pattern[p] == text[t]) begin
+        p++;
+        t++;
+      end else if (star >= 0) begin
+        p = star + 1;
+        mark++;
+        t = mark;
+      end else begin
+        return 1'b0;
+      end
+    end
+    while (p < pattern.len() && pattern[p] == 8'h2A) p++;
+    return p == pattern.len();
   endfunction
 
-  // Classify an instance: 0 checked, 1 guarded, 2 known
-  function automatic int classify(input string path, output string reason);
-    reason = "";
-    foreach (guarded_paths[k])
-      if (contains(path, guarded_paths[k])) begin
-        reason = guarded_refs[k];
-        return 1;
+  // Find the listed pattern of a RAM instance, -1 when it is not listed
+  function automatic int classify(input string ram_path);
+    foreach (listed_patterns[k])
+      if (glob({"*.", listed_patterns[k]}, ram_path)) begin
+        if (pattern_instances.exists(k)) pattern_instances[k]++;
+        else pattern_instances[k] = 1;
+        return k;
       end
-    foreach (known_paths[k])
-      if (contains(path, known_paths[k])) begin
-        reason = "read of a never-written address, listed in the known issues";
-        return 2;
-      end
-    return 0;
+    return -1;
   endfunction
 
 endpackage
@@ -81,17 +70,20 @@ module itz_ram_rbw_sva #(
 
   bit written[DEPTH];
   int unsigned epoch = 0;
-  int kind = 0;
-  string reason;
-  string path;
-  string test_name;
+  int entry = -1;
+  string ram_path;
   bit reported = 1'b0;
   int unwritten_reads = 0;
 
+  // Name the RAM wrapper and look it up
   initial begin
+    string path;
+    int cut;
     path = $sformatf("%m");
-    kind = classify(path, reason);
-    if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
+    cut = path.len() - 1;
+    while (cut > 0 && path[cut] != 8'h2E) cut--;
+    ram_path = path.substr(0, cut - 1);
+    entry = classify(ram_path);
   end
 
   // Forget every write of an earlier reset period, lazily on the next access to keep the cost per cycle low
@@ -106,26 +98,27 @@ module itz_ram_rbw_sva #(
   always @(posedge clk) begin
     if (rd || wr) begin
       catch_up();
-      if (rd && !in_reset && !written[rd_addr] && kind != 1) begin
+      if (rd && !in_reset && (rd_addr >= DEPTH || !written[rd_addr])) begin
         unwritten_reads++;
-        if (!reported) begin
-          if (kind == 2) begin
-            known_reads++;
-            $display("KNOWN %s: %s: %s (first at address %0d, time %0t)", test_name, path, reason, rd_addr, $time);
-          end else begin
-            failures++;
-            $display("[%0t] ERROR %s read address %0d, which was not written since reset", $time, path, rd_addr);
-          end
+        if (entry >= 0) listed_reads_seen++;
+        if (!reported && entry >= 0)
+          $display("[%0t] ram_rbw: %s read address %0d before its first write, listed in %s (%s)",
+                   $time, ram_path, rd_addr, listed_docs[entry], listed_reads[entry]);
+        if (!reported && entry < 0) begin
+          failures++;
+          $display("[%0t] ERROR ram_rbw: %s read address %0d, which was not written since reset, and no unit document lists the instance",
+                   $time, ram_path, rd_addr);
         end
         reported = 1'b1;
       end
-      if (wr) written[wr_addr] = 1'b1;
+      if (wr && wr_addr < DEPTH) written[wr_addr] = 1'b1;
     end
   end
 
   final
     if (unwritten_reads > 0)
-      $display("ram_rbw: %s read unwritten addresses %0d times%s", path, unwritten_reads, kind == 2 ? " (known)" : "");
+      $display("ram_rbw: %s read unwritten entries %0d times (%s)", ram_path, unwritten_reads,
+               entry >= 0 ? "listed" : "not listed");
 
 endmodule
 
@@ -140,6 +133,16 @@ module itz_ram_rbw_watch (
   logic rst_q = 1'b1;
   int seen = 0;
 
+  // Fail on a listed pattern that names no RAM wrapper, once every checker has looked itself up
+  initial begin
+    #1;
+    $display("ram_rbw: %0d listed patterns", listed_patterns.size());
+    foreach (listed_patterns[k])
+      if (!pattern_instances.exists(k))
+        tb_itz_gnss.fail($sformatf("ram_rbw: listed pattern %s of %s names no RAM wrapper",
+                                   listed_patterns[k], listed_docs[k]));
+  end
+
   always @(posedge clk) begin
     rst_q <= rst_n;
     in_reset = !rst_n;
@@ -149,5 +152,7 @@ module itz_ram_rbw_watch (
       tb_itz_gnss.fail("read of a RAM entry that was not written since reset");
     end
   end
+
+  final $display("ram_rbw: %0d reads of unwritten entries in listed instances", listed_reads_seen);
 
 endmodule
