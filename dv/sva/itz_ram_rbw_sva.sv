@@ -76,13 +76,15 @@ module itz_ram_rbw_sva #(
   int unwritten_reads = 0;
 
   // Name the RAM wrapper and look it up
+  // Cut the path at the checker's own name, because a block with local variables adds a scope to %m.
+  string self_path;
+  int cut;
+
   initial begin
-    string path;
-    int cut;
-    path = $sformatf("%m");
-    cut = path.len() - 1;
-    while (cut > 0 && path[cut] != 8'h2E) cut--;
-    ram_path = path.substr(0, cut - 1);
+    self_path = $sformatf("%m");
+    cut = self_path.len() - 14;
+    while (cut > 0 && self_path.substr(cut, cut + 13) != ".u_ram_rbw_sva") cut--;
+    ram_path = self_path.substr(0, cut - 1);
     entry = classify(ram_path);
   end
 
@@ -116,9 +118,10 @@ module itz_ram_rbw_sva #(
   end
 
   final
-    if (unwritten_reads > 0)
-      $display("ram_rbw: %s read unwritten entries %0d times (%s)", ram_path, unwritten_reads,
-               entry >= 0 ? "listed" : "not listed");
+    if (unwritten_reads > 0 && entry >= 0)
+      $display("ram_rbw: %s read unwritten entries %0d times (listed)", ram_path, unwritten_reads);
+    else if (unwritten_reads > 0)
+      $display("ram_rbw: %s read unwritten entries %0d times (not listed)", ram_path, unwritten_reads);
 
 endmodule
 
