@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C12. Each row gives
+of the landed RTL and of its known issues added cases C1 to C18. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -170,7 +170,7 @@ open, and stands in the known issues of the README.
      - RAMs were read at never-written addresses (coarse accumulator and staging table, code RAM, loop commit and handover words, symbol-sync state and mask), and silicon powers up with random contents.
      - major
      - Empty code slots and unwritten secondary rows read as zero, loop request words are taken only under their pending flag, symbol-sync reads are gated by reset flags. The coarse accumulator and staging reads are shown harmless in the ``itz_cacq`` document.
-     - ``code`` unit test (reads before the first load) and ``loop`` unit test (``guard``), both failing on the old design. Open: a read-before-write checker in every top-level test, see below.
+     - ``code`` unit test (reads before the first load) and ``loop`` unit test (``guard``), both failing on the old design. The tracking update mailbox is read only under its pending flag, and the host shadow and ``CH_COMMIT_AT`` reads are replaced by zero under reset flags. Each unit document lists its remaining reads in a "Reads before the first write" table, and the read-before-write checker bound in every top-level test takes its exception list from those tables (``scripts/gen_ram_rbw_list.py``) and fails on any other read. ``top:track_lock_r8`` flags the mailbox read on the old design.
    * - C6
      - The lanes carried 115 bits of NCO state per dump that no unit used, under lint waivers.
      - minor
@@ -200,9 +200,39 @@ open, and stands in the known issues of the README.
      - Fine acquisition placed the start code phase correctly only for 2.048 Msps C/A candidates, because the candidate record carried neither the resampled rate nor the code length.
      - major
      - The candidate record carries the code increment, code length, BOC flag, sideband mode and offset. A candidate that cannot be handed over is retired with status 5 in its one record.
-     - ``facq`` unit test (``ca_4096``, ``boc_4096``, ``not_handed_over``) and ``cacq`` unit test, each failing on the old design. Open: 4,092-chip codes are retired with status 5 until the fine stages take 4 ms dumps.
+     - ``facq`` unit test (``ca_4096``, ``boc_4096``, ``not_handed_over``) and ``cacq`` unit test, each failing on the old design. 4,092-chip codes are handed over since row C13.
    * - C12
      - A BOC(1,1) channel handed over with the largest code error of its coarse cell could lock on a side peak.
      - major
      - Narrow early-late discriminator with bump-jumping on the very-early and very-late taps, specified in the ``itz_loop`` document.
      - ``loop`` unit test (``boc``, starts at plus and minus 0.125 and 0.5625 chip and through a fine handover), which fails on the old design (stays on the side peak).
+   * - C13
+     - Fine acquisition retired every 4,092-chip BOC(1,1) memory-code candidate with status 5, because its stages took 1 ms dumps only.
+     - major
+     - The record is counted in 4 ms code periods (T' = floor(T / 4), NB' = 1), the rate phase step scales by P^2, the residual stage evaluates two rate bins either side, and the 125 Hz sign alias is resolved against the coarse Doppler moved by the rate, as written in the ``itz_facq`` document.
+     - ``facq`` unit test (``boc_4092``, ``boc_4092_data``, ``boc_4092_36``), which fails on the old design (status 5 on every candidate), and ``top:boc_mem_r8`` in both builds against the bit-accurate model. ``boc_4092`` misses its own trial count (known issues).
+   * - C14
+     - A fine start selected loop coefficient set 0 for every handover, so one configuration could not hand over BOC(1,1) and C/A channels at once.
+     - major
+     - A handover moves the channel to the set named in its current set for C/A slots or for BOC slots. The set carries the code period, which the C/N0 estimate divides out, and a BOC handover sends no bit edge.
+     - ``loop`` unit test (``boc_handover``), which fails on the old design (no BOC spacing loaded), ``loop:boc4`` and ``top:track_boc_lock``.
+   * - C15
+     - A ``CH_CTRL`` write waited up to 143 cycles while the loop engine ran a job of that channel, against the 16-cycle bound for forwarded accesses.
+     - major
+     - The loop engine takes an update or stop for the channel in its engine at once and applies it when the engine leaves the channel, and the host ends the APB write once the command is staged.
+     - ``loop`` unit test (``busy``) and ``host`` unit test (command stall), both failing on the old design, ``top:track_stop`` and ``top:track_commit_race``.
+   * - C16
+     - The mode field of a measurement record was read when the record was built, not at S_e.
+     - minor
+     - The lane writes its mode into the epoch latch at S_e, and ``itz_meas`` takes it from there.
+     - ``meas`` unit test, which fails on the old design (mode 0, expected 2), and ``top:e2e_ho_edge`` (mode 1 before and 2 after the switch).
+   * - C17
+     - ``itz_trk_corr`` carried a lint-sink wire for unused chip-step bits.
+     - minor
+     - The chip steps are taken from the tap positions, and the sink is removed.
+     - ``trk`` unit test unchanged, and an exhaustive comparison of the old and new step formula over all 8,388,608 inputs.
+   * - C18
+     - ``OWN_RELEASE`` of a channel that fine acquisition had handed over freed the owner but left the channel running, because only host channels were stopped and the revoke found no fine slot. Its partial symbol group was never closed, and the host could not stop the channel.
+     - major
+     - A release stops every running host or fine channel, as ``OWN_RELEASE`` specifies.
+     - ``host`` unit test (release of a running fine channel), which fails on the old design (no stop command), and the navigation checks of ``top:e2e_ca``.

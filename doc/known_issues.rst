@@ -8,16 +8,19 @@ suite. Where it prints ``KNOWN``, the run reports it and does not fail.
 Features not built
 ------------------
 
-- Fine acquisition retires candidates of codes other than 1,023 chips (the
-  4,092-chip BOC(1,1) memory codes) with status 5, because the rate and
-  residual stages take 1 ms dumps only. The record rule for 4 ms dumps is
-  written in ``doc/units/itz_facq.rst`` (R(n) buffer), but no stage uses it.
-  BOC candidates searched at fewer than four samples per chip are also
-  retired with status 5. A BOC(1,1) signal is therefore not carried through
-  fine acquisition and handover at the top level.
-- A fine start selects loop coefficient set 0, so set 0 gives the spacing
-  and bump-jumping of every handover. One configuration cannot hand over
-  BOC(1,1) and C/A channels correctly at the same time.
+- BOC candidates searched at fewer than four samples per chip are retired
+  with status 5, because at two samples per chip the coarse code phase is
+  known only to a quarter chip, where the BOC(1,1) correlation is no larger
+  than at the -1/2 and +1/2 chip fine taps.
+- At a 4 ms code period the fine-mode carrier NCO runs without a rate, so
+  the Doppler change over the record plus the offset at R(0) must stay
+  under about 100 Hz, and the coarse Doppler must lie within 62.5 Hz of the
+  Doppler at R(0), or the result is 125 or 250 Hz off. The specification's
+  500 Hz/s over 500 ms is therefore not reached for 4,092-chip codes.
+- At a 4 ms code period both fine statistics are at most T' times their
+  noise estimate, so a record shorter than about T = 64 ms cannot pass the
+  chi-square thresholds at Pfa 1e-3. The BOC end-to-end cases use T = 64
+  ms.
 
 Targets and tests not met
 -------------------------
@@ -43,27 +46,6 @@ Targets and tests not met
   of ``itz_facq``, from ``smp_count`` to the slot intake registers, moved
   between -58 and +251 ps in three unit runs with the same logic, so it
   needs a stage of its own before layout.
-- ``top:e2e_ca``: from the handover to the last epoch (about 65 ms) the
-  tracked channel is in track mode without PLL lock, reports a C/N0 of 25
-  dB-Hz for a 45 dB-Hz signal, and no navigation record reaches the ring
-  after the release. The handover carried +500 Hz/s against a true 105.7
-  Hz/s, because a 20 ms record cannot resolve the rate, so the frequency at
-  the switch was about 21 Hz off. A closed loop built from the loop model
-  behaves alike, so the cause is not shown to be in the design. The
-  tracking checks print ``KNOWN``. The acquisition part (candidates and the
-  handover record bit for bit with the model) is checked and fails the test
-  when wrong.
-- A ``CH_CTRL`` write waits up to 143 cycles while the loop engine runs a
-  job of that channel, against the specification's 16-cycle bound for
-  forwarded accesses (``top:track_stop`` and ``top:track_commit_race`` print
-  ``KNOWN``). ``itz_host`` has no time-out.
-- ``OWN_RELEASE`` of a host channel with a commit pending frees the owner
-  but leaves the channel running with the commit pending, and no commit
-  interrupt is raised (``top:cancel`` prints ``KNOWN``).
-- Coarse-only records follow the ``itz_facq`` unit document (channel 63,
-  the fine start sample in word 1, the propagated code phase in word 2),
-  while the interface specification gives other values. The top-level
-  acquisition tests print ``KNOWN``.
 - Closed-loop measurement records match the lane and loop models except
   for one unit of 2^-32 chip of code phase in one record per build, cause
   not found. The tracking tests allow four units and print the difference.
@@ -72,18 +54,32 @@ Targets and tests not met
   samples after a dump.
 - The stale-stop, failed-return, revoke and 4.096 Msps handover cases are
   tested in the ``facq`` unit test only, not at the top level.
+- The ``facq`` unit case ``boc_4092`` (4,092-chip BOC, 30 dB-Hz, T = 500
+  ms) gets 6 of its 8 trials right and prints ``KNOWN``. Over 100 trials
+  (``+boc_trials=100``) 71 are right. The misses are a rate 0.2 to 1.7 bins
+  or a Doppler 1 to 2.7 Hz off (half a residual bin is 0.98 Hz). Wrong dump
+  signs, each inverting the rest of the window, are suspected and not
+  shown. The unit test compares 4 ms records with the signal model's truth
+  only. The bit-accurate comparison of 4 ms records comes from the
+  ``boc_mem_r8`` top-level cases.
+- The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
+  ``boc_ca_r32``) are defined in ``dv/tb/top/gen_boc.py`` but not run,
+  because they need 42 to 47 million cycles each. Tracking after a
+  handover is tested at 8.184 Msps only. A coarse candidate of the model
+  once lay 1.08 samples from the true code phase, more than the half sample
+  that fine acquisition assumes, and the test moved the code epoch rather
+  than follow it up.
+- ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
+  1/8-chip code error, not from a fine handover. The fine handover of a
+  4,092-chip code is run end to end by ``top:boc_mem_r8``.
 - ``top:late`` and ``top:repeat`` use working fine thresholds (0x400). The
   end-to-end tests use the chi-square thresholds at Pfa 1e-3.
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
   records is not checked and reads 2 to 9 dB below the correlator C/N0 of
   the generated signal.
-- ``top:obs_agc`` compares the AGC ports with the test's own model and
-  disagrees on every window, although the registers, window counts and
-  reset checks pass and the ports read 1/8 per level for uniform 4-bit
-  input as the specification predicts. The cause is suspected in the
-  test's model and was not analysed. The comparison prints ``KNOWN``.
-- The test plan's cover points are listed in ``doc/verification.rst`` but
-  not collected as coverage data, and no exclusion list exists.
+- Four items of the test plan are not collected as cover points (listed in
+  ``doc/verification.rst``), and three of them are not confirmed as reached
+  by their tests. No coverage exclusion list exists.
 - The full CI run takes about 54 minutes on an 8-core machine, above the
   30-minute aim, because of the end-to-end and tracking cases.
 - One of the 30 mutants survives and is listed in ``dv/mutants/known.tsv``:
@@ -109,20 +105,47 @@ Weaknesses found by reasoning or probes
   after up to about 69 data transitions with a lead of 6.
 - Chips below a slot's length that were never written are returned as the
   RAM holds them, so software must load every chip of a slot.
-- The read-before-write checker (``dv/sva/itz_ram_rbw_sva.sv``, bound in
-  every top-level test) flags reads of entries not written since reset in
-  the coarse accumulator banks and staging table, the code and
-  secondary-code RAMs, the loop commit and handover RAMs, the symbol-sync
-  state and mask RAMs, the tracking update mailbox and the host shadow and
-  commit-time RAMs. Each instance prints ``KNOWN`` once. The unit documents
-  of ``itz_cacq``, ``itz_code``, ``itz_loop`` and ``itz_sync`` state why
-  their reads cannot reach a decision or a record (a zero answer, a pending
-  flag or a reset flag guards them), but the checker does not yet take its
-  exception list from them. The tracking mailbox and the host shadow and
-  commit-time reads were not analysed.
-- Interrupt sources 10, 13 and 17 are not raised by their own cause at the
-  top level within test time, and the same-cycle clear rule is exercised
-  for sources 2 and 14 only (``top:obs_irq``).
+- Reads of RAM entries not written since reset remain in the coarse
+  accumulator banks and staging table, the code and secondary-code RAMs,
+  the loop commit and handover RAMs, the symbol-sync state and mask RAMs,
+  the host shadow and commit-time RAMs and the epoch latch store. Each is
+  listed with the reason it is harmless in the "Reads before the first
+  write" table of its unit document, and the read-before-write checker
+  fails a test on any other such read. The checker works per RAM instance,
+  so it cannot tell a listed read from a read of an unloaded chip below a
+  slot's length.
+- At 8.184 Msps a chip is exactly 8 samples, so the 0.25-chip BOC(1,1) DLL
+  sees flat 1/8-chip steps that only code Doppler moves. In the loop model,
+  from a 1/8-chip start at a Doppler of 1,700 Hz, the code error stays at
+  0.043 chip from 52 to 116 ms, above the code bound after 100 ms.
+  ``top:track_boc_lock`` runs at 2,900 Hz, where it settles.
+- The C/N0 estimate takes signal power from the prompt I sum, so it reads
+  20 to 30 dB-Hz at any signal level until PLL lock. For a BOC channel
+  started 1/8 chip off it reads 32 and then 35 dB-Hz for a 48 dB-Hz signal
+  over the first two windows (``top:track_boc_lock``).
+- A 15 Hz PLL with a 10 Hz FLL needs about 200 ms to pull in after a
+  handover from a 20 ms record, whose rate may be up to 500 Hz/s off
+  (``python3 dv/tb/loop/pull_in.py``). The end-to-end cases program a 30 Hz
+  PLL and a 20 Hz FLL, which lock in 69 dumps or fewer in the same model.
+- A BOC(1,1) slot without a secondary code gets no bit edge at its
+  handover, so bit sync counts 20 code periods before it declares an edge.
+- A channel command written while a start command of another channel waits
+  for the loop engine to become idle waits up to one loop engine job. The
+  specification lists this as the second exception to the 16-cycle APB
+  bound, and no test reaches it.
+- PLL lock, code lock and C/N0 in a measurement record are read when the
+  record is built, not at S_e, as the interface specification states.
+- A symbol change inside the 4 ms block of a snapshot splits the coarse
+  peak of a memory code by about a bin, more than the 62.5 Hz that fine
+  acquisition of a 4 ms code needs. The end-to-end case places a code epoch
+  near the start of the snapshot and searches on a quarter-bin grid.
+- ``top:obs_irq_drop`` takes about 450 s of CPU time, because about 34
+  symbols of 131,000 cycles each must fill the navigation FIFOs behind the
+  halted ring.
+- The same-cycle clear rule is checked at the top level for sources 2, 9,
+  14 and 16 (``top:obs_irq``). Every source 0 to 17 is checked in the
+  ``host`` unit test, because the ports cannot place the event cycle of the
+  others exactly.
 - Fine acquisition assumes code error zero in the 200-trial target. A code
   error of a quarter chip gives 180 of 200 in the model
   (``fine_trials.py --code-error 0.25``).

@@ -145,9 +145,6 @@ Tests
        the model is in ``e2e_repeat_fast`` and ``e2e_repeat_slow``)
      - passes. Both runs continue the sample file with one shift-register
        stream, and the 15 records are identical
-     - design-review row 5 (timing independence only, not the comparison
-       with the model)
-     - fails, reported as a known issue
    * - ``track_lock_r8``
      - four C/A signals (PRN 5, 12, 19 and 26) with Doppler from -3.1 to
        +2.5 kHz, Doppler rate from -25 to +60 Hz/s, data bits and C/N0 of 47
@@ -214,6 +211,14 @@ Tests
        after it must equal the NCO arithmetic with every field applied there
      - commit racing a dump boundary
      - passes, every channel command within 16 cycles
+   * - ``track_boc_lock``
+     - a BOC(1,1) channel on a 4,092-chip memory code with a 25-chip
+       secondary code, started by the host 1/8 chip off at 8.184 Msps and
+       2,900 Hz, with a 4 ms BOC coefficient set. PLL lock, and three
+       epochs from 110 ms against the truth within the measurement accuracy
+       bounds and against the closed-loop model
+     - BOC(1,1) tracking on the main peak
+     - passes (worst errors 0.0046 chip, 0.0039 cycle, 0.905 Hz)
 
 The terrestrial build runs ``regs``, ``acq_r8`` and ``track_lock_r8``. The
 first two pass. ``track_lock_r8`` was last run on a build without the code
@@ -305,6 +310,22 @@ free channel a claim is granted.
        42 dB-Hz. No navigation record is written after the release, which
        prints ``KNOWN`` (see `Known issues`_). Not run in the terrestrial
        build with this loop set
+   * - ``boc_mem_r8``
+     - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
+       48 dB-Hz, 2,316.7 Hz, 116.3 Hz/s, 8.184 Msps input searched at
+       4.096 Msps, T = 64 ms (16 code periods of 4 ms), chi-square fine
+       thresholds at Pfa 1e-3, loop set 0 a BOC set with a 4 ms period.
+       Candidates (captured at the fine-acquisition input) and the handover
+       record bit for bit against the model and against the truth, then two
+       epochs 30 and 34 ms after the collection against the truth within the
+       measurement accuracy bounds. Both builds
+     - BOC(1,1) through search, fine acquisition, handover and tracking
+     - see the README for the last run
+   * - ``boc_ca_r8``
+     - the same flow for a C/A signal at 45 dB-Hz, -392 Hz and -123.8 Hz/s,
+       T = 20 ms
+     - C/A through the same flow at 8.184 Msps
+     - see the README for the last run
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
@@ -392,12 +413,24 @@ free channel a claim is granted.
    * - ``obs_irq``
      - every interrupt source that the ports can raise, each raised by its
        own cause, read masked, enabled (``irq`` and ``IRQ_STATUS``) and
-       cleared. For sources 14 and 2 a clear written in the cycle of a new
-       event, swept over 16 relative timings after the two latencies were
-       measured on ``irq``
+       cleared. For sources 14, 2, 16 (the last sample of an AGC window) and
+       9 (a held error response released on the B channel) a clear written
+       in the cycle of a new event, swept over 24 relative timings after the
+       latencies were measured on ``irq``
      - interrupt sources and the clear rule
-     - passes for sources 0 to 9, 11, 12, 14 and 15 (see `Causes that the
-       ports cannot produce`_)
+     - see the README for the last run
+   * - ``obs_irq_sync``
+     - four hold-mode channels on a 128-chip code with alternating data
+       bits, the bit edge moved from period 0 to period 10 at period 70, so
+       bit sync is lost at period 151 (source 17, ``CH_STATUS[13]``), and an
+       error response on the first navigation record (source 10)
+     - sources 10 and 17 by their own causes
+     - see the README for the last run
+   * - ``obs_irq_drop``
+     - as ``obs_irq_sync``, then the channel FIFOs fill behind the halted
+       navigation ring until a symbol is dropped (source 13)
+     - source 13 by its own cause
+     - see the README for the last run
    * - ``obs_overrun``
      - strobes 1 to 11 cycles apart (error raised, sample counted) and 12
        apart (no error). Channels 1 and 47 started at a sample older than
@@ -425,8 +458,7 @@ free channel a claim is granted.
        ``agc_valid`` and the registers against a model written from the
        interface specification in the testbench
      - AGC statistics
-     - prints ``KNOWN``, because ``AGC_CFG`` answers with ``pslverr``. The
-       rest of the test has not run against a design
+     - passes (ports equal to the model on every window)
 
 The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``
 and ``obs_reset`` are listed for it as well.
