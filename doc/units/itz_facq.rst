@@ -485,8 +485,8 @@ onto the carrier without moving it in time.
 A slot and a channel are needed. The unit claims a channel when a slot is
 free, and repeats the claim every 64 cycles when none is granted.
 ``fst_valid`` is raised only while ``smp_count < Sf``. The test takes a
-registered copy of ``smp_count`` against ``Sf - 3``, so the path from the
-port has a stage of its own. When that copy reaches ``Sf - 3`` first, which
+registered copy of ``smp_count`` against ``max(Sf - 3, 0)``, so the path
+from the port has a stage of its own. When that copy reaches this value first, which
 can be up to three samples before ``Sf``, the candidate is retired with a
 late record, a claimed channel is returned, and ``fine_error`` pulses. When ``cfg_enable`` is low at
 the pop, the candidate goes straight to the queue as a coarse-only record,

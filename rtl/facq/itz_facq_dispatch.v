@@ -71,6 +71,7 @@ module itz_facq_dispatch (
   localparam [12:0] MEMORY_LENGTH = 13'd4092;
   localparam [31:0] BOC_INC_LIMIT = 32'h4000_0000;
   localparam [5:0] REDUCE_STEPS = 6'd49;
+  localparam [SIDX_W-1:0] START_LEAD = 3;
 
   // Intake
   reg [3:0] in_state_reg;
@@ -165,6 +166,7 @@ module itz_facq_dispatch (
   );
 
   // Register the sample count, then compare it with the start three samples early
+  // The early start stops at zero, so a start below three is late at once rather than never.
   // The sample count advances at most once a cycle, so a start raised after a passing test is still
   // ahead of the count. The start is loaded at the pop and first tested some 60 cycles later.
   always @(posedge clk) begin
@@ -173,7 +175,7 @@ module itz_facq_dispatch (
       smp_count_reg <= {SIDX_W{1'b0}};
       start_passed_reg <= 1'b0;
     end else begin
-      in_start_early_reg <= in_start_reg - {{(SIDX_W - 2) {1'b0}}, 2'd3};
+      in_start_early_reg <= (in_start_reg < START_LEAD) ? {SIDX_W{1'b0}} : in_start_reg - START_LEAD;
       smp_count_reg <= smp_count;
       start_passed_reg <= (smp_count_reg >= in_start_early_reg);
     end
