@@ -26,15 +26,17 @@ Targets and tests not met
 -------------------------
 
 - Full-size synthesis misses timing at the slow corner (``make synth``).
-  The flat run of the previous release's RTL gave -299 ps, with its worst
-  endpoints in the loop engine's multiplier input and the fine dispatch
-  phase register. Both paths were pipelined since (the units alone now keep
-  291 ps and 737 ps). A hierarchical run of an intermediate state gave -133
-  ps, with the worst paths from the ``s_apb_paddr`` input (30 % of the
-  period as input delay) through the ring disable decode to the
-  stale-response counters of the acquisition and navigation rings. That
-  path is not fixed. The final RTL and the terrestrial build were not
-  synthesized at full size, because one run takes 71 to 80 minutes here.
+  Both builds were synthesized flat from the RTL as it stood before the
+  merges of this release, with the ring descriptor writes already
+  registered: -264 ps (high-dynamic) and -295 ps (terrestrial), with every
+  worst path from the ``s_apb_paddr`` input (30 % of the period as input
+  delay) through the access decode to the owner tags of ``itz_host_own``.
+  The decode now works from the address held since the APB setup cycle, so
+  those paths start at a register (``itz_host`` alone: 615 ps at WC with
+  ``make synth-unit U=host``). The final RTL has not been synthesized at
+  full size, so no full-size slack of it is known. Two earlier attempts
+  gave -299 ps (flat) and -133 ps (hierarchical), with other worst paths
+  that were pipelined since.
 - A full-size run spends most of its time in ABC mapping: 56 of the 71
   minutes of the flat run went into one ABC call over the whole design, and
   the hierarchical run took 80 minutes with its largest modules (the
@@ -69,6 +71,20 @@ Targets and tests not met
   once lay 1.08 samples from the true code phase, more than the half sample
   that fine acquisition assumes, and the test moved the code epoch rather
   than follow it up.
+- ``top:boc_mem_r8`` (both builds) checks the candidate and the handover
+  record of a 4,092-chip BOC(1,1) signal bit for bit with the model and
+  with the truth, and these pass. Its tracking checks print ``KNOWN``: at
+  the epochs 30 and 34 ms after the collection the channel has no PLL lock
+  and no C/N0 yet, and one epoch is 8.8 Hz (high-dynamic) or 27.6 Hz
+  (terrestrial) off. The loop set's lock filter and its 32-dump C/N0
+  window span 32 to 128 ms at 4 ms dumps, and the loop unit test locks a
+  BOC handover after 27 dumps, so the epochs come too early. The case was
+  not lengthened because of its cycle count (11.8 million cycles).
+- ``top:boc_ca_r8`` checks the C/A candidate and handover record bit for
+  bit, which pass. Its tracking checks print ``KNOWN``: with the case's 35
+  Hz PLL and 5 Hz FLL the channel loses the code (0.83 chip) and has no
+  PLL lock, as ``top:e2e_ca`` did with a slow loop set before it was given
+  a 30 Hz PLL and a 20 Hz FLL. The case was not rerun with that set.
 - ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
   1/8-chip code error, not from a fine handover. The fine handover of a
   4,092-chip code is run end to end by ``top:boc_mem_r8``.
