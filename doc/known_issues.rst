@@ -96,8 +96,16 @@ Targets and tests not met
 - Four items of the test plan are not collected as cover points (listed in
   ``doc/verification.rst``), and three of them are not confirmed as reached
   by their tests. No coverage exclusion list exists.
-- The full CI run takes about 54 minutes on an 8-core machine, above the
-  30-minute aim, because of the end-to-end and tracking cases.
+- The full CI run took more than 100 minutes on an 8-core machine, far
+  above the 30-minute aim. The end-to-end cases need 10 to 20 million
+  cycles each (``e2e_ca`` about an hour under the CI load), and the five
+  longest cases start first and hold five of the test slots. The last run
+  had not finished when this list was written, and its two ``e2e_ca`` runs
+  were ended by the old 3,000 s guard before their last epochs.
+- ``top:e2e_ca`` checks the navigation records after the release as
+  failures again since the release of a handed-over channel stops it
+  (design-review row C18). That check has not completed a run yet, so
+  whether the records now reach the ring is not known.
 - One of the 30 mutants survives and is listed in ``dv/mutants/known.tsv``:
   M21 (``itz_trk_sched``, a reset value believed harmless whose eqy proof
   stayed undecided). M08 is waived as proved equivalent with eqy.

@@ -307,9 +307,9 @@ free channel a claim is granted.
      - acquisition and tracking pass in the high-dynamic build: PLL lock
        21.1 ms after the collection, code error 0.0012, 0.0018 and 0.0007
        chip and Doppler error -0.12, 2.20 and 2.47 Hz at the epochs, C/N0
-       42 dB-Hz. No navigation record is written after the release, which
-       prints ``KNOWN`` (see `Known issues`_). Not run in the terrestrial
-       build with this loop set
+       42 dB-Hz. The navigation checks after the release fail the test
+       since design-review row C18, and no run has reached them yet. The
+       terrestrial run was ended by the wall-clock guard
    * - ``boc_mem_r8``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
        48 dB-Hz, 2,316.7 Hz, 116.3 Hz/s, 8.184 Msps input searched at
@@ -676,17 +676,6 @@ Known issues
 
    * - Test
      - Issue
-   * - ``e2e_ca``
-     - No navigation record reaches the ring within 400,000 cycles of the
-       release. The channel stays owned by fine acquisition after its
-       handover, ``OWN_RELEASE`` then frees the owner and sends a revoke
-       that fine acquisition ignores because the candidate's slot is already
-       free, and only host channels are stopped by a release
-       (``released_host`` in ``itz_host_own.v``). The channel then keeps
-       running, so its partial symbol group is never closed. This cause was
-       found by reading the RTL, and the run does not confirm it yet. The host cannot stop it
-       with ``CH_CTRL`` either, because it does not own it. The interface
-       specification says a released fine channel is stopped.
    * - ``cancel``
      - A commit written right after a stop command is refused with
        ``pslverr``. The specification lists no such refusal.
