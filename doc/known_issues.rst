@@ -102,10 +102,10 @@ Targets and tests not met
   longest cases start first and hold five of the test slots. The last run
   had not finished when this list was written, and its two ``e2e_ca`` runs
   were ended by the old 3,000 s guard before their last epochs.
-- ``top:e2e_ca`` checks the navigation records after the release as
-  failures again since the release of a handed-over channel stops it
-  (design-review row C18). That check has not completed a run yet, so
-  whether the records now reach the ring is not known.
+- ``top_terr:e2e_ca`` has not completed a run. In the last CI run it
+  reached PLL lock 16.1 ms after the collection and passed its first epoch
+  before the old 3,000 s guard ended it. The high-dynamic case passes in a
+  run of its own (``scripts/run_tests.sh top:e2e_ca``, 2,519 s).
 - One of the 30 mutants survives and is listed in ``dv/mutants/known.tsv``:
   M21 (``itz_trk_sched``, a reset value believed harmless whose eqy proof
   stayed undecided). M08 is waived as proved equivalent with eqy.

@@ -307,9 +307,10 @@ free channel a claim is granted.
      - acquisition and tracking pass in the high-dynamic build: PLL lock
        21.1 ms after the collection, code error 0.0012, 0.0018 and 0.0007
        chip and Doppler error -0.12, 2.20 and 2.47 Hz at the epochs, C/N0
-       42 dB-Hz. The navigation checks after the release fail the test
-       since design-review row C18, and no run has reached them yet. The
-       terrestrial run was ended by the wall-clock guard
+       42 dB-Hz, and after the release a navigation record of 6 symbols
+       that follow the generated bits. Passes in the high-dynamic build. The
+       terrestrial run was ended by the wall-clock guard after PLL lock and
+       a passing first epoch
    * - ``boc_mem_r8``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
        48 dB-Hz, 2,316.7 Hz, 116.3 Hz/s, 8.184 Msps input searched at
