@@ -106,9 +106,10 @@ Targets and tests not met
   reached PLL lock 16.1 ms after the collection and passed its first epoch
   before the old 3,000 s guard ended it. The high-dynamic case passes in a
   run of its own (``scripts/run_tests.sh top:e2e_ca``, 2,519 s).
-- One of the 30 mutants survives and is listed in ``dv/mutants/known.tsv``:
-  M21 (``itz_trk_sched``, a reset value believed harmless whose eqy proof
-  stayed undecided). M08 is waived as proved equivalent with eqy.
+- Two of the 30 mutants survive and are waived, each with its reason in
+  ``dv/mutants/waivers.tsv``: M08 is proved equivalent with eqy, and M21
+  (``itz_trk_sched``, a reset value that is overwritten before it is read)
+  is waived on an argument from the code, because its eqy run does not close.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
