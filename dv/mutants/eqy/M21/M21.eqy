@@ -1,6 +1,7 @@
 # Mutant M21, reset value of disp_overrun_reg in itz_trk_sched
 # This proof does not close. Induction fails on partitions disp_fire and disp_advance because
-# the gold and gate copies of disp_phase_reg may start out of step, so the mutant is not waived.
+# the gold and gate copies of disp_phase_reg may start out of step. The waiver rests on the argument
+# in waivers.tsv instead.
 
 # Read the product RTL
 [gold]
