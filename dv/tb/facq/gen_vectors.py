@@ -137,11 +137,10 @@ def handover_values(result, hz_to_nco, nom_code_freq):
 
 def model_line(job):
     """Expected record fields of one processed candidate from the bit-accurate model."""
-    words, config, coarse_q8, high_dynamic, hz_to_nco, nom_code_freq = job
+    words, config, coarse_q8, high_dynamic, hz_to_nco, nom_code_freq, period = job
     t_ms, nb, nb0, nf_log2, rate_thr, res_thr, _ = config
     result = facq.fine_acquisition(words, facq.fa_cfg_word(t_ms, nb, nb0, nf_log2), rate_thr, res_thr,
-                                   coarse_q8, high_dynamic)
-    model_doppler, model_rate = result["doppler_start"], result["record_rate"]
+                                   coarse_q8, high_dynamic, period)
 
     freq, rate, step = handover_values(result, hz_to_nco, nom_code_freq)
     # Check the handover formulas against the model's own function
@@ -149,11 +148,10 @@ def model_line(job):
     if (check["carr_freq"], check["carr_rate"] & 0xFFFFFFFF) != (freq, rate):
         raise SystemExit("handover carrier differs between the model and the formulas")
     status = facq.STATUS_PASS if result["passed"] else facq.STATUS_FAIL
-    return "MODEL 1 %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+    return "MODEL 1 %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
         status, result["b0"], result["rate_statistic"], result["code_chip"], result["code_frac"],
         result["residual_statistic"], result["doppler_start"] & 0xFFFFFFFF,
-        result["record_rate"] & 0xFFFFFFFF, freq & 0xFFFFFFFF, freq >> 32, rate, step,
-        model_doppler & 0xFFFFFFFF, model_rate & 0xFFFFFFFF)
+        result["record_rate"] & 0xFFFFFFFF, freq & 0xFFFFFFFF, freq >> 32, rate, step)
 
 
 def write_case(handle, rng, name, config, candidates, sample_rate, modelled, pool):
@@ -193,9 +191,7 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
         if supported != (cand.get("action", 0) != 10):
             raise SystemExit("%s cand %d: the document and the case disagree on the handover" % (name, index))
         if start_model["supported"] != supported:
-            if not memory:
-                raise SystemExit("%s cand %d: the model and the case disagree on the handover" % (name, index))
-            print("  %s cand %d: the model retires a 4,092-chip code, truth check only" % (name, index))
+            raise SystemExit("%s cand %d: the model and the case disagree on the handover" % (name, index))
 
         # Check the model's dispatch against the formulas of the unit document
         document = fine_start_phase(offset, coarse_q8, snap, start, hz_to_nco, nom_code_freq, increment, length)
@@ -220,9 +216,9 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
             for n in range(count):
                 words[k, n, 0] = quantize(tap[n].real)
                 words[k, n, 1] = quantize(tap[n].imag)
-        if index in modelled and cand.get("action", 0) in MODEL_ACTIONS and not memory:
+        if index in modelled and cand.get("action", 0) in MODEL_ACTIONS:
             jobs.append((len(blocks) - 1, (words, config, coarse_q8, name != "terrestrial", hz_to_nco,
-                                           nom_code_freq)))
+                                           nom_code_freq, 4 if memory else 1)))
         text.append(None)
         for n in range(count):
             values = []
@@ -315,7 +311,7 @@ def main():
                 continue
             print("writing case %s (%d candidates)" % (name, len(candidates)), flush=True)
             write_case(handle, np.random.default_rng(MEMORY_SEED + index), name, memory_config, candidates,
-                       SAMPLE_RATE, set(), pool)
+                       SAMPLE_RATE, set(range(len(candidates))), pool)
         handle.write("END\n")
     print("wrote %s" % path)
 
