@@ -59,15 +59,38 @@ def correct(rate_hz, centre_hz, candidate, config):
             and abs(centre_hz - truth) <= 500.0 / (PERIOD << log2_nf))
 
 
-def model_correct(candidate, config):
-    """Bit-accurate model of one candidate against the truth."""
+def model_correct(candidate, config, signs=None):
+    """Bit-accurate model of one candidate against the truth. With the true dump signs, also returns the count of
+    places where the wipe-off of the chosen job inverts the rest of the window against them."""
     t_ms, nb, nb0, log2_nf, rate_thr, res_thr = config[:6]
     result = facq.fine_acquisition(candidate["words"], facq.fa_cfg_word(t_ms, nb, nb0, log2_nf), rate_thr, res_thr,
                                    candidate["coarse"], True, PERIOD)
     centre_s = (result["b0"] + result["window"] / 2.0) * PERIOD * 1e-3
     rate_hz = result["record_rate"] / 256.0
     centre_hz = result["doppler_start"] / 256.0 + rate_hz * centre_s
-    return result["passed"] and correct(rate_hz, centre_hz, candidate, config)
+    hit = result["passed"] and correct(rate_hz, centre_hz, candidate, config)
+    if signs is None:
+        return hit
+    return hit, inversions(candidate, config, result, signs)
+
+
+def inversions(candidate, config, result, signs):
+    """Places where the model's wipe-off signs of the chosen job turn against the true ones, either polarity."""
+    length = config[0] // PERIOD
+    r, _ = facq.requantize(candidate["words"][:, :length + 1])
+    d = facq.products(r, length, 1)
+    chosen = result.get("chosen", {"k": result["k"]})
+    _, q = facq.rate_bins(config[2], True, PERIOD)
+    increment = int(q[chosen["k"]]) & 0xFFFFFFFF
+    n = np.arange(d.shape[1], dtype=np.int64)
+    e = facq.derotate(d[result["tap"]], ((n * increment) & 0xFFFFFFFF) >> 24)
+    _, sigma = facq.block_signs(e[:length])
+    data = np.concatenate([[1], np.cumprod(sigma[:length - 1])])
+    counts = []
+    for polarity in (0, 1):
+        error = data * signs[:length] * signs[0] * (-1) ** (polarity * np.arange(length))
+        counts.append(int(np.sum(error[1:] != error[:-1])))
+    return min(counts)
 
 
 def local_signs(x, steps):
@@ -201,8 +224,14 @@ def main():
     # fresh trials, the method in double precision and with the true signs
     if args.fresh:
         counts = {"model": 0, "float": 0, "true signs": 0, "local reference": 0}
+        clean = [0, 0]
+        inverted = [0, 0]
         for index, (candidate, signs) in enumerate(fresh_trials(args.fresh, config, FRESH_SEED)):
-            counts["model"] += model_correct(candidate, config)
+            hit, places = model_correct(candidate, config, signs)
+            counts["model"] += hit
+            tally = inverted if places else clean
+            tally[0] += 1
+            tally[1] += hit
             counts["float"] += float_correct(candidate, config)
             counts["true signs"] += float_correct(candidate, config, signs)
             counts["local reference"] += float_correct(candidate, config, "local")
@@ -212,6 +241,11 @@ def main():
             rate = hits / args.fresh
             spread = 2.0 * math.sqrt(rate * (1.0 - rate) / args.fresh)
             print("fresh trials, %s: %d of %d correct (%.3f +- %.3f)" % (name, hits, args.fresh, rate, spread))
+        for trials in (8, len(candidates)):
+            print("binomial floor at the fresh model rate, %d%% tail: %d of %d" % (
+                round(100 * TAIL), binomial_floor(trials, counts["model"] / args.fresh, TAIL), trials))
+        print("fresh trials, model: %d of %d correct without a wrong wipe-off sign, %d of %d with one or more" % (
+            clean[1], clean[0], inverted[1], inverted[0]))
 
 
 if __name__ == "__main__":

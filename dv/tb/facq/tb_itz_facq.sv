@@ -8,9 +8,9 @@ module tb_itz_facq;
   localparam integer MAX_CAND = 256;
   localparam longint WATCHDOG_CYCLES = 400_000_000;
 
-  // Bit-accurate model over the 100 boc_4092 trials (dv/tb/facq/boc_expectation.py)
-  localparam integer BOC_4092_MODEL_CORRECT = 71;
-  localparam integer BOC_4092_MODEL_TRIALS = 100;
+  // Bit-accurate model over 1,000 trials of its own (dv/tb/facq/boc_expectation.py --fresh 1000)
+  localparam integer BOC_4092_MODEL_CORRECT = 644;
+  localparam integer BOC_4092_MODEL_TRIALS = 1000;
   localparam real BOC_4092_TAIL = 0.01;
 
   logic clk = 1'b0;
