@@ -622,6 +622,13 @@ Known limits
 - BOC candidates searched at two samples per chip are retired with status 5.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
+- At ``P = 4`` and 30 dB-Hz the method gets the rate and Doppler of only
+  about two thirds of the records right. Each dump sign of the wipe-off
+  comes from the sign selection of a product of two 4 ms dumps with ``A^2 =
+  4``, and a wrong product sign inverts the rest of the residual window.
+  This splits the coherent peak and moves it by up to two rate bins or one
+  and a half residual bins. A record whose wipe-off has no wrong sign is
+  nearly always right (see Verification for the figures).
 
 Verification
 ------------
@@ -646,18 +653,16 @@ the simulation command to run all 200 trials, for example
 unit U=facq``.
 
 Model comparison. The generator runs the bit-accurate model
-(``dv/model/itz_model/facq.py``) on the 12 trials above and on every
-processed corner-case candidate, and the testbench compares the status, bit
-edge, both statistics, code phase, Doppler and rate of each record, and
-``ho_carr_freq``, ``ho_carr_rate``, ``ho_code_step``, ``ho_bit_edge`` and
-``ho_ref_sample`` of each pass, bit for bit. A difference fails the test.
-The model leaves out the quarter-bin rate step ``h`` of Results, so the
-generator adds ``h`` from the model's job peaks before it writes the
-expected rate and Doppler, and the testbench prints a ``KNOWN
-facq_model_match`` line for each record where the model's own values
-differ. The handover values are evaluated from the formulas in Handover with
-the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
-8.184 Msps its own dispatch and handover values are not used.
+(``dv/model/itz_model/facq.py``) on the 12 trials above, on every processed
+corner-case candidate and on every trial of the 4,092-chip cases (with ``P =
+4``). The testbench compares the status, bit edge, both statistics, code
+phase, Doppler and rate of each record, and ``ho_carr_freq``,
+``ho_carr_rate``, ``ho_code_step``, ``ho_bit_edge`` and ``ho_ref_sample`` of
+each pass, bit for bit. A difference fails the test. The model includes the
+quarter-bin rate step ``h`` and the 64-bit ``HZ_TO_NCO``, and the generator
+writes its rate and Doppler unchanged. The generator also evaluates the
+handover values from the formulas in Handover and stops when they differ
+from the model's own.
 
 .. list-table::
    :header-rows: 1
@@ -726,18 +731,21 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
        (``T' = 125``), NB0 = 64, Nf = 128, pilot with a 25-chip secondary
        code at a random phase, rate within 150 Hz/s, Doppler at R(0) within
        25 Hz of the coarse Doppler, the first 8 of 100 trials
-     - pass record, bit edge 0, rate within half a rate bin, Doppler at
-       ``t_c`` within half a residual bin, tap 2 code chip 4091, fine start
-       values against the Dispatch formulas. At least 7 of the 8 trials.
+     - records and handovers against the model, fine start values against
+       the Dispatch formulas, and the count of pass records with bit edge 0,
+       rate within half a rate bin and Doppler at ``t_c`` within half a
+       residual bin at or above the binomial floor (see below)
    * - ``boc_4092_data``
      - as ``boc_4092`` with a random data sign on every dump, rates of
        +150 and -150 Hz/s with Doppler offsets of +25 and -25 Hz, and a
        code error of -1/2 chip at 33 dB-Hz, where the late tap wins
-     - as ``boc_4092``, every trial
+     - records and handovers against the model, and the truth criterion of
+       ``boc_4092`` in every trial
    * - ``boc_4092_36``
      - as ``boc_4092`` at 36 dB-Hz with a random data sign on every dump, 4
        trials
-     - as ``boc_4092``, every trial
+     - records and handovers against the model, and the truth criterion of
+       ``boc_4092`` in every trial
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
        candidate on the same channel before that stop
@@ -755,23 +763,52 @@ the 64-bit ``HZ_TO_NCO``. The model masks ``HZ_TO_NCO`` to 48 bits, so at
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
 
-At 30 dB-Hz (``A^2 = 4``) the sign of a product of two 4 ms dumps comes out
-wrong with a probability of about 3% by the Gaussian estimate, and every
-wrong sign inverts the rest of the residual window. ``boc_4092`` and
-``boc_4092_data`` therefore print a ``KNOWN`` line when they miss their
-criterion. A 4,092-chip candidate that is not processed (status 2 to 5), or
-fewer than half of the ``boc_4092`` trials correct, is an error. Add ``+boc_trials=100`` to the simulation command to run all 100
-trials of ``boc_4092``. ``dv/tb/facq/check_boc_taps.py`` runs the tracking lane model on a
+At ``P = 4`` and 30 dB-Hz the method itself misses part of the trials (see
+Known limits), so ``boc_4092`` is checked against the success rate of the
+model rather than against a fixed share. The script
+``dv/tb/facq/boc_expectation.py`` measures that rate from the vector file
+and, with ``--fresh 1000``, on 1,000 trials of the same signal model drawn
+from a seed of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - 100 ``boc_4092`` trials
+     - 1,000 fresh trials
+   * - Bit-accurate model
+     - 71 (the unit misses the same 29)
+     - 644
+   * - Same method in double precision
+     - 71 (27 misses shared with the model)
+     - 642
+   * - Double precision with the true dump signs
+     - not run
+     - 996
+   * - Model, trials without a wrong wipe-off sign
+     - not run
+     - 281 of 287
+   * - Model, trials with one or more
+     - not run
+     - 363 of 713
+
+The case passes when its count of correct trials reaches the binomial floor
+at the fresh model rate ``p = 0.644``, which is the smallest count whose lower
+tail stays within 1% (2 of the default 8 trials, 53 of 100). Add
+``+boc_trials=100`` to the simulation command to run all 100 trials of
+``boc_4092``. ``boc_4092_data`` prints a ``KNOWN`` line when it misses its
+criterion. A 4,092-chip candidate that is not processed (status 2 to 5) is
+an error.
+
+``dv/tb/facq/check_boc_taps.py`` runs the tracking lane model on a
 noise-free 4,092-chip BOC(1,1) signal at 16.368 Msps with the fine-start
 spacing. It checks one dump every 65,472 samples (4 ms) and, relative to the
 prompt, -1/2 on the taps at -1/2 and +1/2 chip and 0 at -1 and +1 chip, each
-within 0.02. The cases at ``P = 4`` are checked against the
-truth of the signal model only. The bit-accurate model does not take ``P = 4`` yet, so no record or
-handover of a 4,092-chip code is compared bit for bit here. That comparison
-is made by the top-level tests.
+within 0.02.
 
-Every compared candidate passes in these runs, so no fail record is compared
-with the model. Late and aborted records and the rate-stage cells other than
-the best one are not compared either. Noise-only trials, the false-alarm
+With ``+boc_trials=100`` one fail record (trial 39 of ``boc_4092``) is
+compared with the model, and in the default run every compared candidate
+passes. Late and aborted records and the rate-stage cells other than
+the best one are not compared. Noise-only trials, the false-alarm
 rate and threshold settings against the chi-square prediction are not run
 here.
