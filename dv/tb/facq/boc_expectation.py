@@ -218,8 +218,8 @@ def main():
         len(candidates) - len(local_misses), len(candidates), local_misses))
     p = hits / len(candidates)
     for trials in (8, len(candidates)):
-        print("binomial floor at p = %.2f, %d%% tail: %d of %d" % (p, round(100 * TAIL), binomial_floor(trials, p, TAIL),
-                                                                  trials))
+        floor = binomial_floor(trials, p, TAIL)
+        print("binomial floor at p = %.2f, %d%% tail: %d of %d" % (p, round(100 * TAIL), floor, trials))
 
     # fresh trials, the method in double precision and with the true signs
     if args.fresh:
