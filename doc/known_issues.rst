@@ -56,14 +56,17 @@ Targets and tests not met
   samples after a dump.
 - The stale-stop, failed-return, revoke and 4.096 Msps handover cases are
   tested in the ``facq`` unit test only, not at the top level.
-- The ``facq`` unit case ``boc_4092`` (4,092-chip BOC, 30 dB-Hz, T = 500
-  ms) gets 6 of its 8 trials right and prints ``KNOWN``. Over 100 trials
-  (``+boc_trials=100``) 71 are right. The misses are a rate 0.2 to 1.7 bins
-  or a Doppler 1 to 2.7 Hz off (half a residual bin is 0.98 Hz). Wrong dump
-  signs, each inverting the rest of the window, are suspected and not
-  shown. The unit test compares 4 ms records with the signal model's truth
-  only. The bit-accurate comparison of 4 ms records comes from the
-  ``boc_mem_r8`` top-level cases.
+- The ``facq`` case ``boc_4092`` (4,092-chip BOC, 30 dB-Hz, T = 500 ms) is
+  right in 71 of 100 trials (``+boc_trials=100``), and the bit-accurate
+  model misses the same 29 with identical records. The method decides each
+  dump sign from a product of two 4 ms dumps, and a wrong sign inverts the
+  rest of the residual window. The model is right in 644 of 1,000 fresh
+  trials and, with the true signs, in 996 (``python3
+  dv/tb/facq/boc_expectation.py build/facq/boc_4092/facq_cases.txt --fresh
+  1000``). The test checks the count against the model's binomial floor
+  (1 % tail). A sign decision against a decaying sum of the earlier decided
+  dumps gets 993 of 1,000 in a double-precision trial of the method, and is
+  not built.
 - The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
   ``boc_ca_r32``) are defined in ``dv/tb/top/gen_boc.py`` but not run,
   because they need 42 to 47 million cycles each. Tracking after a
@@ -180,9 +183,6 @@ Weaknesses found by reasoning or probes
 - ``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` saturate at 0xFFFF and are
   cleared only by reset.
 - ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
-- ``itz_facq.rst`` and the ``facq`` testbench's ``KNOWN facq_model_match``
-  text still describe a model that leaves out the rate step. The model now
-  includes it and that line no longer fires.
 - The FFT hazard proof is bounded at depth 45, which covers only the first
   pass boundaries of a 64-point job. The epoch latch and update atomicity
   proof is bounded at depth 15 with reduced data widths. The measurement
