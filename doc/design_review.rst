@@ -210,7 +210,7 @@ open, and stands in the known issues of the README.
      - Fine acquisition retired every 4,092-chip BOC(1,1) memory-code candidate with status 5, because its stages took 1 ms dumps only.
      - major
      - The record is counted in 4 ms code periods (T' = floor(T / 4), NB' = 1), the rate phase step scales by P^2, the residual stage evaluates two rate bins either side, and the 125 Hz sign alias is resolved against the coarse Doppler moved by the rate, as written in the ``itz_facq`` document.
-     - ``facq`` unit test (``boc_4092``, ``boc_4092_data``, ``boc_4092_36``), which fails on the old design (status 5 on every candidate), and ``top:boc_mem_r8`` in both builds against the bit-accurate model. ``boc_4092`` misses its own trial count (known issues).
+     - ``facq`` unit test (``boc_4092``, ``boc_4092_data``, ``boc_4092_36``), which fails on the old design (status 5 on every candidate), and ``top:boc_mem_r8`` in both builds against the bit-accurate model. ``boc_4092`` records and handovers are compared bit for bit with the model, and its trial count against the model's binomial floor (644 of 1,000).
    * - C14
      - A fine start selected loop coefficient set 0 for every handover, so one configuration could not hand over BOC(1,1) and C/A channels at once.
      - major
