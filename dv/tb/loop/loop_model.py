@@ -5,6 +5,7 @@ K1540 = round(2**40 / 1540)
 ATAN = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2**32) for i in range(24)]
 
 FLD_MODE = 0
+MODE_HOLD = 3
 FLD_CARR_FREQ = 4
 FLD_CARR_RATE = 5
 FLD_CARR_JERK = 6
@@ -175,18 +176,28 @@ class Channel:
         code_jerk = wrap(mul(jerk, K1540, 40), 32) if self.hd else 0
         return code_freq, code_rate, code_jerk
 
-    def start(self, freq, rate, jerk, int_len, mode):
-        self.acc2 = wrap(freq, 64)
+    def start(self, freq, rate, jerk, int_len, mode, code_freq=0):
+        """Host start from register words. Returns the code terms of the start command.
+
+        Only a hold-mode start keeps the host's code frequency. Every other
+        start takes the carrier-aided one, and the code rate and jerk are
+        always aided."""
+        freq = wrap(freq, 64)
+        rate = wrap(rate, 32)
+        self.acc2 = freq
         self.acc3 = wrap(rate << 32, 64)
         self.rate = rate
-        self.jerk = jerk if self.hd else 0
+        self.jerk = wrap(jerk, 32) if self.hd else 0
         g = self.jerk_g()
-        self.acc4 = wrap(wrap(self.jerk, 32) << g, 64) if g else 0
+        self.acc4 = wrap(self.jerk << g, 64) if g else 0
         self.bump_early = 0
         self.bump_late = 0
         self.int_len = int_len
         self.mode = mode
-        return self.code_terms(freq, rate, self.jerk)
+        aided_freq, code_rate, code_jerk = self.code_terms(freq, rate, self.jerk)
+        if mode == MODE_HOLD:
+            return code_freq & ((1 << 64) - 1), code_rate, code_jerk
+        return aided_freq, code_rate, code_jerk
 
     def dump(self, sample, taps, outer=(0, 0, 0, 0)):
         """One current track-mode dump; returns the update fields and the status word."""

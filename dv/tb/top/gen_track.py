@@ -407,9 +407,9 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True):
     freq = registers[base + 0x0C] | registers[base + 0x10] << 32
     coefficients = [value for _, value in coefficient_writes(rate, case)[:8]]
     loop = loop_model.Channel(coefficients, track.nominal_code_freq(rate), high_dynamic)
-    # The start takes the host's code frequency and the aided code rate, because no register holds a code rate
-    _, code_rate, _ = loop.start(freq, loop_model.wrap(registers[base + 0x14], 32), 0, 1, MODE_TRACK)
-    code_freq = registers[base + 0x30] | registers[base + 0x34] << 32
+    # A track-mode start takes the carrier-aided code terms, not CH_CODE_FREQ
+    host_code_freq = registers[base + 0x30] | registers[base + 0x34] << 32
+    code_freq, code_rate, _ = loop.start(freq, registers[base + 0x14], 0, 1, MODE_TRACK, host_code_freq)
     state = trk_model.State(slot=0, int_len=1, spacing=registers[base + 0x08], carr_phase=registers[base + 0x24],
                             carr_freq=freq, carr_rate=registers[base + 0x14], code_chip=registers[base + 0x20] & 0xFFF,
                             code_frac=registers[base + 0x1C], code_freq=code_freq, code_rate=code_rate,
