@@ -180,6 +180,25 @@ def write_boc_handover(out_dir, sets, high_dynamic, suffix):
         print("gen_vectors: BOC handover, C/N0 after {} dumps {} dB-Hz".format(count, channel.cn0))
 
 
+def write_start_code(out_dir):
+    """Track and hold starts from host register words with a negative Doppler and a host code rate."""
+    m64 = (1 << 64) - 1
+    doppler = -1200.3
+    freq = round(doppler / FS * 2**64) & m64
+    rate = round(-25.0 / FS**2 * 2**64) & 0xFFFFFFFF
+    jerk = 0xFFFFF000
+    host_code = round(1.023e6 * (1.0 + doppler / 1575.42e6) / FS * 2**64) & m64
+    for high_dynamic, suffix in ((True, ""), (False, "_terr")):
+        words = [(freq, 64), (rate, 32), (jerk, 32), (host_code, 64)]
+        for mode in (2, 3):
+            channel = model.Channel(model.loop_coefficients(FS, 1e-3), NOM_CODE, high_dynamic=high_dynamic)
+            code_freq, code_rate, code_jerk = channel.start(freq, rate, jerk, 1, mode, host_code)
+            words += [(code_freq, 64), (code_rate, 32), (code_jerk, 32)]
+        with open(os.path.join(out_dir, "loop_start_code{}.txt".format(suffix)), "w") as handle:
+            handle.write("".join(hex_word(value, bits) + "\n" for value, bits in words))
+    print("gen_vectors: track and hold starts with a host code rate written")
+
+
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
     print("gen_vectors: coefficient sets for fs = 16.368 Msps, T = 1 ms")
@@ -241,6 +260,7 @@ def main():
         ):
             handle.write(hex_word(value, bits) + "\n")
     print("gen_vectors: handover case written")
+    write_start_code(out_dir)
     write_switch(out_dir, fine_freq, ho_freq, ho_rate, ho_phase, ho_code)
     for high_dynamic, suffix in ((True, ""), (False, "_terr")):
         write_boc_handover(out_dir, sets, high_dynamic, suffix)

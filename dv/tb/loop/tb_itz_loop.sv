@@ -387,7 +387,7 @@ module tb_itz_loop_run #(
 
   task automatic host_start(input logic [5:0] ch, input logic [1:0] mode, input logic [1:0] set,
                             input logic [63:0] freq, input logic [31:0] rate, input logic [31:0] jerk,
-                            input logic [SW-1:0] start);
+                            input logic [SW-1:0] start, input logic [63:0] code_freq = 64'd0);
     commit_mode = mode;
     commit_slot = start_slot;
     commit_int_len = 5'd1;
@@ -399,7 +399,7 @@ module tb_itz_loop_run #(
     commit_carr_phase = 32'd0;
     commit_code_chip = 12'd0;
     commit_code_frac = 32'd0;
-    commit_code_freq = 64'd0;
+    commit_code_freq = code_freq;
     commit_sec_index = 7'd0;
     commit_start = start;
     send_commit(`ITZ_CMD_START, ch, 12'hFFF);
@@ -484,6 +484,39 @@ module tb_itz_loop_run #(
           "stale dump answered by a null update");
     repeat (3) @(posedge clk);
     check(prompt_count == prompts, "stale dump not forwarded");
+  endtask
+
+  // Test: code terms of track and hold starts from host register words
+  task automatic test_start_code();
+    cmd_t c;
+    done_t d;
+    logic [63:0] freq, host_code;
+    logic [31:0] rate, jerk;
+    logic [63:0] e_freq[2];
+    logic [31:0] e_rate[2], e_jerk[2];
+    logic [1:0] modes[2] = '{`ITZ_MODE_TRACK, `ITZ_MODE_HOLD};
+    logic [SW-1:0] s0 = 48'd7000000;
+    fd = $fopen(vec({"loop_start_code", SUFFIX, ".txt"}), "r");
+    if (fd == 0) $fatal(1, "missing loop_start_code%s.txt", SUFFIX);
+    if ($fscanf(fd, "%h %h %h %h", freq, rate, jerk, host_code) != 4) $fatal(1, "short loop_start_code file");
+    for (int k = 0; k < 2; k++)
+      if ($fscanf(fd, "%h %h %h", e_freq[k], e_rate[k], e_jerk[k]) != 3) $fatal(1, "short loop_start_code file");
+    $fclose(fd);
+    for (int k = 0; k < 2; k++) begin
+      $display("[tb %s] start code: channel %0d started in mode %0d at a negative Doppler with a host code rate",
+               tag, 44 + k, modes[k]);
+      host_start(6'd44 + 6'(k), modes[k], 2'd0, freq, rate, jerk, s0, host_code);
+      wait_cmd(c);
+      wait_done(d);
+      check(c.kind == `ITZ_CMD_START && c.ch == 6'd44 + 6'(k) && d.sample == s0, "start command and completion");
+      check(c.code_freq == e_freq[k], $sformatf("mode %0d start code freq %h expected %h", modes[k], c.code_freq,
+                                                e_freq[k]));
+      check(c.code_rate == e_rate[k] && c.code_jerk == e_jerk[k],
+            $sformatf("mode %0d start code rate %h jerk %h expected %h %h", modes[k], c.code_rate, c.code_jerk,
+                      e_rate[k], e_jerk[k]));
+      pulse_stop(6'd44 + 6'(k));
+    end
+    $display("[tb %s] start code: track start carrier-aided, hold start kept the host code rate", tag);
   endtask
 
   // Test: a pending commit is cancelled when the lane stops the channel
@@ -1299,6 +1332,7 @@ module tb_itz_loop_run #(
       test_closed_loop(6'd35, 60.0, 0.0, 1'b1, -0.125, 1500, 1'b1, 4092);
     end
     if (selected("boc_handover")) test_boc_handover();
+    if (selected("start_code")) test_start_code();
     if (selected("slot")) test_slot();
     if (selected("hold")) test_hold();
     if (selected("busy")) test_busy();
