@@ -236,3 +236,13 @@ open, and stands in the known issues of the README.
      - major
      - A release stops every running host or fine channel, as ``OWN_RELEASE`` specifies.
      - ``host`` unit test (release of a running fine channel), which fails on the old design (no stop command), and the navigation checks of ``top:e2e_ca``.
+   * - C19
+     - The top-level closed-loop model started a track channel with ``CH_CODE_FREQ``, while the loop engine sends the carrier-aided code frequency, so a record could read 1 unit of 2^-32 chip off.
+     - minor
+     - The model takes a start's code terms from ``loop_model.start``, which keeps the host value in hold mode only, and ``itz_loop.rst`` states the rule.
+     - ``loop`` unit test (``start_code``), which fails on the old model, and ``top:track_lock_r8`` and ``top:track_lock_r32`` with no code difference (the old model was 1 unit off at channel 30 at 30 ms and at channel 24 at 11.5 ms).
+   * - C20
+     - After a mode change the boundary dump is answered null, so the second integration in the new mode runs without a loop correction.
+     - minor
+     - Intended, so no design change. The boundary dump was integrated in the old mode, and a correction from it would repeat one that the change already made. The reason is given in ``itz_trk.rst`` and ``itz_loop.rst``.
+     - ``loop`` unit test (``hold``, boundary dump answered null).

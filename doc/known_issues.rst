@@ -48,9 +48,11 @@ Targets and tests not met
   of ``itz_facq``, from ``smp_count`` to the slot intake registers, moved
   between -58 and +251 ps in three unit runs with the same logic, so it
   needs a stage of its own before layout.
-- Closed-loop measurement records match the lane and loop models except
-  for one unit of 2^-32 chip of code phase in one record per build, cause
-  not found. The tracking tests allow four units and print the difference.
+- The closed-loop records of ``top:track_lock_r8`` and ``top:track_lock_r32``
+  (high-dynamic build) equal the model with no code phase difference since
+  the model gives a track start the carrier-aided code frequency. The
+  terrestrial case was not rerun with that model, so the tracking tests
+  still allow four units of 2^-32 chip and print any difference.
 - A handover arriving just before a dump (design-review row 3) is not
   reached at the top level. ``top:e2e_ho_edge`` covers a handover 306
   samples after a dump.
@@ -121,8 +123,10 @@ Weaknesses found by reasoning or probes
   the model raises instead, so saturation is untested.
 - The rounded spectrum product can reach exactly 2^14 in theory, which is
   outside the FFT input bound. An assertion flags it and it was never seen.
-- After a mode change the update that answers the boundary dump is stale,
-  so one integration runs without a loop correction.
+- The closed-loop model of the top-level tracking tests cannot apply a
+  bump-jump code step, because the loop model gives the step as one word and
+  the lane model takes chip and fraction, so a case with a jump would stop
+  the generator. No current case jumps.
 - The exact handover switch assumes that no host commit changed the code
   frequency or code phase of a fine channel at the two dumps before the
   handover.
