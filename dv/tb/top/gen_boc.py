@@ -29,20 +29,32 @@ FINES = {
     "ca": {"t": 20, "nb": 20, "nb0": 1, "log2_nf": 6},
 }
 
-# Loops after the handover: bandwidths in Hz and the early-late spacing in chips of each code
+# Loops after the handover: bandwidths in Hz, the early-late spacing in chips, the largest code error of a
+# handover (half a searched sample), the lock filter shift and the log2 of the C/N0 window of each code.
+# A 4 ms BOC dump gets the shortest lock filter (shift 1) and a 4-dump C/N0 window, so lock and C/N0 come
+# within about 40 ms of the switch. A 1 ms C/A dump keeps shift 3, because shift 1 drops the lock on noise.
+# Of the sets tried in the loop model (PLL/FLL 35/5, 25/10, 20/10 and 15/10 Hz for BOC, 30/20, 35/25 and
+# 40/30 Hz for C/A), these hold lock earliest in both builds with errors inside the bounds at the epochs.
 LOOPS = {
-    "boc": dict(pll_bw=35.0, fll_bw=5.0, dll_bw=2.0, spacing=0.25, start_error=0.125),
-    "ca": dict(pll_bw=35.0, fll_bw=5.0, dll_bw=2.0, spacing=1.0, start_error=0.25),
+    "boc": dict(pll_bw=25.0, fll_bw=10.0, dll_bw=2.0, spacing=0.25, start_error=0.125, lock_shift=1, cn0_window=2),
+    "ca": dict(pll_bw=35.0, fll_bw=25.0, dll_bw=4.0, spacing=1.0, start_error=0.25, lock_shift=3, cn0_window=5),
 }
 
-# Cases: input rate, code, search settings, C/N0, seed, epochs after the last collected dump (ms).
-# The measurement bounds hold from 1 / B_p (29 ms) after the handover, so the epochs come just after that.
+# Cases: input rate, code, search settings, C/N0, seed, epochs after the last collected dump (ms). The
+# epochs follow the latest PLL lock that the loop model predicts for the case's handover, with at least
+# LOCK_MARGIN_MS to spare, and stay within about 16 million cycles.
 CASES = {
-    "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(30.0, 34.0)),
-    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(30.0, 34.0)),
-    "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(30.0, 34.0)),
-    "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(30.0, 34.0)),
+    "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(64.0, 68.0)),
+    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(64.0, 68.0)),
+    "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
+    "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(82.0, 86.0)),
 }
+LOCK_MARGIN_MS = 8.0
+
+# Loop model runs per build: noise seeds, and code periods from the last collected dump to the switch
+# (the handover waits for the next fine dump and switches at the boundary after it)
+PREDICT_SEEDS = 12
+SWITCH_PERIODS = (2, 3)
 
 # Search: output rate, log2 N, blocks, hypotheses and their spacing in bins around the truth. The memory code
 # needs a coarse Doppler within 62.5 Hz of the signal (itz_facq known limit), so its grid is a quarter bin.
@@ -56,19 +68,7 @@ SEARCH_MARGIN = 60_000
 
 # Checks of a case that print KNOWN with their reason. The generator adds the ones that follow from
 # the model, the others name a failure shown in the runs and its reason.
-MEM_TRACKING = ("tracking after the 4 ms handover is not locked at the epochs 30 and 34 ms after the collection, "
-                "because the loop set's lock filter (shift 3) and C/N0 window (32 dumps) span 32 to 128 ms at 4 ms "
-                "dumps and the loop unit test locks a BOC handover after 27 dumps; the case was not lengthened to fit "
-                "the cycle budget")
-CA_TRACKING = ("tracking after the 20 ms C/A record loses the code and has no PLL lock with this case's 35 Hz PLL "
-               "and 5 Hz FLL, while e2e_ca locks with a 30 Hz PLL and a 20 Hz FLL (itz_loop, Pull-in after a "
-               "handover); not rerun with that set")
-KNOWN = {
-    "boc_mem_r8": {check: MEM_TRACKING for check in ("lock", "meas_record", "meas_code", "meas_doppler",
-                                                     "meas_carrier")},
-    "boc_ca_r8": {check: CA_TRACKING for check in ("lock", "meas_record", "meas_code", "meas_doppler",
-                                                   "meas_carrier")},
-}
+KNOWN = {}
 ALIAS_REASON = ("a sign on every 4 ms dump leaves the residual stage a 125 Hz ambiguity, and the model shows the "
                 "alias for this stimulus (itz_facq Bit signs, polarity 0 alone at NB' = 1)")
 
@@ -87,6 +87,112 @@ def fine_registers(high_dynamic, period, fine):
     rate_thr = stats.register_threshold(stats.fine_threshold(PFA, 3 * bins * nb))
     res_thr = stats.register_threshold(stats.fine_threshold(PFA, 6 * (1 << log2_nf)))
     return {"fa_cfg": fa_cfg, "rate_thr": rate_thr, "res_thr": res_thr}
+
+
+def loop_set(rate, kind):
+    """Coefficient set 0 of a code, with the lock filter shift and C/N0 window of LOOPS."""
+    loops = LOOPS[kind]
+    period_ms = BOC_LONG // siggen.CA_LEN if kind == "boc" else 1
+    words = loop_model.loop_coefficients(rate, period_ms * 1e-3, pll_bw=loops["pll_bw"], fll_bw=loops["fll_bw"],
+                                         dll_bw=loops["dll_bw"], spacing=loops["spacing"], boc=kind == "boc",
+                                         period_ms=period_ms)
+    words[7] = (words[7] & ~0xFF) | loops["lock_shift"] << 4 | loops["cn0_window"]
+    return words
+
+
+def correlation(kind, distance):
+    if kind == "boc":
+        return np.where(distance <= 0.5, 1.0 - 3.0 * distance, np.where(distance < 1.0, distance - 1.0, 0.0))
+    return np.where(distance < 1.0, 1.0 - distance, 0.0)
+
+
+def predict_tracking(coefficients, rate, kind, cn0, freq_error, true_rate, nco_rate, code_error, dumps, seed,
+                     high_dynamic):
+    """Loop model from a handover with a behavioral correlator; per dump the Doppler error (Hz), PLL lock
+    and code error (chip)."""
+    rng = np.random.default_rng(seed)
+    two64 = 2.0 ** 64
+    boc = kind == "boc"
+    length = float(BOC_LONG if boc else siggen.CA_LEN)
+    half = LOOPS[kind]["spacing"] / 2.0
+    steps = 32
+    amplitude = 40000.0
+    channel = loop_model.Channel(coefficients, round(siggen.CHIP_RATE / rate * two64), high_dynamic)
+
+    # Carrier at 1,500 Hz, so that the NCO words stay positive
+    start_freq = round((1500.0 + freq_error) / rate * two64)
+    start_rate = round(nco_rate / rate ** 2 * two64)
+    code_freq, code_rate, _ = channel.start(start_freq, start_rate, 0, 1, 2)
+    sig_freq, sig_rate, sig_phase, sig_code = 1500.0 / rate, true_rate / rate ** 2, float(rng.uniform()), code_error
+    nco_freq, nco_rate_word, nco_phase = start_freq / two64, start_rate / two64, 0.0
+    nco_code, nco_code_freq, nco_code_rate = 0.0, code_freq / two64, loop_model.wrap(code_rate, 32) / two64
+    aiding = siggen.CHIP_RATE / siggen.L1_HZ
+    cn0_ratio = 10.0 ** ((cn0 - track.IMPLEMENTATION_LOSS_DB) / 10.0)
+    sigma = amplitude / np.sqrt(2.0 * cn0_ratio * length / siggen.CHIP_RATE)
+    held = None
+    sample = 2_000_000
+    symbol = 1.0
+    history = []
+    for dump in range(dumps):
+        # Integrate one code period, a symbol per period (BOC with its secondary code) or per 20 (C/A)
+        span = int((length - nco_code) / nco_code_freq) + 1
+        t = (np.arange(steps) + 0.5) * span / steps
+        if boc or dump % siggen.BIT_PERIODS == 0:
+            symbol = float(rng.choice([-1.0, 1.0]))
+        phase = (sig_phase + sig_freq * t + 0.5 * sig_rate * t * t) - (nco_phase + nco_freq * t
+                                                                          + 0.5 * nco_rate_word * t * t)
+        offset = (sig_code + (siggen.CHIP_RATE / rate + sig_freq * aiding) * t) - (nco_code + nco_code_freq * t
+                                                                                   + 0.5 * nco_code_rate * t * t)
+        rotation = np.exp(2j * np.pi * phase) * symbol / steps
+
+        def tap(shift):
+            value = amplitude * np.sum(correlation(kind, np.abs(offset + shift)) * rotation)
+            return [int(value.real + sigma * rng.normal()), int(value.imag + sigma * rng.normal())]
+
+        taps = tap(half) + tap(0.0) + tap(-half)
+        outer = tuple(tap(0.5) + tap(-0.5)) if boc else (0, 0, 0, 0)
+
+        # Advance signal and NCO to the boundary, then apply the update of the previous dump
+        sig_phase += sig_freq * span + 0.5 * sig_rate * span ** 2
+        sig_code += (siggen.CHIP_RATE / rate + sig_freq * aiding) * span + 0.5 * sig_rate * aiding * span ** 2 - length
+        sig_freq += sig_rate * span
+        nco_phase += nco_freq * span + 0.5 * nco_rate_word * span ** 2
+        nco_freq += nco_rate_word * span
+        nco_code += nco_code_freq * span + 0.5 * nco_code_rate * span ** 2 - length
+        nco_code_freq += nco_code_rate * span
+        sample += span
+        if held is not None:
+            nco_freq = loop_model.wrap(held["carr_freq"], 64) / two64
+            nco_rate_word = loop_model.wrap(held["carr_rate"], 32) / two64
+            nco_code_freq = loop_model.wrap(held["code_freq"], 64) / two64
+            nco_code_rate = loop_model.wrap(held["code_rate"], 32) / two64
+            nco_code += loop_model.wrap(held["code_step"], 44) / 2.0 ** 32
+        held = channel.dump(sample, taps, outer)
+        history.append(((nco_freq - sig_freq) * rate, (held["status"] >> 3) & 1, sig_code - nco_code))
+    return history
+
+
+def predict_case(coefficients, rate, kind, cn0, handover, signal, high_dynamic, epoch_dumps):
+    """Latest dump from which the loop model holds lock, and the largest Doppler and code errors at the
+    epochs, over the noise seeds, both code error signs and the switch periods."""
+    latest = 0
+    doppler = 0.0
+    code = 0.0
+    for periods in SWITCH_PERIODS:
+        t_switch = handover["switch"](periods)
+        freq_error = handover["doppler"] + handover["rate"] * (t_switch - handover["centre"]) - signal.doppler_at(
+            t_switch)
+        for seed in range(1, PREDICT_SEEDS + 1):
+            sign = 1.0 if seed % 2 else -1.0
+            history = predict_tracking(coefficients, rate, kind, cn0, freq_error, signal.rate_hz_s, handover["rate"],
+                                       sign * handover["code_error"], max(epoch_dumps[periods]) + 1, seed,
+                                       high_dynamic)
+            unlocked = [dump for dump, entry in enumerate(history) if not entry[1]]
+            latest = max(latest, periods + (unlocked[-1] + 1 if unlocked else 0))
+            for dump in epoch_dumps[periods]:
+                doppler = max(doppler, abs(history[dump][0]))
+                code = max(code, abs(history[dump][2]))
+    return latest, doppler, code
 
 
 def make_signal(case, rng):
@@ -206,6 +312,7 @@ def build(out_dir, name, case):
               "record_wait": int((count - snapshot_inputs) * STROBE_CYCLES), "watchdog": int(count * STROBE_CYCLES * 1.3
                                                                                             + 3_000_000)}
     known = dict(KNOWN.get(name, {}))
+    handovers = {}
     status = 0
     for high_dynamic, suffix in ((True, "hd"), (False, "terr")):
         registers = fine_registers(high_dynamic, period, fine_settings)
@@ -255,6 +362,13 @@ def build(out_dir, name, case):
                 else:
                     print(f"gen_boc: the model misses the truth in the {suffix} build, choose another seed")
                     status = 1
+            offset_chips = offset_error * siggen.CHIP_RATE / output
+            tap_chips = (fine["tap"] - 1) / 2.0
+            handovers[suffix] = {
+                "centre": centre / rate, "doppler": fine["doppler_centre"] / 256.0, "rate": fine["rate"] / 65536.0,
+                "code_error": min(abs(offset_chips - tap_chips), abs(offset_chips + tap_chips)),
+                "switch": lambda periods, end=info["samples"][-1]: (end + periods * period_samples) / rate,
+                "collect_end": info["samples"][-1]}
             expect[f"signal_{suffix}"] = signal_sequence
             expect[f"truth_edge_{suffix}"] = truth_edge
             expect[f"truth_doppler_centre_mhz_{suffix}"] = int(round(doppler_centre * 1000))
@@ -276,14 +390,18 @@ def build(out_dir, name, case):
     # measurement epochs: truth and the bounds of the specification
     bound = track.bounds(signal.cn0_dbhz, loops["pll_bw"], loops["fll_bw"], loops["dll_bw"], period * 1e-3,
                          loops["spacing"])
-    print(f"gen_boc: bounds carrier {bound['carrier_cycles']:.4f} cycle, code {bound['code_chips']:.4f} chip, "
-          f"Doppler {bound['doppler_hz']:.3f} Hz")
+    print(f"gen_boc: bounds carrier {bound['carrier_cycles']:.4f} cycle, code {bound['code_chips']:.4f} chip "
+          f"plus the start error, Doppler {bound['doppler_hz']:.3f} Hz")
     expect["ticks"] = len(ticks)
     carrier0 = signal.carrier_cycles(ticks[0] / rate)
+    code_bounds = []
     for index, tick in enumerate(ticks):
         t = tick / rate
-        elapsed = (tick - expect.get("reference_hd", fine_start)) / rate
+
+        # The track loop starts at the switch after the collection, and the code NCO runs open in fine mode
+        elapsed = (tick - expect.get("collect_end_hd", fine_start)) / rate
         code_tol = track.code_bound(bound["code_chips"], loops["start_error"], loops["dll_bw"], elapsed)
+        code_bounds.append(code_tol)
         expect[f"tick{index}"] = tick
         expect[f"tick{index}_code"] = track.code_units(float(signal.chips_at(np.array([t]))[0]), length)
         expect[f"tick{index}_code_tol"] = int(code_tol * 2 ** 32)
@@ -291,11 +409,32 @@ def build(out_dir, name, case):
         expect[f"tick{index}_freq_tol"] = int(bound["doppler_hz"] / rate * 2 ** 64)
         expect[f"tick{index}_carrier"] = int(round((signal.carrier_cycles(t) - carrier0) * 2 ** 32))
         expect[f"tick{index}_carrier_tol"] = int(2 * bound["carrier_cycles"] * 2 ** 32)
+        print(f"gen_boc: epoch {index} at sample {tick}, {(tick - expect.get('collect_end_hd', 0)) / rate * 1e3:.1f} "
+              f"ms after the collection, code bound {code_tol:.4f} chip")
 
-    # loop coefficient set 0, which every fine start selects
-    coefficients = loop_model.loop_coefficients(rate, period * 1e-3, pll_bw=loops["pll_bw"], fll_bw=loops["fll_bw"],
-                                                dll_bw=loops["dll_bw"], spacing=loops["spacing"], boc=kind == "boc",
-                                                period_ms=period)
+    # loop coefficient set 0, which every fine start selects and the handover keeps
+    coefficients = loop_set(rate, kind)
+    print(f"gen_boc: loop set 0 PLL {loops['pll_bw']:g} Hz, FLL {loops['fll_bw']:g} Hz, DLL {loops['dll_bw']:g} Hz, "
+          f"lock filter shift {loops['lock_shift']}, C/N0 window {1 << loops['cn0_window']} dumps, registers "
+          + " ".join(f"{word & 0xFFFFFFFF:08x}" for word in coefficients))
+
+    # lock and errors at the epochs that the loop model predicts from each build's handover
+    for suffix, handover in handovers.items():
+        epoch_dumps = {periods: [int((tick - handover["collect_end"]) // period_samples) - periods - 1
+                                 for tick in ticks] for periods in SWITCH_PERIODS}
+        latest, doppler_worst, code_worst = predict_case(coefficients, rate, kind, signal.cn0_dbhz, handover, signal,
+                                             suffix == "hd", epoch_dumps)
+        lock_ms = latest * period
+        first_epoch_ms = (ticks[0] - handover["collect_end"]) / rate * 1e3
+        print(f"gen_boc: {suffix} loop model from the handover (code error {handover['code_error']:.3f} chip, "
+              f"{PREDICT_SEEDS} seeds, switch {SWITCH_PERIODS} periods after the collection): PLL lock held from "
+              f"{lock_ms:.0f} ms after the collection at the latest, at the epochs Doppler error up to {doppler_worst:.2f} "
+              f"Hz (bound {bound['doppler_hz']:.2f}), code error up to {code_worst:.4f} chip (bound {min(code_bounds):.4f})")
+        expect[f"lock_predicted_ms_{suffix}"] = int(round(lock_ms))
+        if lock_ms + LOCK_MARGIN_MS > first_epoch_ms:
+            print(f"gen_boc: the first epoch ({first_epoch_ms:.1f} ms) comes less than {LOCK_MARGIN_MS:g} ms after "
+                  f"the predicted lock in the {suffix} build, move the epochs")
+            status = 1
 
     # register scripts
     setup = [(gen_top_acq.FE_CFG, 2 | gen_top_acq.FE_SHIFT << 4), (gen_top_acq.FE_IF_FREQ, if_word),
