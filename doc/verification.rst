@@ -315,18 +315,31 @@ free channel a claim is granted.
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
        48 dB-Hz, 2,316.7 Hz, 116.3 Hz/s, 8.184 Msps input searched at
        4.096 Msps, T = 64 ms (16 code periods of 4 ms), chi-square fine
-       thresholds at Pfa 1e-3, loop set 0 a BOC set with a 4 ms period.
-       Candidates (captured at the fine-acquisition input) and the handover
-       record bit for bit against the model and against the truth, then two
-       epochs 30 and 34 ms after the collection against the truth within the
-       measurement accuracy bounds. Both builds
+       thresholds at Pfa 1e-3. Loop set 0 is a BOC set for 4 ms dumps with a
+       25 Hz PLL, a 10 Hz FLL, a 2 Hz DLL, lock filter shift 1 and a 4-dump
+       C/N0 window. Candidates (captured at the fine-acquisition input) and
+       the handover record bit for bit against the model and against the
+       truth. Then track mode and PLL lock, and two epochs 68 and 72 ms after
+       the last collected dump, at least 8 ms after the latest lock that the
+       loop model predicts from the model's handover (40 ms high-dynamic,
+       56 ms terrestrial), against the truth within the measurement accuracy
+       bounds (4.15 Hz, 0.091 chip with the 0.125 chip start error decayed
+       from the collection, 0.056 cycle of carrier advance). Both builds
      - BOC(1,1) through search, fine acquisition, handover and tracking
-     - see the README for the last run
+     - passes in the high-dynamic build (14.9 million cycles, 2,574 s): PLL
+       lock 28.0 ms after the collection, code error 0.051 chip, Doppler
+       error 0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0
+       49 dB-Hz. The terrestrial build was not run with these settings
    * - ``boc_ca_r8``
      - the same flow for a C/A signal at 45 dB-Hz, -392 Hz and -123.8 Hz/s,
-       T = 20 ms
+       T = 20 ms, loop set 0 with a 35 Hz PLL, a 25 Hz FLL and a 4 Hz DLL
+       (lock filter shift 3, 32-dump C/N0 window), epochs 83 and 87 ms after
+       the last collected dump, after the predicted lock at 70 ms (bounds
+       18.6 Hz and 0.122 chip)
      - C/A through the same flow at 8.184 Msps
-     - see the README for the last run
+     - acquisition passes. Tracking prints ``KNOWN`` (15.5 million cycles):
+       the early fine tap wins and the handover steps the code the wrong way
+       (known issues), so the code is 0.60 and 0.58 chip off at the epochs
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against

@@ -68,7 +68,13 @@ SEARCH_MARGIN = 60_000
 
 # Checks of a case that print KNOWN with their reason. The generator adds the ones that follow from
 # the model, the others name a failure shown in the runs and its reason.
-KNOWN = {}
+CA_STEP = ("the handover steps the code by +1/2 chip when the early fine tap wins (itz_facq, ho_code_step), but the "
+           "lane's early tap sits at x - 1/2 chip (itz_trk), so this candidate, 0.38 chip behind the prompt, is handed "
+           "over about 0.88 chip off instead of 0.12; the DLL pulls in at its slew limit (about 4 chip/s) and the loop "
+           "model from a 0.88 chip start gives 0.61 chip and no PLL lock 83 ms after the collection, as observed")
+KNOWN = {
+    "boc_ca_r8": {check: CA_STEP for check in ("lock", "meas_record", "meas_code", "meas_doppler", "meas_carrier")},
+}
 ALIAS_REASON = ("a sign on every 4 ms dump leaves the residual stage a 125 Hz ambiguity, and the model shows the "
                 "alias for this stimulus (itz_facq Bit signs, polarity 0 alone at NB' = 1)")
 
