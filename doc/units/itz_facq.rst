@@ -412,8 +412,10 @@ over half a 1 ms dump). The bins of the result are:
      - 15.625 Hz/s
 
 The channel must run its fine-mode taps at -1/2, 0 and +1/2 chip. The early
-tap runs half a chip ahead of the prompt, so when it wins the code phase at
-the start of R(0) is half a chip. For a BOC code the taps take the
+tap reads the code half a chip before the prompt (``x - s1`` in
+``itz_trk``), so when it wins the replica leads the signal by about half a
+chip and the handover steps the code phase back by half a chip. A winning
+late tap steps it forward. For a BOC code the taps take the
 subcarrier as well (see Signal model). A BOC candidate reaches the fine
 stage with a code error of at most 1/8 chip (half a sample at four samples
 per chip), where the prompt gives at least 0.625 and the early and late taps
@@ -537,7 +539,7 @@ as described in Aborts.
      - 0 (the loop engine keeps the channel's carrier phase)
    * - ``ho_code_step``
      - Code phase step of the best tap, two's complement in 2^-24 chip:
-       ``+2^23`` early, 0 prompt, ``-2^23`` late
+       ``-2^23`` early, 0 prompt, ``+2^23`` late
    * - ``ho_bit_edge``
      - ``b0*`` (0 at ``P = 4``)
 

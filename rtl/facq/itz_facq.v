@@ -219,8 +219,8 @@ module itz_facq #(
   assign ho_carr_freq = hold_pass_reg ? hold_carr_freq_reg : 64'd0;
   assign ho_carr_rate = hold_pass_reg ? hold_carr_rate_reg : 32'd0;
   assign ho_carr_phase = 32'd0;
-  assign ho_code_step = !hold_pass_reg ? 32'd0 : (hold_tap_reg == 2'd0) ? 32'h0080_0000 :
-      (hold_tap_reg == 2'd2) ? 32'hff80_0000 : 32'd0;
+  assign ho_code_step = !hold_pass_reg ? 32'd0 : (hold_tap_reg == 2'd0) ? 32'hff80_0000 :
+      (hold_tap_reg == 2'd2) ? 32'h0080_0000 : 32'd0;
   assign ho_bit_edge = hold_pass_reg ? hold_edge_reg : 5'd0;
   assign fine_error = fn_error_reg;
 

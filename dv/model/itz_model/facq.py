@@ -358,7 +358,7 @@ def handover_carrier(result, hz_to_nco, nom_code_freq):
     freq = (result["doppler_start"] * (hz_to_nco & MASK64)) >> 16
     x2 = (((result["record_rate"] * (hz_to_nco & MASK64)) >> 16) * (nom_code_freq & MASK64)) >> 64
     return {"carr_freq": freq & MASK64, "carr_rate": (x2 * 1074791) >> 40,
-            "code_step": (1 << 23, 0, -(1 << 23))[result["tap"]]}
+            "code_step": (-(1 << 23), 0, 1 << 23)[result["tap"]]}
 
 
 def self_test(verbose=True):

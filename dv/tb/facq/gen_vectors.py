@@ -131,7 +131,7 @@ def handover_values(result, hz_to_nco, nom_code_freq):
     freq = ((result["doppler_start"] * hz_to_nco) >> 16) & MASK64
     scaled = ((result["record_rate"] * hz_to_nco) >> 16) * nom_code_freq
     rate = (((scaled >> 64) * 1074791) >> 40) & 0xFFFFFFFF
-    step = (2**23, 0, 2**32 - 2**23)[result["tap"]]
+    step = (2**32 - 2**23, 0, 2**23)[result["tap"]]
     return freq, rate, step
 
 

@@ -68,10 +68,10 @@ SEARCH_MARGIN = 60_000
 
 # Checks of a case that print KNOWN with their reason. The generator adds the ones that follow from
 # the model, the others name a failure shown in the runs and its reason.
-CA_STEP = ("the handover steps the code by +1/2 chip when the early fine tap wins (itz_facq, ho_code_step), but the "
-           "lane's early tap sits at x - 1/2 chip (itz_trk), so this candidate, 0.38 chip behind the prompt, is handed "
-           "over about 0.88 chip off instead of 0.12; the DLL pulls in at its slew limit (about 4 chip/s) and the loop "
-           "model from a 0.88 chip start gives 0.61 chip and no PLL lock 83 ms after the collection, as observed")
+CA_STEP = ("this case has not been run since the handover code step of an early or late fine tap was turned "
+           "round to match the lane's tap positions (itz_trk); before, the early tap stepped the code by +1/2 chip, so "
+           "this candidate, 0.38 chip behind the prompt, was handed over 0.88 chip off and had 0.61 chip of code error "
+           "and no PLL lock 83 ms after the collection")
 KNOWN = {
     "boc_ca_r8": {check: CA_STEP for check in ("lock", "meas_record", "meas_code", "meas_doppler", "meas_carrier")},
 }
