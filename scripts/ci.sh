@@ -19,7 +19,7 @@ elab_rc=$?
 tail -3 "$logs/elab.log"
 
 echo "== ci: tests with coverage, formal, models and mutants side by side"
-TEST_JOBS=${TEST_JOBS:-5} BUILD=$build/ci_test scripts/coverage_parallel.sh $TESTS > "$logs/test.log" 2>&1 &
+BUILD_JOBS=${BUILD_JOBS:-5} TEST_JOBS=${TEST_JOBS:-8} BUILD=$build/ci_test scripts/coverage_parallel.sh $TESTS > "$logs/test.log" 2>&1 &
 test_pid=$!
 BUILD=$build/ci_formal scripts/formal.sh > "$logs/formal.log" 2>&1 &
 formal_pid=$!

@@ -3,6 +3,7 @@
 set -u
 cd "$(dirname "$0")/.."
 jobs=${TEST_JOBS:-4}
+build_jobs=${BUILD_JOBS:-$jobs}
 build=${BUILD:-build}
 export BUILD=$build
 mkdir -p "$build/logs"
@@ -13,7 +14,7 @@ for test in "$@"; do
 done
 
 # Build phase
-printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c \
+printf '%s\n' "${units[@]}" | xargs -P "$build_jobs" -I{} bash -c \
   'BUILD_ONLY=1 scripts/run_tests.sh {} > "'"$build"'/logs/build_{}.log" 2>&1; echo "built {} (exit $?)"'
 
 # Run phase

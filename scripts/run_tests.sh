@@ -34,11 +34,12 @@ for test in "$@"; do
       continue
     fi
     cov_flags=""
-    [ "${COVERAGE:-0}" = 1 ] && cov_flags="--coverage-line --coverage-user"
+    [ "${COVERAGE:-0}" = 1 ] && cov_flags="--coverage-line --coverage-user dv/coverage.vlt"
     if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
         -I"$rtl_root" -I"$dir" -Idv/sva -I"$gen_dir" -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
-        -Mdir "$out/obj" -j "${VERILATOR_JOBS:-4}" > "$out/build.log" 2>&1; then
+        -Mdir "$out/obj" -j "${VERILATOR_JOBS:-4}" -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \
+        > "$out/build.log" 2>&1; then
       echo "FAIL $label: build (see $out/build.log)"
       grep -m 20 "%Error" "$out/build.log"
       fail=1
