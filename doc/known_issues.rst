@@ -76,20 +76,18 @@ Targets and tests not met
   once lay 1.08 samples from the true code phase, more than the half sample
   that fine acquisition assumes, and the test moved the code epoch rather
   than follow it up.
-- ``top:boc_mem_r8`` (both builds) checks the candidate and the handover
-  record of a 4,092-chip BOC(1,1) signal bit for bit with the model and
-  with the truth, and these pass. Its tracking checks print ``KNOWN``: at
-  the epochs 30 and 34 ms after the collection the channel has no PLL lock
-  and no C/N0 yet, and one epoch is 8.8 Hz (high-dynamic) or 27.6 Hz
-  (terrestrial) off. The loop set's lock filter and its 32-dump C/N0
-  window span 32 to 128 ms at 4 ms dumps, and the loop unit test locks a
-  BOC handover after 27 dumps, so the epochs come too early. The case was
-  not lengthened because of its cycle count (11.8 million cycles).
-- ``top:boc_ca_r8`` checks the C/A candidate and handover record bit for
-  bit, which pass. Its tracking checks print ``KNOWN``: with the case's 35
-  Hz PLL and 5 Hz FLL the channel loses the code (0.83 chip) and has no
-  PLL lock, as ``top:e2e_ca`` did with a slow loop set before it was given
-  a 30 Hz PLL and a 20 Hz FLL. The case was not rerun with that set.
+- ``top:boc_mem_r8`` tracks a 4,092-chip BOC(1,1) channel after its fine
+  handover to PLL lock 28.0 ms after the collection in the high-dynamic
+  build and passes its epochs (code 0.051 chip against 0.093, Doppler 0.91
+  and 1.82 Hz against 4.15), in a run of its own (``scripts/run_tests.sh
+  top:boc_mem_r8``, 14.9 million cycles, 2,574 s). The terrestrial case,
+  with the same 25 Hz PLL, 10 Hz FLL and lock filter shift 1, was first run
+  in CI after this list was written. The loop model predicts lock by 56 ms
+  and a Doppler error up to 3.77 Hz against 4.15, a small margin.
+- ``top:boc_ca_r8`` lost the code because the handover stepped the code half
+  a chip the wrong way when the early fine tap won (design-review row C21).
+  The step is corrected, and the case was not rerun in a run of its own.
+  Its tracking checks print ``KNOWN`` if they still fail.
 - ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
   1/8-chip code error, not from a fine handover. The fine handover of a
   4,092-chip code is run end to end by ``top:boc_mem_r8``.
