@@ -185,6 +185,13 @@ Weaknesses found by reasoning or probes
 - ``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` saturate at 0xFFFF and are
   cleared only by reset.
 - ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
+- At 4 ms dumps the loop model's steady Doppler jitter is 1.02 Hz against
+  the specification's ``s_f`` of 0.82 Hz, so the 5-sigma Doppler bound of
+  the BOC end-to-end cases is about 4 sigma of the model. The lock
+  prediction of ``dv/tb/top/gen_boc.py`` leaves out the 8-samples-per-chip
+  staircase of the BOC DLL. For C/A, the DLL with 1-chip spacing pulls in a
+  code error at about 10.5 per second, not the ``4 B_d`` (16 per second) the
+  code bound of these cases assumes.
 - The FFT hazard proof is bounded at depth 45, which covers only the first
   pass boundaries of a 64-point job. The epoch latch and update atomicity
   proof is bounded at depth 15 with reduced data widths. The measurement
