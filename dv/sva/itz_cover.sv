@@ -25,7 +25,7 @@ module itz_cover_top (
     input logic        agc_valid
 );
 
-  // Track cycles since the last strobe and since the last time-mark edge
+  // Track cycles since the last strobe and since the last counted time-mark edge
   int unsigned strobe_gap = 0;
   bit strobe_seen = 0;
   int unsigned mark_gap = 0;
@@ -33,13 +33,25 @@ module itz_cover_top (
   logic mark_prev = 0;
   logic rst_prev = 0;
 
+  // An edge is a high sample after a low one taken with rst_n high. It is counted unless it comes less than
+  // four cycles after the last counted edge since reset.
+  wire mark_edge = rst_n && rst_prev && time_mark && !mark_prev;
+  wire mark_close = mark_seen && mark_gap < 4;
+
   always @(posedge clk) begin
     rst_prev <= rst_n;
     strobe_gap <= fe_strobe ? 1 : strobe_gap + 1;
     if (fe_strobe) strobe_seen <= 1;
     mark_prev <= time_mark;
-    mark_gap <= (time_mark && !mark_prev) ? 1 : mark_gap + 1;
-    if (time_mark && !mark_prev) mark_seen <= 1;
+    if (!rst_n) begin
+      mark_seen <= 0;
+      mark_gap <= 0;
+    end else if (mark_edge && !mark_close) begin
+      mark_seen <= 1;
+      mark_gap <= 1;
+    end else if (mark_gap < 8) begin
+      mark_gap <= mark_gap + 1;
+    end
   end
 
   // Count AXI bursts addressed and not yet answered
@@ -84,7 +96,7 @@ module itz_cover_top (
   // Sample strobes and time marks
   cov_strobe_gap_12: cover property (@(posedge clk) rst_n && fe_strobe && strobe_seen && strobe_gap == 12);
   cov_strobe_gap_short: cover property (@(posedge clk) rst_n && fe_strobe && strobe_seen && strobe_gap < 12);
-  cov_time_mark_close: cover property (@(posedge clk) rst_n && time_mark && !mark_prev && mark_seen && mark_gap < 4);
+  cov_time_mark_close: cover property (@(posedge clk) mark_edge && mark_close);
 
   // AXI stalls, delays and errors
   cov_axi_aw_stall: cover property (@(posedge clk) rst_n && m_axi_awvalid && !m_axi_awready);
