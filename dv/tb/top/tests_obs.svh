@@ -907,22 +907,41 @@
     $display("[%0t] obs_overrun done", $time);
   endtask
 
-  // Time marks at random phases against the strobes
+  // Drive the time mark at a falling clock edge, so the rising edge samples it without doubt
+  task automatic obs_mark_level(input logic level, input int cycles);
+    @(negedge clk);
+    time_mark = level;
+    repeat (cycles - 1) @(negedge clk);
+  endtask
+
+  // Two or three rises with the given high and low lengths in cycles, then low for a while
+  task automatic obs_mark_group(input int high0, input int low0, input int high1, input int low1, input int high2);
+    obs_mark_level(1'b1, high0);
+    obs_mark_level(1'b0, low0);
+    obs_mark_level(1'b1, high1);
+    if (high2 > 0) begin
+      obs_mark_level(1'b0, low1);
+      obs_mark_level(1'b1, high2);
+    end
+    obs_mark_level(1'b0, $urandom_range(160, 100));
+  endtask
+
+  // Time marks at random phases against the strobes, then close rises at sampled edges
   task automatic obs_time_mark();
     logic [31:0] data;
     logic [31:0] index;
     logic [255:0] record;
     longint unsigned edge_cycle[$];
+    longint unsigned counted[$];
     longint unsigned want_index;
     longint unsigned want_offset;
-    logic [31:0] first_number = 0;
     int marks = 24;
+    int ignored = 0;
     int found;
     localparam logic [39:0] MeasBase = 40'h02_0000;
     do_reset(10);
 
-    // A mark that rises during a reset and stays high after it. The specification does not say whether
-    // this is a mark, so the first record may carry number 0 or 1 (its own record has no ring to go to).
+    // A mark that rises as reset is asserted and stays high after it is ignored
     time_mark <= 1'b1;
     rst_n <= 1'b0;
     repeat (5) @(posedge clk);
@@ -959,6 +978,20 @@
           time_mark = 1'b0;
           repeat ($urandom_range(120, 20)) @(posedge clk);
         end
+
+        // Second rises 2 and 3 cycles after a counted one are ignored, 5 cycles after are counted
+        obs_mark_group(1, 1, 3, 0, 0);
+        obs_mark_group(1, 2, 3, 0, 0);
+        obs_mark_group(2, 1, 3, 0, 0);
+        obs_mark_group(2, 3, 3, 0, 0);
+        obs_mark_group(3, 2, 2, 0, 0);
+
+        // An ignored rise does not restart the hold-off: rises at 0, 2 and 5
+        obs_mark_group(1, 1, 2, 1, 3);
+
+        // One-cycle pulses at 0, 2 and 6, the middle one ignored, twice in a row
+        obs_mark_group(1, 1, 1, 3, 1);
+        obs_mark_group(1, 1, 1, 3, 1);
         repeat (200) @(posedge clk);
         obs_strobes_on = 1'b0;
       end
@@ -966,29 +999,34 @@
     obs_record_strobes = 1'b0;
     repeat (500) @(posedge clk);
     edge_cycle = obs_mark_cycle;
-    if (edge_cycle.size() != marks) fail($sformatf("%0d rising edges seen at the port, %0d driven", edge_cycle.size(), marks));
+    if (edge_cycle.size() < marks) fail($sformatf("%0d rising edges seen at the port, at least %0d driven", edge_cycle.size(), marks));
 
-    // Compare each record with the strobe schedule
+    // Counted edges by the rule of the interface: an edge less than 4 cycles after the last counted one is ignored
+    foreach (edge_cycle[k]) begin
+      if (counted.size() > 0 && edge_cycle[k] - counted[$] < 4) begin
+        ignored++;
+        $display("[%0t] edge at cycle %0d is %0d cycles after the counted edge at %0d, ignored", $time, edge_cycle[k],
+                 edge_cycle[k] - counted[$], counted[$]);
+      end else counted.push_back(edge_cycle[k]);
+    end
+    $display("[%0t] %0d rising edges seen at the port, %0d counted, %0d ignored", $time, edge_cycle.size(), counted.size(),
+             ignored);
+    if (ignored != 6) fail($sformatf("%0d edges closer than 4 cycles seen at the port, 6 driven", ignored));
+
+    // Compare each record with the strobe schedule, numbers from 0 after the reset
     obs_read(REG_RING0 + RING_WR, index);
-    $display("[%0t] %0d time mark records, %0d marks driven after the reset", $time, index[16:0], marks);
-    if (index[16:0] != 17'(marks))
-      fail($sformatf("%0d time mark records, expected %0d",
-                     index[16:0], marks));
-    for (int m = 0; m < marks && m < int'(index[16:0]); m++) begin
+    $display("[%0t] %0d time mark records", $time, index[16:0]);
+    if (index[16:0] != 17'(counted.size())) fail($sformatf("%0d time mark records, expected %0d", index[16:0], counted.size()));
+    for (int m = 0; m < counted.size() && m < int'(index[16:0]); m++) begin
       record = ring_record(MeasBase, m);
       found = -1;
-      foreach (obs_strobe_cycle[k]) if (obs_strobe_cycle[k] <= edge_cycle[m]) found = k;
+      foreach (obs_strobe_cycle[k]) if (obs_strobe_cycle[k] <= counted[m]) found = k;
       want_index = found < 0 ? 0 : longint'(found);
-      want_offset = found < 0 ? 16'hFFFF : edge_cycle[m] - obs_strobe_cycle[found];
+      want_offset = found < 0 ? 16'hFFFF : counted[m] - obs_strobe_cycle[found];
       if (want_offset > 16'hFFFF) want_offset = 16'hFFFF;
-      if (m == 0) begin
-        first_number = record[63:32];
-        $display("[%0t] first mark after the reset has number %0d", $time, first_number);
-        if (first_number > 1) fail($sformatf("first mark number %0d, expected 0 or 1", first_number));
-      end
-      if (record[7:0] != 8'h03 || record[8] || record[63:32] != first_number + 32'(m) || record[64+:48] != 48'(want_index) ||
+      if (record[7:0] != 8'h03 || record[8] || record[63:32] != 32'(m) || record[64+:48] != 48'(want_index) ||
           record[128+:16] != 16'(want_offset))
-        fail($sformatf("mark %0d: record %h, expected number %0d, index %0d, offset %0d", m, record, first_number + m, want_index,
+        fail($sformatf("mark %0d: record %h, expected number %0d, index %0d, offset %0d", m, record, m, want_index,
                        want_offset));
     end
     obs_check(REG_MEAS_STATUS, 32'h0, 32'h4, "MEAS_STATUS mark lost");
