@@ -16,7 +16,7 @@ TOP_TESTS += top:regs top:acq_r8 top:acq_r32 top:search_time top:load top:dma_er
 TOP_TESTS += top:obs_boc16k_width top:obs_boc16k_power top:obs_boc_two top:obs_boc_ssb_lo top:obs_boc_ssb_hi \
              top:obs_boc_dsb top:obs_ca_r32 top:obs_boc_r8 top:obs_boc_r32 top:obs_reset top:obs_irq \
              top:obs_overrun top:obs_time_mark top:obs_agc top:obs_irq_sync top:obs_irq_drop top_terr:obs_boc_r8 \
-             top_terr:obs_reset
+             top_terr:obs_reset top:obs_fine_boc_r2 top:obs_fine_abort
 TESTS ?= $(TOP_TESTS) $(UNITS)
 
 # Units whose mutants run in CI

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 sys.path.insert(0, HERE)
 
 import gen_top_acq  # noqa: E402
-from itz_model import siggen  # noqa: E402
+from itz_model import cacq, facq, fe, lane, rsmp, siggen  # noqa: E402
 
 CHIP_RATE = siggen.CHIP_RATE
 BOC_LONG = 4092
@@ -93,7 +93,20 @@ SEARCHES = {
                        code_gen=True),
     "obs_boc_r8": dict(rate=8.184e6, output=4.096e6, log2n=12, blocks=4, code="boc_short", pieces="full"),
     "obs_boc_r32": dict(rate=32.736e6, output=4.096e6, log2n=12, blocks=4, code="boc_short", pieces="full"),
+    "obs_fine_boc_r2": dict(rate=8.184e6, output=2.048e6, log2n=11, blocks=2, code="boc_short", pieces="full",
+                            fine=True),
 }
+
+FA_CFG = 0x0B0
+FA_RATE_THR = 0x0B4
+FA_RES_THR = 0x0B8
+CTRL = 0x008
+
+# Fine records of the abort case: T = 20 ms, N_B = 1, N_B0 = 1, N_f = 64
+ABORT_FINE = {"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}
+ABORT_RATE = 8.184e6
+ABORT_SEED = 41
+ABORT_FINE_START = (10_000, 24_000)
 
 
 def search_vectors(out_dir, name):
@@ -146,10 +159,126 @@ def search_vectors(out_dir, name):
     # coarse-only records and expectations as for the other search tests
     import gen_vectors
     gen_vectors.write_expectations(out_dir, spec["rate"])
+    if spec.get("fine"):
+        return fine_unsupported(out_dir, gen_vectors)
+    return 0
+
+
+def fine_unsupported(out_dir, gen_vectors):
+    """Fine acquisition enabled: every candidate is retired at the dispatch with a not-handed-over record."""
+    with open(os.path.join(out_dir, "candidates.hex")) as handle:
+        packed = [int(line, 16) for line in handle if line.strip()]
+    for sequence, word in enumerate(packed):
+        candidate = cacq.unpack_candidate(word)
+        if facq.handover_supported(candidate):
+            print(f"gen_obs: candidate {sequence} would be handed over, the case needs unsupported candidates")
+            return 1
+    records = gen_vectors.model_records(out_dir, packed, facq.STATUS_UNSUPPORTED)
+    with open(os.path.join(out_dir, "acq_records.hex"), "w") as handle:
+        for record in records:
+            handle.write(f"{record:064x}\n")
+
+    # enable fine acquisition with a valid FA_CFG after the generator's setup
+    with open(os.path.join(out_dir, "setup.apb"), "a") as handle:
+        handle.write(f"{FA_CFG:04x} {facq.fa_cfg_word(20, 1, 1, 6):08x}\n")
+        handle.write(f"{CTRL:04x} {3:08x}\n")
+    print(f"gen_obs: {len(records)} not-handed-over records (status 5) from the model")
+    return 0
+
+
+def fine_abort_vectors(out_dir):
+    """Two short searches on one snapshot of noise and a C/A signal. The candidates of the first are aborted by
+    host releases, the candidate of the second is processed in full."""
+    import gen_e2e
+    rng = np.random.default_rng(ABORT_SEED)
+    os.makedirs(out_dir, exist_ok=True)
+    rate = ABORT_RATE
+    output = gen_top_acq.OUTPUT_RATE
+    prn = int(rng.integers(1, 33))
+    code = siggen.ca_code(prn)
+    signal = siggen.Signal(code, doppler_hz=float(rng.uniform(-4e3, 4e3)),
+                           code_phase_chips=float(rng.uniform(0, siggen.CA_LEN)), cn0_dbhz=45.0,
+                           bits=rng.integers(0, 2, size=16), bit_offset_periods=int(rng.integers(0, 20)))
+    period = rate / 1e3
+    depth = ABORT_FINE["t"] + 2 * ABORT_FINE["nb"] - 1
+    count = int(ABORT_FINE_START[1] + (depth + 5) * period) + 2_000
+    fe_i, fe_q, _ = siggen.generate([signal], rate, count, bits=4, if_hz=gen_top_acq.IF_HZ, seed=ABORT_SEED)
+
+    # front end and a snapshot of 8 blocks of 64 points, go at sample 1
+    if_word = round(gen_top_acq.IF_HZ / rate * 2 ** 32) & 0xFFFFFFFF
+    rs_rate = round(output / rate * 2 ** 32)
+    rs_shift = 6 + int(round(np.log2(rate / output / 4.0) / 2.0))
+    samples = fe.front_end(fe_i, fe_q, 2, gen_top_acq.FE_SHIFT, if_word)
+    log2n, blocks = 6, 8
+    words = blocks * (1 << log2n) // fe.WORD_SAMPLES
+    snap = rsmp.capture(samples, rs_shift, 0, rs_rate, 1, words)
+
+    # first search two hypotheses, second search one, no threshold and no deduplication
+    hz_to_nco = round(2.0 ** 72 / rate) & facq.MASK64
+    nom_code_freq = round(siggen.CHIP_RATE / rate * 2.0 ** 64) & facq.MASK64
+    registers = gen_e2e.fine_registers(ABORT_FINE, True)
+    registers.update(hz_to_nco=hz_to_nco, nom_code_freq=nom_code_freq)
+    searches = []
+    for search_id, (fine_start, hypotheses, first_hz) in enumerate(
+            ((ABORT_FINE_START[0], 2, -1000.0), (ABORT_FINE_START[1], 1, 2500.0)), start=1):
+        bin_hz = output / (1 << log2n)
+        cfg = dict(slot=gen_top_acq.SLOT, log2n=log2n, blocks=blocks, sideband=0, sb_rot=0, mask_count=1,
+                   masks=[(0, (1 << log2n) - 1)], dop_start=round(first_hz / bin_hz * 65536),
+                   dop_step=round(500.0 / bin_hz * 65536), dop_count=hypotheses, dop_start_hz=round(first_hz * 256),
+                   dop_step_hz=round(500.0 * 256), threshold=0, code_inc=round(siggen.CHIP_RATE / output * 2 ** 32),
+                   dedup=0, fine_start=fine_start, tag_sample=snap["tag_sample"], tag_phase=snap["tag_phase"],
+                   search_id=search_id)
+        candidates = cacq.coarse_search(snap["samples"], code, siggen.CA_LEN, False, cfg)["candidates"]
+        if len(candidates) != hypotheses:
+            print(f"gen_obs: search {search_id} gives {len(candidates)} candidates, {hypotheses} expected")
+            return 1
+        searches.append((cfg, candidates))
+
+    # aborted records of the first search, the processed record of the second, channel fields left at 63
+    aborted = [facq.coarse_only_record(c, c["sequence"], hz_to_nco, nom_code_freq, status=facq.STATUS_ABORTED)
+               for c in searches[0][1]]
+    candidate = searches[1][1][0]
+    record, result, info = lane.process(samples, candidate, lane.Code(code), registers, candidate["sequence"], True)
+    print(f"gen_obs: search 2 candidate n1={candidate['code_offset']} {'pass' if result['passed'] else 'fail'}, "
+          f"statistics {result['rate_statistic']} {result['residual_statistic']}, R(0) at {info['reference']}, "
+          f"last kept dump ends at {info['samples'][-1]}")
+    if result["passed"]:
+        print("gen_obs: the processed candidate passes, the case expects a fail and a returned channel")
+        return 1
+
+    setup = [(gen_top_acq.FE_CFG, 2 | gen_top_acq.FE_SHIFT << 4), (gen_top_acq.FE_IF_FREQ, if_word),
+             (gen_top_acq.RS_CFG, rs_shift), (gen_top_acq.RS_SB_FREQ, 0), (gen_top_acq.RS_RATE, rs_rate),
+             (gen_top_acq.HZ_TO_NCO, hz_to_nco & 0xFFFFFFFF), (gen_top_acq.HZ_TO_NCO + 4, hz_to_nco >> 32),
+             (gen_top_acq.NOM_CODE_FREQ, nom_code_freq & 0xFFFFFFFF),
+             (gen_top_acq.NOM_CODE_FREQ + 4, nom_code_freq >> 32),
+             (FA_CFG, registers["fa_cfg"]), (FA_RATE_THR, registers["rate_thr"]), (FA_RES_THR, registers["res_thr"])]
+    setup += gen_top_acq.code_writes(code, False, prn)
+    setup += [(gen_top_acq.ACQ_RING + 0x00, gen_top_acq.ACQ_RING_BASE), (gen_top_acq.ACQ_RING + 0x04, 0),
+              (gen_top_acq.ACQ_RING + 0x08, gen_top_acq.ACQ_RING_LOG2), (gen_top_acq.ACQ_RING + 0x14, 1)]
+    gen_top_acq.write_apb(os.path.join(out_dir, "setup.apb"), setup)
+    gen_top_acq.write_apb(os.path.join(out_dir, "capture.apb"), [(gen_top_acq.SNAP_CTRL, (1 << 31) | words)])
+    for index, (cfg, _) in enumerate(searches, start=1):
+        gen_top_acq.write_apb(os.path.join(out_dir, f"search{index}.apb"), cacq.register_writes(cfg))
+    with open(os.path.join(out_dir, "samples.hex"), "w") as handle:
+        for i_value, q_value in zip(fe_i, fe_q):
+            handle.write(f"{int(i_value) & 15:x} {int(q_value) & 15:x}\n")
+    with open(os.path.join(out_dir, "abort_records.hex"), "w") as handle:
+        for value in aborted:
+            handle.write(f"{value:064x}\n")
+    with open(os.path.join(out_dir, "fine_records.hex"), "w") as handle:
+        handle.write(f"{record:064x}\n")
+    expect = dict(tag_sample=snap["tag_sample"], tag_phase=snap["tag_phase"], fine_start1=ABORT_FINE_START[0],
+                  fine_start2=ABORT_FINE_START[1], collect_end=info["samples"][-1], samples=count)
+    with open(os.path.join(out_dir, "expect.txt"), "w") as handle:
+        for key, value in expect.items():
+            handle.write(f"{key} {int(value)}\n")
+    print(f"gen_obs: {count} input samples, tag sample {snap['tag_sample']}, fine starts {ABORT_FINE_START}")
     return 0
 
 
 def main(out_dir, name):
+    if name == "obs_fine_abort":
+        return fine_abort_vectors(out_dir)
     if name in SEARCHES:
         return search_vectors(out_dir, name)
     print(f"gen_obs: test {name} needs no vectors")

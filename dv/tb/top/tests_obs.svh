@@ -1374,6 +1374,8 @@
     $display("[%0t] obs_irq_drop done", $time);
   endtask
 
+  `include "tests_cov.svh"
+
   task automatic run_obs_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -1387,6 +1389,8 @@
       "obs_overrun": obs_overrun();
       "obs_time_mark": obs_time_mark();
       "obs_agc": obs_agc();
+      "obs_fine_boc_r2": obs_fine_boc_r2();
+      "obs_fine_abort": obs_fine_abort();
       default: handled = 1'b0;
     endcase
   endtask
