@@ -441,15 +441,21 @@ free channel a claim is granted.
      - overrun flags
      - passes
    * - ``obs_time_mark``
-     - a mark raised during a reset and held after it, then 24 marks at
-       random points of a cycle with strobes 12 to 40 cycles apart, the last
-       with a low gap shorter than one cycle. Records (number, sample index,
-       cycle offset) against the strobes seen at the port
-     - time marks
-     - passes. The mark that rises during the reset takes number 0 and
-       has no record, because the ring is off after reset. The
-       specification does not say whether such a rise is a mark, so the
-       test accepts a first number of 0 or 1
+     - a mark raised as reset is asserted and held after it, then 24 marks
+       at random points of a cycle with strobes 12 to 40 cycles apart, the
+       last with a low gap shorter than one cycle. Then rises driven at the
+       falling clock edge, so each is sampled without doubt: second rises 2
+       and 3 cycles after a counted one (ignored), 5 cycles after one with
+       high and low times of 2 and 3 cycles (counted), and one-cycle pulses
+       at 0, 2 and 5 or 6 cycles (the middle one ignored, the last counted).
+       The testbench counts the edges seen at the port by the rule of the
+       interface specification. Records (number from 0, sample index, cycle
+       offset, lost flag) against the strobes seen at the port
+     - time marks, marks closer than four cycles
+     - passes. 43 rising edges at the port, 37 counted and recorded with
+       numbers 0 to 36, 6 ignored without a record or the lost flag. The
+       mark held high across the end of reset is ignored, so the first
+       record has number 0
    * - ``obs_agc``
      - AGC histograms at 2, 3 and 4 input bits with windows of 2^8
        samples, strobe gaps of 1 to 40 cycles, a full-scale window, a width
@@ -460,6 +466,34 @@ free channel a claim is granted.
        interface specification in the testbench
      - AGC statistics
      - passes (ports equal to the model on every window)
+   * - ``obs_fine_boc_r2``
+     - BOC(1,1) on a 1,023-chip memory code, 8.184 Msps resampled to
+       2.048 Msps (two samples per chip), N = 2,048, K = 2, five hypotheses,
+       fine acquisition enabled. Every candidate that leaves the queue and
+       its handover record against the model (status 5, channel 63, fine
+       start sample, propagated code phase, coarse Doppler), exactly one
+       record per candidate, every channel free and claimable by the host
+       afterwards, no fine-acquisition error
+     - not-handed-over records
+     - passes. Four candidates, four status 5 records equal to the model,
+       about 284,000 cycles
+   * - ``obs_fine_abort``
+     - C/A at 8.184 Msps, two searches of N = 64 and K = 8 on one snapshot.
+       The two candidates of the first search each claim a channel. The
+       host releases the higher channel before the fine start and the lower
+       one 1,500 samples after it, in fine mode. The one candidate of the
+       second search then claims the lower channel again and is processed
+       (T = 20 ms, N_B = 1). The two aborted records (status 3, channel,
+       fine start sample, propagated code phase, coarse Doppler) and the
+       processed record against the model, the owner registers after each
+       step, the early released channel claimable by the host, the channel
+       returned after the fail record
+     - aborted records, reuse of a revoked channel
+     - passes. Both aborted records and the fail record are equal to the
+       model. The waiting candidate claimed the released channel 24 cycles
+       after the release, before the channel was seen inactive, so the stop
+       of the released use may arrive after the new claim. That order is
+       not visible at the ports. About 2.37 million cycles
 
 The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``
 and ``obs_reset`` are listed for it as well.
@@ -590,7 +624,7 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
    * - strobes 12 cycles apart, and closer than 12 cycles
      - ``cov_strobe_gap_12``, ``cov_strobe_gap_short``
      - ``acq_r32``, ``load``, ``regs``
-   * - time-mark edges closer than the synchronizer separates
+   * - time-mark edge less than four cycles after the last counted edge
      - ``cov_time_mark_close``
      - ``obs_time_mark``
    * - AXI stalls on AW and W, and B responses delayed
@@ -608,7 +642,8 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
    * - handover records of status pass, fail, late, aborted and not handed
        over
      - ``cov_rec_handover_pass`` and the four others
-     - ``e2e_search_fine``, ``late``, ``cancel``, ``obs_boc_two``
+     - ``e2e_search_fine``, ``late``, ``obs_fine_abort``,
+       ``obs_fine_boc_r2``
    * - candidate queue holding 15 candidates
      - ``cov_queue_15``
      - ``dma_err``, ``late``
@@ -665,9 +700,8 @@ the unit tests named:
 - An AGC window of 2^20 samples (12.6 million cycles at 12-cycle spacing)
   and a restart in the cycle after the strobe of a window's last sample
   (``fe``).
-- Two time-mark edges 2 and 3 cycles apart, and a mark rising in the first
-  cycle out of reset (``meas``), which depend on the cycle in which an
-  asynchronous input is sampled.
+- A mark rising in the first cycle out of reset (``meas``), which depends on
+  the cycle in which an asynchronous input is sampled.
 
 Known issues
 ------------
