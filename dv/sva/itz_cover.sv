@@ -74,7 +74,9 @@ module itz_cover_top (
   endfunction
 
   always @(posedge clk) begin
-    if (m_axi_wvalid && m_axi_wready) first_beat <= m_axi_wlast;
+    // Restart at reset, because values before the first reset edge are random
+    if (!rst_n) first_beat <= 1;
+    else if (m_axi_wvalid && m_axi_wready) first_beat <= m_axi_wlast;
     if (rec_beat) burst_rings.push_back(ring_of(rec_type));
     if (!rst_n) begin
       error_rings <= '0;
