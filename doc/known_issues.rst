@@ -56,8 +56,12 @@ Targets and tests not met
 - A handover arriving just before a dump (design-review row 3) is not
   reached at the top level. ``top:e2e_ho_edge`` covers a handover 306
   samples after a dump.
-- The stale-stop, failed-return, revoke and 4.096 Msps handover cases are
-  tested in the ``facq`` unit test only, not at the top level.
+- The stale-stop, failed-return and 4.096 Msps handover cases are tested in
+  the ``facq`` unit test only. At the top level, ``top:obs_fine_abort``
+  releases a claimed fine channel before its fine start and during fine mode
+  and hands the channel to a later candidate. Whether the stop of the
+  released use reaches fine acquisition after the new claim cannot be seen
+  at the ports, so the stale-stop ordering is not shown there.
 - The ``facq`` case ``boc_4092`` (4,092-chip BOC, 30 dB-Hz, T = 500 ms) is
   right in 71 of 100 trials (``+boc_trials=100``), and the bit-accurate
   model misses the same 29 with identical records. The method decides each
