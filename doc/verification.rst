@@ -685,15 +685,12 @@ Not covered yet
 
 These items of the test plan have no top-level test yet:
 
-- Navigation symbols after a handover. ``e2e_ca`` prints ``KNOWN`` for
-  them (see below).
 - A handover arriving just before a dump (design-review row 3). Holding the
   strobes delays only the dump, so it needs a candidate queued behind busy
   fine slots.
-- Navigation symbols at 32.736 Msps, tracking at C/N0 below 46 dB-Hz, BOC
-  signals after a handover, secondary codes and code phase steps with a
-  negative chip count at the top level. The C/N0 field of the records is
-  printed but not checked.
+- Navigation symbols at 32.736 Msps, tracking at C/N0 below 45 dB-Hz and
+  code phase steps with a negative chip count at the top level. The C/N0
+  field of the records is printed but not checked.
 - Full rings (measurement drop, navigation wait, acquisition hold) and ring
   index wrap.
 
