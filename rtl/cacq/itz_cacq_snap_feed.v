@@ -24,6 +24,7 @@ module itz_cacq_snap_feed (
 
   reg running_reg;
   reg [ADDR_W-1:0] base_reg;
+  reg [ADDR_W-1:0] addr_reg;
   reg [GROUP_W:0] groups_reg;
   reg [GROUP_W:0] read_group_reg;
   reg [GROUP_W:0] serve_group_reg;
@@ -46,6 +47,11 @@ module itz_cacq_snap_feed (
   wire issue = running_reg && reads_left && !full_reg[write_sel_reg] && !stop;
   wire serve = running_reg && full_reg[read_sel_reg] && credit && !stop;
 
+  // Address of the next read
+  wire [1:0] word_next = read_word_reg + 2'd1;
+  wire [GROUP_W:0] group_next = (read_word_reg == 2'd3) ? read_group_reg + 1'b1 : read_group_reg;
+  wire [ADDR_W-1:0] addr_next = base_reg + ({11'd0, word_next} << (log2n - 4'd5)) + {2'd0, group_next};
+
   // Start a block
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -61,6 +67,7 @@ module itz_cacq_snap_feed (
         running_reg     <= 1'b1;
         full_reg        <= 2'b00;
         base_reg        <= {7'd0, block} << (log2n - 4'd3);
+        addr_reg        <= {7'd0, block} << (log2n - 4'd3);
         groups_reg      <= {{GROUP_W{1'b0}}, 1'b1} << (log2n - 4'd5);
         read_group_reg  <= {(GROUP_W + 1) {1'b0}};
         serve_group_reg <= {(GROUP_W + 1) {1'b0}};
@@ -70,7 +77,8 @@ module itz_cacq_snap_feed (
         serve_beat_reg  <= 3'd0;
       end else begin
         if (issue) begin
-          read_word_reg <= read_word_reg + 2'd1;
+          addr_reg      <= addr_next;
+          read_word_reg <= word_next;
           if (read_word_reg == 2'd3) begin
             write_sel_reg  <= !write_sel_reg;
             read_group_reg <= read_group_reg + 1'b1;
@@ -103,8 +111,9 @@ module itz_cacq_snap_feed (
     end
   end
 
-  assign snap_rd_en = issue;
-  assign snap_rd_addr = base_reg + ({11'd0, read_word_reg} << (log2n - 4'd5)) + {2'd0, read_group_reg};
+  assign snap_rd_en   = issue;
+  // Drive the address from a register, because the snapshot RAM sits in the resampler.
+  assign snap_rd_addr = addr_reg;
 
   // Advance the wipe-off phases
   always @(posedge clk) begin
