@@ -236,17 +236,17 @@ module itz_loop_filter #(
   wire [AW-1:0] mag_e = (mag_ei > mag_eq) ? mag_ei : mag_eq;
   wire [AW-1:0] mag_l = (mag_li > mag_lq) ? mag_li : mag_lq;
   wire [AW-1:0] mag_el = (mag_e > mag_l) ? mag_e : mag_l;
-  wire [3:0] shift_p = scale_shift(mag_p);
-  wire [3:0] shift_v = scale_shift(mag_v);
-  wire [3:0] shift_el = scale_shift(mag_el);
-  wire signed [AW-1:0] scaled_pi = $signed(pi) >>> shift_p;
-  wire signed [AW-1:0] scaled_pq = $signed(pq) >>> shift_p;
-  wire signed [AW-1:0] scaled_vi = $signed(prev_i) >>> shift_v;
-  wire signed [AW-1:0] scaled_vq = $signed(prev_q) >>> shift_v;
-  wire signed [AW-1:0] scaled_ei = $signed(ei) >>> shift_el;
-  wire signed [AW-1:0] scaled_eq = $signed(eq) >>> shift_el;
-  wire signed [AW-1:0] scaled_li = $signed(li) >>> shift_el;
-  wire signed [AW-1:0] scaled_lq = $signed(lq) >>> shift_el;
+  reg [3:0] shift_p_reg;
+  reg [3:0] shift_v_reg;
+  reg [3:0] shift_el_reg;
+  wire signed [AW-1:0] scaled_pi = $signed(pi) >>> shift_p_reg;
+  wire signed [AW-1:0] scaled_pq = $signed(pq) >>> shift_p_reg;
+  wire signed [AW-1:0] scaled_vi = $signed(prev_i) >>> shift_v_reg;
+  wire signed [AW-1:0] scaled_vq = $signed(prev_q) >>> shift_v_reg;
+  wire signed [AW-1:0] scaled_ei = $signed(ei) >>> shift_el_reg;
+  wire signed [AW-1:0] scaled_eq = $signed(eq) >>> shift_el_reg;
+  wire signed [AW-1:0] scaled_li = $signed(li) >>> shift_el_reg;
+  wire signed [AW-1:0] scaled_lq = $signed(lq) >>> shift_el_reg;
 
   // Jerk integrator views
   wire jerk_on = (HIGH_DYNAMIC != 0) && (coef_win[15:12] != 4'd0);
@@ -560,6 +560,15 @@ module itz_loop_filter #(
         end
       endcase
     end
+  end
+
+  // Find the tap shifts a cycle ahead of S_T_SCALE
+  // The taps are loaded in S_IDLE and the previous prompt in S_LOAD, and S_CLASS always lies
+  // between S_LOAD and S_T_SCALE, so the registered shifts are those of the current operands.
+  always @(posedge clk) begin
+    shift_p_reg  <= scale_shift(mag_p);
+    shift_v_reg  <= scale_shift(mag_v);
+    shift_el_reg <= scale_shift(mag_el);
   end
 
   // Bits that the arithmetic never reads
