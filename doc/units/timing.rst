@@ -151,10 +151,10 @@ expected at this stage.
      - BC hold slack (ps)
      - Worst path
    * - ``itz_fe``
-     - 3,219
-     - 1,488
-     - 837
-     - 1,238
+     - 10,092
+     - 2,403
+     - 872
+     - 1,253
      - -43
      - ``cfg_shift`` input to the output sample flops
    * - ``itz_rsmp``
@@ -172,12 +172,12 @@ expected at this stage.
      - -49
      - ``wr_slot`` input to the slot length flops
    * - ``itz_cacq``
-     - 130,317
-     - 98,939
-     - 298
-     - 866
+     - 131,234
+     - 99,012
+     - 570
+     - 858
      - -52
-     - ``fft_job_log2n`` flops through the snapshot address adder to ``snap_rd_addr``
+     - lane squares of the accumulator (``b_sq_q_reg``)
    * - ``itz_fft``
      - 72,161
      - 62,768
@@ -186,33 +186,33 @@ expected at this stage.
      - -39
      - twiddle register into a butterfly product
    * - ``itz_trk``
-     - 244,675
-     - 36,961
-     - 334
-     - 626
+     - 243,379
+     - 36,792
+     - 316
+     - 619
      - -16
      - ``cmd_ch`` input through the lane select to ``cmd_ready``
    * - ``itz_loop``
-     - 60,342
-     - 16,115
-     - 291
-     - 668
+     - 61,158
+     - 16,203
+     - 327
+     - 666
      - -52
-     - ``cfg_loop_coef`` input (lock filter shift) to the lock filter
+     - ``commit_ch`` input to the cancel flags
    * - ``itz_sync``
-     - 29,107
-     - 10,889
-     - 551
-     - 1,096
+     - 28,885
+     - 10,873
+     - 582
+     - 1,106
      - -49
-     - channel register through the slot decode to ``wr_slot_reg``
+     - ``cfg_sync`` secondary-code enable to ``push_value_reg``
    * - ``itz_meas``
-     - 7,805
-     - 1,089
-     - 1,032
-     - 1,321
+     - 7,577
+     - 1,072
+     - 1,057
+     - 1,334
      - -3
-     - ``smp_count`` input to the last sample index
+     - ``epoch_mask_valid`` input to the epoch state
    * - ``itz_host``
      - 52,054
      - 10,182
@@ -228,13 +228,15 @@ expected at this stage.
      - -3
      - ``s_apb_paddr`` input to the ownership claim tag
 
-An OpenSTA run of ``report_checks -from [all_registers] -to [all_registers]``
-on the same netlists shows that the widest register-to-register paths are the
-Doppler register of the stage in ``itz_cacq`` (581 ps slack), the 18 x 18
-products of its spectrum product feeder (605 ps) and the butterfly product of
-``itz_fft`` (639 ps), each multiplier in a stage of its own. The rounded sum
-of the spectrum products in ``itz_cacq`` is a three-operand add, which arrives
-at 1,503 ps and keeps 781 ps of slack.
+The ten worst endpoints of the ``itz_cacq`` run are all register-to-register
+paths. They are led by the lane squares of its accumulator (570 ps slack),
+the Doppler register of the stage (584 ps) and the 18 x 18 products of its
+spectrum product feeder (from 597 ps). The worst path of ``itz_fft`` is its butterfly
+product (639 ps). Each of these multipliers has a stage of its own. An
+earlier OpenSTA run of ``report_checks -from [all_registers] -to
+[all_registers]`` showed that the rounded sum of the spectrum products in
+``itz_cacq``, a three-operand add, arrives at 1,503 ps and keeps 781 ps of
+slack.
 
 Margin for layout
 -----------------
@@ -243,9 +245,9 @@ Wires will take about a tenth of the period in layout. Every path with less
 than 235 ps of setup slack at the slow corner after synthesis is therefore
 given another register in the RTL, with no relaxed clock and no timing
 exception. The units below were synthesized again after their last RTL
-change, each with ``scripts/synth.sh itz_<unit> rtl/<unit>/<unit>.f ""
-<nickname>``. A unit whose worst path kept the margin was left unchanged, and
-its one run gives both columns.
+change, each with ``make synth-unit U=<unit>`` or ``scripts/synth.sh
+itz_<unit> rtl/<unit>/<unit>.f "" <nickname>``. A unit whose worst path kept
+the margin was left unchanged, and its one run gives both columns.
 
 .. list-table::
    :header-rows: 1
@@ -254,32 +256,66 @@ its one run gives both columns.
      - WC setup slack before (ps)
      - WC setup slack after (ps)
      - Change
-   * - ``itz_loop``
-     - -73
-     - 291
-     - C/N0 window power and nominal code rate registered
+   * - ``itz_facq``
+     - 410
+     - 410
+     - none
    * - ``itz_trk``
-     - 334
-     - 334
+     - 316
+     - 316
+     - none
+   * - ``itz_cacq``
+     - 298
+     - 570
+     - snapshot read address taken from a register
+   * - ``itz_loop``
+     - 155
+     - 327
+     - tap scaling shifts registered a cycle early
+   * - ``itz_fft``
+     - 639
+     - 639
      - none
    * - ``itz_sync``
-     - 551
-     - 551
+     - 582
+     - 582
+     - none
+   * - ``itz_meas``
+     - 1,057
+     - 1,057
      - none
    * - ``itz_code``
      - 861
      - 861
      - none
-   * - ``itz_cacq``
-     - 298
-     - 298
+   * - ``itz_rsmp``
+     - 846
+     - 846
+     - none
+   * - ``itz_fe``
+     - 872
+     - 872
      - none
 
-Before the change ``itz_loop`` had 60,817 cells, 16,118 um2, 675 ps of BC
-setup slack and -52 ps of BC hold slack. Its worst path ran from the
-``cfg_loop_coef`` input through the C/N0 window shift and the 64-bit noise
-subtraction, and the 64-bit sum of ``cfg_nom_code_freq`` with the code aiding
-product had -3 ps. Both operands are now taken from a register.
+Before its last change ``itz_loop`` had 60,305 cells, 16,129 um2 and 658 ps
+of BC setup slack. Its worst path ran from the early and late taps through
+their magnitudes, the compares that pick the largest one and the scaling
+shift to the scaled taps of the ``S_T_SCALE`` step. The filter now finds the
+three shifts (prompt, previous prompt, early and late) one cycle ahead, from
+operands that are loaded in ``S_IDLE`` and ``S_LOAD`` and stay put through
+``S_CLASS``, which always comes before ``S_T_SCALE``. The scaled taps keep
+1,272 ps after the change, and a track update still takes 119 cycles.
+Earlier, the C/N0 window power and the 64-bit sum of ``cfg_nom_code_freq``
+with the code aiding product were moved behind a register, because the
+window shift with the 64-bit noise subtraction had -73 ps.
+
+Before its change ``itz_cacq`` had 130,317 cells, 98,939 um2 and 866 ps of
+BC setup slack, and its worst path ran from the ``fft_job_log2n`` flops
+through the snapshot address adder to ``snap_rd_addr``. The snapshot feeder
+now loads the address of its next read into a register whenever it
+issues a read, so ``snap_rd_addr`` leaves the unit from a flop with the same
+cycle timing as before. The unit test still takes 1,476,604 cycles for its
+search.
 
 ``itz_facq_dispatch`` and ``itz_facq_buffer`` were synthesized on their own,
 each from a file list that holds the module and the modules it instantiates
@@ -288,18 +324,19 @@ has 737 ps of WC setup slack (``revoke_ch`` input to ``start_revoked``) and
 the buffer 561 ps (``rd_slot`` input to ``rd_data``). Both are paths from
 port to port, whose true slack depends on the neighbouring unit.
 
-The worst paths of ``itz_cacq``, ``itz_trk`` and ``itz_loop`` also end or
-start at a port and run against the 706 ps external delay. Their margin in
-the whole design is known only from the top-level synthesis.
+The worst paths of ``itz_trk``, ``itz_loop``, ``itz_sync`` and ``itz_meas``
+start or end at a port and run against the 706 ps external delay. Their
+margin in the whole design is known only from the top-level synthesis.
 
 Paths between units
 -------------------
 
-``itz_cacq`` drives ``snap_rd_addr`` from an adder and shifter without an
-output register, and ``itz_rsmp`` passes it through its port multiplexer to
-the snapshot macros. The unit runs time each half against a 706 ps external
-delay, so only the top-level synthesis (``make synth``) gives the slack of the
-whole path.
+``itz_cacq`` drives ``snap_rd_addr`` from a register, and ``itz_rsmp`` passes
+it through its port multiplexer to the snapshot macros. In the ``itz_rsmp``
+run the address reaches the macro pins 275 ps after the port. Before the
+register was added, the address came from an adder and shifter 1,299 ps
+after the clock, so the whole path took about 1,574 ps without wires, against
+2,253 ps required at the macro pins.
 
 Tracking and fine-acquisition units
 -----------------------------------
@@ -310,11 +347,11 @@ or the final add of a 24 x 24 product fills most of a cycle. In ``itz_facq``
 the rate threshold product, the 60-bit cell statistic, its compares and the
 operand negation of the sequential multiplier are therefore split into halves
 over two stages, and no carry chain of the processing engine is longer than
-40 bits. The worst path of the unit runs from the ``smp_count`` input through
-a 48-bit compare to the slot intake registers. Its slack moved between -58
-and +251 ps in three runs whose intake logic was the same, so it needs a
-stage of its own before layout. The worst path of the processing engine
-keeps 461 ps (``time_rate_reg`` of the result conversion).
+40 bits. The sample count of the ``smp_count`` input is registered before
+its 48-bit compare with the fine start, because that path had moved between
+-58 and +251 ps in three runs with the same intake logic. The input now keeps
+1,555 ps. The worst path of the unit runs from the chosen bit edge of the
+rate transform (``best_edge``) to ``time_rate_reg`` of the result conversion.
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +362,7 @@ keeps 461 ps (``time_rate_reg`` of the result conversion).
      - BC setup slack (ps)
      - BC hold slack (ps)
    * - ``itz_facq``
-     - 46,850
-     - 251
-     - 958
+     - 47,641
+     - 410
+     - 1,171
      - -40
