@@ -51,10 +51,9 @@ Targets and tests not met
   coarse-search units) mapped one by one. The flow builds adders as ripple
   chains, which makes the multiplier-heavy units the slowest to map.
 - Layout (``make pnr``) was not run. Timing is post-synthesis only, with
-  ideal clocks and no wire load (``doc/units/timing.rst``). The worst path
-  of ``itz_facq``, from ``smp_count`` to the slot intake registers, moved
-  between -58 and +251 ps in three unit runs with the same logic, so it
-  needs a stage of its own before layout.
+  ideal clocks and no wire load (``doc/units/timing.rst``). The
+  ``smp_count`` input of ``itz_facq`` now ends at a register of its own
+  (1,555 ps of slack in the last unit run).
 - The closed-loop records of ``top:track_lock_r8`` and ``top:track_lock_r32``
   (high-dynamic build) equal the model with no code phase difference since
   the model gives a track start the carrier-aided code frequency. The
