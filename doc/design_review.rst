@@ -250,4 +250,4 @@ open, and stands in the known issues of the README.
      - A handover from the early fine tap stepped the code phase half a chip forward and one from the late tap half a chip back, although the lane reads the early tap half a chip before the prompt (``x - s1``). A C/A channel whose early tap won started 0.88 chip off instead of 0.12 and lost the code (``top:boc_ca_r8``).
      - major
      - ``ho_code_step`` is -1/2 chip for the early tap and +1/2 chip for the late tap, in the RTL, the model and the ``itz_facq`` document.
-     - ``facq`` unit test, which fails on the old design (``boc_4092_data`` candidate 2, late tap, step ``ff800000`` against ``00800000``), and ``top:boc_ca_r8`` (not yet run on the fix).
+     - ``facq`` unit test, which fails on the old design (``boc_4092_data`` candidate 2, late tap, step ``ff800000`` against ``00800000``), and ``top:boc_ca_r8``, which tracks after the fix (PLL lock 13.1 ms after the collection, code error -0.056 chip against 0.127).

@@ -86,18 +86,11 @@ Targets and tests not met
   once lay 1.08 samples from the true code phase, more than the half sample
   that fine acquisition assumes, and the test moved the code epoch rather
   than follow it up.
-- ``top:boc_mem_r8`` tracks a 4,092-chip BOC(1,1) channel after its fine
-  handover to PLL lock 28.0 ms after the collection in the high-dynamic
-  build and passes its epochs (code 0.051 chip against 0.093, Doppler 0.91
-  and 1.82 Hz against 4.15), in a run of its own (``scripts/run_tests.sh
-  top:boc_mem_r8``, 14.9 million cycles, 2,574 s). The terrestrial case,
-  with the same 25 Hz PLL, 10 Hz FLL and lock filter shift 1, was first run
-  in CI after this list was written. The loop model predicts lock by 56 ms
-  and a Doppler error up to 3.77 Hz against 4.15, a small margin.
-- ``top:boc_ca_r8`` lost the code because the handover stepped the code half
-  a chip the wrong way when the early fine tap won (design-review row C21).
-  The step is corrected, and the case was not rerun in a run of its own.
-  Its tracking checks print ``KNOWN`` if they still fail.
+- The BOC end-to-end cases track after their fine handover with loop
+  settings chosen from the loop model's lock prediction, and the
+  terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after
+  the collection, where the model predicted 56 ms, code lock not yet set and
+  C/N0 reading 25 dB-Hz at its epochs (``make ci``).
 - ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
   1/8-chip code error, not from a fine handover. The fine handover of a
   4,092-chip code is run end to end by ``top:boc_mem_r8``.

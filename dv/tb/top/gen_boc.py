@@ -68,13 +68,7 @@ SEARCH_MARGIN = 60_000
 
 # Checks of a case that print KNOWN with their reason. The generator adds the ones that follow from
 # the model, the others name a failure shown in the runs and its reason.
-CA_STEP = ("this case has not been run since the handover code step of an early or late fine tap was turned "
-           "round to match the lane's tap positions (itz_trk); before, the early tap stepped the code by +1/2 chip, so "
-           "this candidate, 0.38 chip behind the prompt, was handed over 0.88 chip off and had 0.61 chip of code error "
-           "and no PLL lock 83 ms after the collection")
-KNOWN = {
-    "boc_ca_r8": {check: CA_STEP for check in ("lock", "meas_record", "meas_code", "meas_doppler", "meas_carrier")},
-}
+KNOWN = {}
 ALIAS_REASON = ("a sign on every 4 ms dump leaves the residual stage a 125 Hz ambiguity, and the model shows the "
                 "alias for this stimulus (itz_facq Bit signs, polarity 0 alone at NB' = 1)")
 
