@@ -108,10 +108,6 @@ Targets and tests not met
   longest cases start first and hold five of the test slots. The last run
   had not finished when this list was written, and its two ``e2e_ca`` runs
   were ended by the old 3,000 s guard before their last epochs.
-- ``top_terr:e2e_ca`` has not completed a run. In the last CI run it
-  reached PLL lock 16.1 ms after the collection and passed its first epoch
-  before the old 3,000 s guard ended it. The high-dynamic case passes in a
-  run of its own (``scripts/run_tests.sh top:e2e_ca``, 2,519 s).
 - Two of the 30 mutants survive and are waived, each with its reason in
   ``dv/mutants/waivers.tsv``: M08 is proved equivalent with eqy, and M21
   (``itz_trk_sched``, a reset value that is overwritten before it is read)
