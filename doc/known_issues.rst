@@ -80,12 +80,20 @@ Targets and tests not met
   dumps gets 993 of 1,000 in a double-precision trial of the method, and is
   not built.
 - The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
-  ``boc_ca_r32``) are defined in ``dv/tb/top/gen_boc.py`` but not run,
-  because they need 42 to 47 million cycles each. Tracking after a
-  handover is tested at 8.184 Msps only. A coarse candidate of the model
-  once lay 1.08 samples from the true code phase, more than the half sample
-  that fine acquisition assumes, and the test moved the code epoch rather
-  than follow it up.
+  ``boc_ca_r32``, 42 to 47 million cycles each) are not in CI. Both were run
+  once (``scripts/run_tests.sh top:boc_mem_r32 top:boc_ca_r32``, about 90
+  minutes each) on the RTL and generator as they stood before the handover
+  step fix (design-review row C21) and the loop settings chosen from the
+  lock prediction. Their candidates and handover records matched the model
+  bit for bit and the truth. ``boc_ca_r32`` then failed its tracking checks
+  with the early-tap step fault (0.72 chip of code error, no PLL lock), and
+  ``boc_mem_r32`` had its code (0.061 chip against 0.076), Doppler (1.5 and
+  3.1 Hz against 5.5) and carrier within the bounds but no PLL lock at its
+  early epochs. Neither has been run with the fix and the new settings.
+  Tracking after a handover is shown at 8.184 Msps only. A coarse candidate
+  of the model once lay 1.08 samples from the true code phase, more than the
+  half sample that fine acquisition assumes, and the test moved the code
+  epoch rather than follow it up.
 - The BOC end-to-end cases track after their fine handover with loop
   settings chosen from the loop model's lock prediction, and the
   terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after
