@@ -54,11 +54,6 @@ Targets and tests not met
   ideal clocks and no wire load (``doc/units/timing.rst``). The
   ``smp_count`` input of ``itz_facq`` now ends at a register of its own
   (1,555 ps of slack in the last unit run).
-- The closed-loop records of ``top:track_lock_r8`` and ``top:track_lock_r32``
-  (high-dynamic build) equal the model with no code phase difference since
-  the model gives a track start the carrier-aided code frequency. The
-  terrestrial case was not rerun with that model, so the tracking tests
-  still allow four units of 2^-32 chip and print any difference.
 - A handover arriving just before a dump (design-review row 3) is not
   reached at the top level. ``top:e2e_ho_edge`` covers a handover 306
   samples after a dump.

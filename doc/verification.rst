@@ -230,9 +230,7 @@ samples of ``dv/model/itz_model/siggen.py``, the register scripts and the
 expected records. Each track-mode channel is run in closed loop through the
 front-end model, the lane model ``dv/tb/trk/trk_model.py`` and the loop model
 ``dv/tb/loop/loop_model.py`` on the same samples, and its records must equal
-that model bit for bit. The tests allow 4 units of 2^-32 chip on the code
-phase and print any difference, because the terrestrial case has not been
-rerun since the model's start was corrected. They must also match the generator truth
+that model bit for bit. They must also match the generator truth
 (``dv/model/itz_model/track.py``) within the bounds of the interface
 specification (section Measurement accuracy) once ``1 / B_p`` has passed
 since the start. Before that, only continuity is checked (1/4 cycle, 1/4 chip

@@ -194,12 +194,11 @@
         if ((freq_error < 0 ? -freq_error : freq_error) > longint'(want.freq_tol))
           fail($sformatf("epoch %0d channel %0d Doppler off by %0.3f Hz", epoch, ch, freq_hz));
         if (want.has_model) begin
-          // Allow 4 units of 2^-32 chip on the code phase, the one difference seen between design and model
           longint code_step = longint'({record[107:96], record[95:64]}) - longint'(want.model_code[43:0]);
           if (code_step != 0)
             $display("[%0t] track: epoch %0d channel %0d code phase %0d units of 2^-32 chip from the model", $time,
                      epoch, ch, code_step);
-          if (code_step > 4 || code_step < -4 || record[191:128] !== want.model_carr ||
+          if (code_step != 0 || record[191:128] !== want.model_carr ||
               record[255:192] !== want.model_freq)
             fail($sformatf("epoch %0d channel %0d record chip %0d frac %h carrier %h freq %h, model chip %0d frac %h carrier %h freq %h",
                            epoch, ch, record[107:96], record[95:64], record[191:128], record[255:192],
