@@ -105,12 +105,13 @@ Targets and tests not met
 - Four items of the test plan are not collected as cover points (listed in
   ``doc/verification.rst``), and three of them are not confirmed as reached
   by their tests. No coverage exclusion list exists.
-- The full CI run took more than 100 minutes on an 8-core machine, far
-  above the 30-minute aim. The end-to-end cases need 10 to 20 million
-  cycles each (``e2e_ca`` about an hour under the CI load), and the five
-  longest cases start first and hold five of the test slots. The last run
-  had not finished when this list was written, and its two ``e2e_ca`` runs
-  were ended by the old 3,000 s guard before their last epochs.
+- The CI run (``.ci/run``) takes longer than the 30-minute aim. The last
+  run took 4,865 s (81 minutes) on an 8-core machine that was also running
+  two full-size synthesis runs and two long simulations: 16 minutes for the
+  Verilator builds, and the rest mostly for the top-level cases, whose
+  longest (``e2e_ca``, 20 million cycles) took 53 to 55 minutes of wall time
+  in that run. The top-level testbench simulates about 6,000 to 9,000 core
+  cycles per second.
 - Two of the 30 mutants survive and are waived, each with its reason in
   ``dv/mutants/waivers.tsv``: M08 is proved equivalent with eqy, and M21
   (``itz_trk_sched``, a reset value that is overwritten before it is read)
