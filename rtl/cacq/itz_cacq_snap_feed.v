@@ -47,7 +47,8 @@ module itz_cacq_snap_feed (
   wire issue = running_reg && reads_left && !full_reg[write_sel_reg] && !stop;
   wire serve = running_reg && full_reg[read_sel_reg] && credit && !stop;
 
-  // Address of the next read
+  // Address of the first and the next read
+  wire [ADDR_W-1:0] block_base = {7'd0, block} << (log2n - 4'd3);
   wire [1:0] word_next = read_word_reg + 2'd1;
   wire [GROUP_W:0] group_next = (read_word_reg == 2'd3) ? read_group_reg + 1'b1 : read_group_reg;
   wire [ADDR_W-1:0] addr_next = base_reg + ({11'd0, word_next} << (log2n - 4'd5)) + {2'd0, group_next};
@@ -66,8 +67,8 @@ module itz_cacq_snap_feed (
       end else if (start) begin
         running_reg     <= 1'b1;
         full_reg        <= 2'b00;
-        base_reg        <= {7'd0, block} << (log2n - 4'd3);
-        addr_reg        <= {7'd0, block} << (log2n - 4'd3);
+        base_reg        <= block_base;
+        addr_reg        <= block_base;
         groups_reg      <= {{GROUP_W{1'b0}}, 1'b1} << (log2n - 4'd5);
         read_group_reg  <= {(GROUP_W + 1) {1'b0}};
         serve_group_reg <= {(GROUP_W + 1) {1'b0}};
@@ -81,7 +82,7 @@ module itz_cacq_snap_feed (
           read_word_reg <= word_next;
           if (read_word_reg == 2'd3) begin
             write_sel_reg  <= !write_sel_reg;
-            read_group_reg <= read_group_reg + 1'b1;
+            read_group_reg <= group_next;
           end
         end
         if (capture_reg && capture_word_reg == 2'd3) begin
