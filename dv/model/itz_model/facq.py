@@ -27,6 +27,9 @@ def _tables():
 
 
 COS_TABLE, SIN_TABLE = _tables()
+ANGLE_STEPS = 14
+ANGLE_TABLE = [int(round_half_away(65536.0 * np.arctan(2.0 ** -i) / (2.0 * np.pi))) for i in range(ANGLE_STEPS)]
+SIGN_DECAY_SHIFT = 2
 STEP_TABLE = [0] + [int(np.floor(65536000.0 / m + 0.5)) for m in range(1, 65)]
 
 
@@ -92,15 +95,54 @@ def derotate(d, theta_index):
 
 def block_signs(blocks):
     """Sign selection over the blocks of one hypothesis. Returns (C, sigma)."""
-    c = blocks[0].copy()
-    sigma = [1]
-    for j in range(1, len(blocks)):
+    c, sigma = block_signs_all(np.asarray(blocks)[None])
+    return c[0], list(sigma[0])
+
+
+def block_signs_all(blocks):
+    """Sign selection of many hypotheses at once, blocks of shape (..., J, 2). Returns C (..., 2) and the signs
+    (..., J)."""
+    c = blocks[..., 0, :].copy()
+    sigma = np.ones(blocks.shape[:-1], dtype=np.int64)
+    for j in range(1, blocks.shape[-2]):
         cq = c >> 6
-        dot = int(blocks[j][0]) * int(cq[0]) + int(blocks[j][1]) * int(cq[1])
-        sign = 1 if dot >= 0 else -1
-        sigma.append(sign)
-        c = c + sign * blocks[j]
+        dot = blocks[..., j, 0] * cq[..., 0] + blocks[..., j, 1] * cq[..., 1]
+        sigma[..., j] = np.where(dot >= 0, 1, -1)
+        c = c + sigma[..., j, None] * blocks[..., j, :]
     return c, sigma
+
+
+def vector_angle(c_i, c_q):
+    """Angle of (c_i, c_q) in 2^-16 cycle, by vectoring after a half turn into the right half plane."""
+    x, y, z = (c_i, c_q, 0) if c_i >= 0 else (-c_i, -c_q, 1 << 15)
+    for i in range(ANGLE_STEPS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ANGLE_TABLE[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ANGLE_TABLE[i]
+    return z & 0xFFFF
+
+
+def dump_signs(r, tap, b0, length, nf, q_k, c):
+    """Sign of each window dump against a decaying sum of the earlier decided dumps, after rate and Doppler
+    wipe-off. Returns the signs (+1 or -1) of the first min(length, nf) dumps and the Doppler step."""
+    window = min(length, nf)
+    angle = vector_angle(int(c[0]), int(c[1]))
+    step = ((angle << 16) + ((int(q_k) * (length - 2)) >> 1)) & 0xFFFFFFFF
+    m = np.arange(window, dtype=np.int64)
+    v = 2 * m + 1 - length
+    u = ((((int(q_k) * v * v) >> 3) + m * step) & 0xFFFFFFFF) >> 24
+    rn = r[tap, b0 + m]
+    z_i = (rn[:, 0] * COS_TABLE[u] + rn[:, 1] * SIN_TABLE[u] + (1 << 14)) >> 15
+    z_q = (rn[:, 1] * COS_TABLE[u] - rn[:, 0] * SIN_TABLE[u] + (1 << 14)) >> 15
+    s_i, s_q = int(z_i[0]), int(z_q[0])
+    signs = [1]
+    for j in range(1, window):
+        sign = 1 if int(z_i[j]) * s_i + int(z_q[j]) * s_q >= 0 else -1
+        signs.append(sign)
+        s_i = s_i - (s_i >> SIGN_DECAY_SHIFT) + sign * int(z_i[j])
+        s_q = s_q - (s_q >> SIGN_DECAY_SHIFT) + sign * int(z_q[j])
+    return np.array(signs, dtype=np.int64), step
 
 
 def products(r, t, nb):
@@ -121,22 +163,20 @@ def rate_stage(r, t, nb, nb0, high_dynamic, period=1):
     a, q = rate_bins(nb0, high_dynamic, period)
     blocks_per_edge = t // nb
     n = np.arange(count, dtype=np.int64)
-    best = None
+    if high_dynamic:
+        increment = (nb * q) & 0xFFFFFFFF
+        index = ((n[None, :] * increment[:, None]) & 0xFFFFFFFF) >> 24
+        e = derotate(d[:, None, :, :], index[None, :, :])
+    else:
+        e = d[:, None, :, :]
     cells = np.zeros((3, len(a), nb), dtype=np.int64)
-    for tap in range(3):
-        for k in range(len(a)):
-            if high_dynamic:
-                increment = (nb * int(q[k])) & 0xFFFFFFFF
-                e = derotate(d[tap], ((n * increment) & 0xFFFFFFFF) >> 24)
-            else:
-                e = d[tap]
-            for b0 in range(nb):
-                used = e[b0:b0 + blocks_per_edge * nb].reshape(blocks_per_edge, nb, 2)
-                c, sigma = block_signs(used.sum(axis=1))
-                m = int(c[0]) ** 2 + int(c[1]) ** 2
-                cells[tap, k, b0] = m
-                if best is None or m > best["m"]:
-                    best = {"m": m, "tap": tap, "k": k, "b0": b0}
+    for b0 in range(nb):
+        used = e[:, :, b0:b0 + blocks_per_edge * nb].reshape(3, len(a), blocks_per_edge, nb, 2)
+        c, _ = block_signs_all(used.sum(axis=3))
+        cells[:, :, b0] = c[..., 0] ** 2 + c[..., 1] ** 2
+    # first cell with the largest statistic, tap outermost, then bin, then edge
+    tap, k, b0 = np.unravel_index(int(np.argmax(cells)), cells.shape)
+    best = {"m": int(cells[tap, k, b0]), "tap": int(tap), "k": int(k), "b0": int(b0)}
     best["noise"] = int(noise[best["tap"]])
     best["noise_all"] = noise
     best["a"] = a
@@ -146,7 +186,7 @@ def rate_stage(r, t, nb, nb0, high_dynamic, period=1):
     return best
 
 
-def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic):
+def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic, period=1):
     """One residual transform. Returns (peak, i, g, energy, exponent)."""
     nf = 1 << log2_nf
     blocks_per_edge = t // nb
@@ -166,6 +206,13 @@ def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic):
     for j in range(blocks_per_edge - 1):
         data.append(data[-1] * sigma[j])
     data = np.array(data, dtype=np.int64) * np.where(np.arange(blocks_per_edge) % 2 == 1, -1, 1) ** polarity
+
+    # at P = 4 each dump sign is decided against the earlier dumps instead
+    step = None
+    if period > 1:
+        window_signs, step = dump_signs(r, tap, b0, length, nf, q_k, c)
+        data = np.ones(blocks_per_edge, dtype=np.int64)
+        data[:len(window_signs)] = window_signs
 
     # rate wipe-off around the window centre
     m = np.arange(min(length, nf), dtype=np.int64)
@@ -189,7 +236,8 @@ def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic):
     after = int(power[(i + 1) % nf])
     before = int(power[(i - 1) % nf])
     g = 1 if after > before else (-1 if after < before else 0)
-    return {"peak": peak, "i": i, "g": g, "energy": energy, "exponent": exponent, "k": k, "polarity": polarity}
+    return {"peak": peak, "i": i, "g": g, "energy": energy, "exponent": exponent, "k": k, "polarity": polarity,
+            "signs": data, "step": step}
 
 
 def alias_step(x, period):
@@ -246,7 +294,7 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
         for k in bins:
             for polarity in polarities:
                 result["jobs"].append(residual_job(r, best["d"], best["tap"], k, best["b0"], polarity, t, nb,
-                                                  log2_nf, q[k], high_dynamic))
+                                                  log2_nf, q[k], high_dynamic, period))
         chosen = result["jobs"][0]
         for job in result["jobs"][1:]:
             if job["peak"] > chosen["peak"]:

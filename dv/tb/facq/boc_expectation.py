@@ -3,6 +3,7 @@
 
 import argparse
 import math
+import multiprocessing
 import os
 import sys
 
@@ -15,7 +16,7 @@ from gen_vectors import facq  # noqa: E402
 PERIOD = 4
 FRESH_SEED = 40920
 TAIL = 0.01
-LOCAL_DECAY = 0.75
+DECAY_SHIFTS = (1, 2, 3, 4, 5, 6)
 
 
 def read_case(path, name):
@@ -77,15 +78,9 @@ def model_correct(candidate, config, signs=None):
 def inversions(candidate, config, result, signs):
     """Places where the model's wipe-off signs of the chosen job turn against the true ones, either polarity."""
     length = config[0] // PERIOD
-    r, _ = facq.requantize(candidate["words"][:, :length + 1])
-    d = facq.products(r, length, 1)
-    chosen = result.get("chosen", {"k": result["k"]})
-    _, q = facq.rate_bins(config[2], True, PERIOD)
-    increment = int(q[chosen["k"]]) & 0xFFFFFFFF
-    n = np.arange(d.shape[1], dtype=np.int64)
-    e = facq.derotate(d[result["tap"]], ((n * increment) & 0xFFFFFFFF) >> 24)
-    _, sigma = facq.block_signs(e[:length])
-    data = np.concatenate([[1], np.cumprod(sigma[:length - 1])])
+    data = result.get("chosen", {}).get("signs")
+    if data is None:
+        return length
     counts = []
     for polarity in (0, 1):
         error = data * signs[:length] * signs[0] * (-1) ** (polarity * np.arange(length))
@@ -93,58 +88,85 @@ def inversions(candidate, config, result, signs):
     return min(counts)
 
 
-def local_signs(x, steps):
-    """Dump signs decided against a decaying sum of the earlier decided dumps, moved on by the product phase."""
+def fresh_correct(job):
+    """Bit-accurate model outcome of one fresh trial."""
+    candidate, config = job
+    return model_correct(candidate, config)
+
+
+def fresh_model_rate(count, config, pool):
+    """Correct trials of the bit-accurate model over fresh trials, run on a process pool."""
+    jobs = ((candidate, config) for candidate, _ in fresh_trials(count, config, FRESH_SEED))
+    return sum(pool.imap(fresh_correct, jobs, chunksize=20))
+
+
+def reference_signs(x, step, decay):
+    """Dump signs decided against a decaying sum of the earlier decided dumps, each dump turned back by the
+    Doppler step of the rate cell. A decay of 1 gives the plain running sum."""
+    z = x * np.exp(-1j * step * np.arange(len(x)))
     signs = np.ones(len(x))
-    reference = x[0] * np.exp(1j * steps[0])
+    reference = z[0]
     for m in range(1, len(x)):
-        signs[m] = 1 if (x[m] * np.conj(reference)).real >= 0 else -1
-        if m < len(x) - 1:
-            reference = (LOCAL_DECAY * reference + signs[m] * x[m]) * np.exp(1j * steps[m])
+        signs[m] = 1 if (z[m] * np.conj(reference)).real >= 0 else -1
+        reference = decay * reference + signs[m] * z[m]
     return signs
 
 
-def float_correct(candidate, config, signs=None):
-    """Same method in double precision, with the decided dump signs, the true ones (an array) or signs decided
-    against a local reference ("local")."""
-    t_ms, _, nb0, log2_nf = config[:4]
+def float_rate_cell(candidate, config):
+    """Tap and rate bin of the double-precision rate stage, with signs chosen against the running sum."""
+    t_ms, _, nb0 = config[:3]
     length = t_ms // PERIOD
-    nf = 1 << log2_nf
     ts = PERIOD * 1e-3
     rates = -500.0 + np.arange(nb0 + 1) * 1000.0 / nb0
     r = (candidate["words"][..., 0] + 1j * candidate["words"][..., 1])[:, :length + 1]
     d = r[:, 1:] * np.conj(r[:, :-1])
     n = np.arange(length)
-
-    # pick the rate cell with signs chosen against the running sum
-    def select(blocks):
-        total = blocks[0]
-        sigma = [1]
-        for block in blocks[1:]:
-            sign = 1 if block.real * total.real + block.imag * total.imag >= 0 else -1
-            sigma.append(sign)
-            total = total + sign * block
-        return abs(total) ** 2, np.array(sigma)
-
-    best = max(((select(d[tap] * np.exp(-2j * np.pi * a * ts * ts * n))[0], tap, k)
+    best = max(((float_select(d[tap] * np.exp(-2j * np.pi * a * ts * ts * n))[0], tap, k)
                 for tap in range(3) for k, a in enumerate(rates)))
-    _, tap, best_k = best
+    return {"tap": best[1], "k": best[2], "r": r, "d": d, "rates": rates}
+
+
+def float_select(blocks):
+    """Signs chosen one product at a time against the running sum. Returns (|C|^2, sigma, C)."""
+    total = blocks[0]
+    sigma = [1]
+    for block in blocks[1:]:
+        sign = 1 if block.real * total.real + block.imag * total.imag >= 0 else -1
+        sigma.append(sign)
+        total = total + sign * block
+    return abs(total) ** 2, np.array(sigma), total
+
+
+def float_correct(candidate, config, signs=None, cell=None):
+    """Same method in double precision, with the product signs (None), the true dump signs (an array) or dump
+    signs decided against a reference of the earlier dumps (("decay", k) for a decay of 1 - 2^-k, ("running",)
+    for the plain running sum)."""
+    t_ms, _, nb0, log2_nf = config[:4]
+    length = t_ms // PERIOD
+    nf = 1 << log2_nf
+    ts = PERIOD * 1e-3
+    cell = cell or float_rate_cell(candidate, config)
+    tap, best_k, r, d, rates = cell["tap"], cell["k"], cell["r"], cell["d"], cell["rates"]
+    n = np.arange(length)
 
     # run the residual transform on two bins either side
     jobs = []
     for k in range(max(0, best_k - 2), min(nb0, best_k + 2) + 1):
         derotated = d[tap] * np.exp(-2j * np.pi * rates[k] * ts * ts * n)
-        _, sigma = select(derotated)
+        _, sigma, total = float_select(derotated)
+        v = 2 * n + 1 - length
+        chirp = r[tap, :length] * np.exp(-2j * np.pi * rates[k] * ts * ts * v * v / 8.0)
         if signs is None:
             data = np.concatenate([[1], np.cumprod(sigma[:length - 1])])
-        elif isinstance(signs, str):
-            mean = np.angle(np.sum(sigma * derotated))
-            data = local_signs(r[tap, :length], mean + 2.0 * np.pi * rates[k] * ts * ts * n)
+        elif isinstance(signs, tuple):
+            # Doppler step of the chirp-free dumps from the product sum of the bin
+            step = np.angle(total) + 2.0 * np.pi * rates[k] * ts * ts * (length - 2) / 2.0
+            decay = 1.0 if signs[0] == "running" else 1.0 - 2.0 ** -signs[1]
+            data = reference_signs(chirp, step, decay)
         else:
             data = signs[:length] * signs[0]
-        v = 2 * n + 1 - length
         x = np.zeros(nf, dtype=complex)
-        x[:length] = data * r[tap, :length] * np.exp(-2j * np.pi * rates[k] * ts * ts * v * v / 8.0)
+        x[:length] = data * chirp
         power = np.abs(np.fft.fft(x)) ** 2
         i = int(np.argmax(power))
         g = np.sign(power[(i + 1) % nf] - power[i - 1])
@@ -190,40 +212,67 @@ def binomial_floor(trials, p, tail):
     return trials + 1
 
 
+def sweep_trial(job):
+    """Double-precision outcome of one fresh trial under every sign method of the sweep."""
+    candidate, signs, config = job
+    cell = float_rate_cell(candidate, config)
+    outcome = [float_correct(candidate, config, None, cell), float_correct(candidate, config, signs, cell),
+               float_correct(candidate, config, ("running",), cell)]
+    outcome += [float_correct(candidate, config, ("decay", k), cell) for k in DECAY_SHIFTS]
+    return outcome
+
+
+def sweep(count, config):
+    """Success of the dump-sign references in double precision over fresh trials."""
+    names = ["product signs", "true signs", "running sum"] + ["decay 1 - 2^-%d" % k for k in DECAY_SHIFTS]
+    totals = [0] * len(names)
+    jobs = ((candidate, signs, config) for candidate, signs in fresh_trials(count, config, FRESH_SEED))
+    with multiprocessing.Pool(2) as pool:
+        for index, outcome in enumerate(pool.imap(sweep_trial, jobs, chunksize=10)):
+            totals = [a + b for a, b in zip(totals, outcome)]
+            if index % 100 == 99:
+                print("sweep: %d of %d trials" % (index + 1, count), flush=True)
+    for name, hits in zip(names, totals):
+        print("double precision, %s: %d of %d correct" % (name, hits, count))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("vectors", help="facq_cases.txt written by gen_vectors.py")
     parser.add_argument("--fresh", type=int, default=0, help="trials drawn from a seed of their own")
+    parser.add_argument("--sweep", type=int, default=0,
+                        help="fresh trials of the dump-sign references in double precision, then stop")
     args = parser.parse_args()
 
     # same trials as the testbench
     config, candidates = read_case(args.vectors, "boc_4092")
+    if args.sweep:
+        sweep(args.sweep, config)
+        return
+    method = ("decay", facq.SIGN_DECAY_SHIFT)
     misses = []
     float_misses = []
-    local_misses = []
+    product_misses = []
     for index, candidate in enumerate(candidates):
         if not model_correct(candidate, config):
             misses.append(index)
-        if not float_correct(candidate, config):
+        cell = float_rate_cell(candidate, config)
+        if not float_correct(candidate, config, method, cell):
             float_misses.append(index)
-        if not float_correct(candidate, config, "local"):
-            local_misses.append(index)
+        if not float_correct(candidate, config, None, cell):
+            product_misses.append(index)
         if index % 20 == 19:
             print("boc_4092: %d of %d trials modelled" % (index + 1, len(candidates)), flush=True)
     hits = len(candidates) - len(misses)
     print("boc_4092 bit-accurate model: %d of %d correct, misses %s" % (hits, len(candidates), misses))
     print("boc_4092 double precision: %d of %d correct, misses %s" % (len(candidates) - len(float_misses),
                                                                      len(candidates), float_misses))
-    print("boc_4092 double precision, signs against a local reference: %d of %d correct, misses %s" % (
-        len(candidates) - len(local_misses), len(candidates), local_misses))
-    p = hits / len(candidates)
-    for trials in (8, len(candidates)):
-        floor = binomial_floor(trials, p, TAIL)
-        print("binomial floor at p = %.2f, %d%% tail: %d of %d" % (p, round(100 * TAIL), floor, trials))
+    print("boc_4092 double precision, signs of the products: %d of %d correct, misses %s" % (
+        len(candidates) - len(product_misses), len(candidates), product_misses))
 
-    # fresh trials, the method in double precision and with the true signs
+    # fresh trials, the method in double precision, the product signs and the true signs
     if args.fresh:
-        counts = {"model": 0, "float": 0, "true signs": 0, "local reference": 0}
+        counts = {"model": 0, "float": 0, "product signs": 0, "true signs": 0}
         clean = [0, 0]
         inverted = [0, 0]
         for index, (candidate, signs) in enumerate(fresh_trials(args.fresh, config, FRESH_SEED)):
@@ -232,9 +281,10 @@ def main():
             tally = inverted if places else clean
             tally[0] += 1
             tally[1] += hit
-            counts["float"] += float_correct(candidate, config)
-            counts["true signs"] += float_correct(candidate, config, signs)
-            counts["local reference"] += float_correct(candidate, config, "local")
+            cell = float_rate_cell(candidate, config)
+            counts["float"] += float_correct(candidate, config, method, cell)
+            counts["product signs"] += float_correct(candidate, config, None, cell)
+            counts["true signs"] += float_correct(candidate, config, signs, cell)
             if index % 100 == 99:
                 print("fresh: %d of %d trials, %s" % (index + 1, args.fresh, counts), flush=True)
         for name, hits in counts.items():
@@ -246,7 +296,6 @@ def main():
                 round(100 * TAIL), binomial_floor(trials, counts["model"] / args.fresh, TAIL), trials))
         print("fresh trials, model: %d of %d correct without a wrong wipe-off sign, %d of %d with one or more" % (
             clean[1], clean[0], inverted[1], inverted[0]))
-
 
 if __name__ == "__main__":
     main()
