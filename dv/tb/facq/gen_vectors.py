@@ -16,6 +16,7 @@ SUBSET_SEED = 4711
 SUBSET_SIZE = 6
 ALIAS_SEED = 4
 MEMORY_SEED = 4092
+FRESH_TRIALS = 1000
 DEFAULT_TRIALS = 6
 SAMPLE_RATE = 32.736e6
 LOW_SAMPLE_RATE = 8.184e6
@@ -238,6 +239,16 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
         handle.writelines(text[2:])
 
 
+def write_memory_rate(out_dir, config, pool):
+    """Success count of the bit-accurate model over fresh boc_4092 trials, for the testbench's binomial floor."""
+    import boc_expectation
+    print("modelling %d fresh boc_4092 trials" % FRESH_TRIALS, flush=True)
+    correct = boc_expectation.fresh_model_rate(FRESH_TRIALS, config, pool)
+    print("bit-accurate model: %d of %d fresh boc_4092 trials correct" % (correct, FRESH_TRIALS), flush=True)
+    with open(out_dir + "/boc_4092_rate.txt", "w") as handle:
+        handle.write("%d %d\n" % (correct, FRESH_TRIALS))
+
+
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
     only = sys.argv[2] if len(sys.argv) > 2 else None
@@ -312,6 +323,8 @@ def main():
             print("writing case %s (%d candidates)" % (name, len(candidates)), flush=True)
             write_case(handle, np.random.default_rng(MEMORY_SEED + index), name, memory_config, candidates,
                        SAMPLE_RATE, set(range(len(candidates))), pool)
+            if name == "boc_4092":
+                write_memory_rate(out_dir, memory_config, pool)
         handle.write("END\n")
     print("wrote %s" % path)
 

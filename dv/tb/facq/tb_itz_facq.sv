@@ -8,9 +8,6 @@ module tb_itz_facq;
   localparam integer MAX_CAND = 256;
   localparam longint WATCHDOG_CYCLES = 400_000_000;
 
-  // Bit-accurate model over 1,000 trials of its own (dv/tb/facq/boc_expectation.py --fresh 1000)
-  localparam integer BOC_4092_MODEL_CORRECT = 644;
-  localparam integer BOC_4092_MODEL_TRIALS = 1000;
   localparam real BOC_4092_TAIL = 0.01;
 
   logic clk = 1'b0;
@@ -757,6 +754,9 @@ module tb_itz_facq;
     real pmf;
     real below;
     int  floor_count;
+    if (p >= 1.0) begin
+      return trials;
+    end
     pmf = 1.0;
     for (int k = 0; k < trials; k++) begin
       pmf = pmf * (1.0 - p);
@@ -1056,6 +1056,9 @@ module tb_itz_facq;
     int run_count;
     int case_errors;
     int boc_floor;
+    int boc_model_correct;
+    int boc_model_trials;
+    int rate_fd;
     if (!$value$plusargs("vec_dir=%s", vec_dir)) begin
       vec_dir = ".";
     end
@@ -1162,12 +1165,21 @@ module tb_itz_facq;
           errors++;
         end
       end else if (case_name == "boc_4092") begin
-        // Compare the count with the model's rate, because the method misses at 30 dB-Hz
+        // Compare the count with the model's rate on fresh trials, written by the generator
+        rate_fd = $fopen({vec_dir, "/boc_4092_rate.txt"}, "r");
+        if (rate_fd == 0) begin
+          $fatal(1, "cannot open %s/boc_4092_rate.txt", vec_dir);
+        end
+        if ($fscanf(rate_fd, "%d %d", boc_model_correct, boc_model_trials) != 2 ||
+            boc_model_trials <= 0 || boc_model_correct < 0 || boc_model_correct > boc_model_trials) begin
+          $fatal(1, "boc_4092_rate.txt: bad model count");
+        end
+        $fclose(rate_fd);
         boc_floor = binomial_floor(
-            run_count, real'(BOC_4092_MODEL_CORRECT) / real'(BOC_4092_MODEL_TRIALS), BOC_4092_TAIL);
+            run_count, real'(boc_model_correct) / real'(boc_model_trials), BOC_4092_TAIL);
         $display("MEASURE facq_boc_4092_correct %0d/%0d", correct, run_count);
-        $display("INFO boc_4092: model %0d of %0d correct, at least %0d of %0d expected",
-                 BOC_4092_MODEL_CORRECT, BOC_4092_MODEL_TRIALS, boc_floor, run_count);
+        $display("INFO boc_4092: model %0d of %0d fresh trials correct, at least %0d of %0d expected",
+                 boc_model_correct, boc_model_trials, boc_floor, run_count);
         if (correct < boc_floor) begin
           $display("ERROR boc_4092: %0d of %0d correct, below the model's binomial floor %0d",
                    correct, run_count, boc_floor);
