@@ -4,6 +4,7 @@ rtl/facq/itz_facq_sincos.v
 rtl/facq/itz_facq_step_rom.v
 rtl/facq/itz_facq_mul.v
 rtl/facq/itz_facq_resid.v
+rtl/facq/itz_facq_sign.v
 rtl/facq/itz_facq_rate.v
 rtl/facq/itz_facq_convert.v
 rtl/facq/itz_facq_engine.v

@@ -69,6 +69,7 @@ module itz_facq_engine #(
   localparam [4:0] ST_CONVERT = 5'd14;
   localparam [4:0] ST_CONVERT_WAIT = 5'd15;
   localparam [4:0] ST_FINISH = 5'd16;
+  localparam [4:0] ST_SIGN = 5'd17;
 
   localparam integer M_W = 60;
   localparam signed [26:0] RATE_FIRST = -27'sd32768000;
@@ -120,6 +121,7 @@ module itz_facq_engine #(
   reg rate_pass_reg;
 
   // Residual
+  reg sign_start_reg;
   reg resid_start_reg;
   reg have_job_reg;
   reg [63:0] job_power_reg;
@@ -147,6 +149,15 @@ module itz_facq_engine #(
   wire signed [26:0] best_rate;
   wire [47:0] best_noise;
   wire [511:0] data_bits;
+  wire [29:0] coherent_i;
+  wire [29:0] coherent_q;
+  wire sign_rd_en;
+  wire [9:0] sign_rd_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sign_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sign_done;
+  wire [127:0] sign_bits;
   /* verilator lint_off UNUSEDSIGNAL */
   wire resid_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,12 +199,13 @@ module itz_facq_engine #(
   wire [2:0] above_slot = (job_slot == 3'd4) ? 3'd4 : job_slot + 3'd1;
   wire [6:0] bin_width = long_reg ? 7'd2 : 7'd1;
   wire signed [26:0] selected_rate = have_job_reg ? job_rate_reg : best_rate;
+  wire [511:0] resid_bits = long_reg ? {384'd0, sign_bits} : data_bits;
 
   integer i;
 
   assign busy = (state_reg != ST_IDLE);
-  assign rd_en = product_issue || resid_rd_en;
-  assign rd_addr = product_issue ? issue_reg : resid_rd_addr;
+  assign rd_en = product_issue || resid_rd_en || sign_rd_en;
+  assign rd_addr = product_issue ? issue_reg : (sign_rd_en ? sign_rd_addr : resid_rd_addr);
 
   itz_facq_step_rom u_step_rom (
       .bin_count(cfg_nb0 == 7'd0 ? 7'd1 : (cfg_nb0 > 7'd64 ? 7'd64 : cfg_nb0)),
@@ -230,7 +242,29 @@ module itz_facq_engine #(
       .best_edge    (best_edge),
       .best_rate    (best_rate),
       .best_noise   (best_noise),
+      .coherent_i   (coherent_i),
+      .coherent_q   (coherent_q),
       .data_bits    (data_bits)
+  );
+
+  itz_facq_sign u_sign (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (sign_start_reg),
+      .cancel    (cancel),
+      .length    (length_reg),
+      .nf_log2   (nf_log2_reg),
+      .edge_b0   (best_edge),
+      .tap       (best_tap),
+      .phase_step(phase_step_reg),
+      .coherent_i(coherent_i),
+      .coherent_q(coherent_q),
+      .rd_en     (sign_rd_en),
+      .rd_addr   (sign_rd_addr),
+      .rd_data   (rd_data),
+      .busy      (sign_busy),
+      .done      (sign_done),
+      .sign_bits (sign_bits)
   );
 
   itz_facq_resid u_resid (
@@ -245,7 +279,7 @@ module itz_facq_engine #(
       .tap            (best_tap),
       .phase_step     (phase_step_reg),
       .polarity       (polarity_reg),
-      .data_bits      (data_bits),
+      .data_bits      (resid_bits),
       .rd_en          (resid_rd_en),
       .rd_addr        (resid_rd_addr),
       .rd_data        (rd_data),
@@ -329,6 +363,7 @@ module itz_facq_engine #(
       rate_full_reg <= 48'sd0;
       phase_step_reg <= 32'sd0;
       increment_reg <= 32'd0;
+      sign_start_reg <= 1'b0;
       resid_start_reg <= 1'b0;
       have_job_reg <= 1'b0;
       job_power_reg <= 64'd0;
@@ -367,6 +402,7 @@ module itz_facq_engine #(
       result_carr_rate <= 32'd0;
     end else begin
       done <= 1'b0;
+      sign_start_reg <= 1'b0;
       resid_start_reg <= 1'b0;
       convert_start_reg <= 1'b0;
 
@@ -468,7 +504,8 @@ module itz_facq_engine #(
             metric_reg <= 5'd0;
             if (residual_reg) begin
               polarity_reg <= 1'b0;
-              state_reg <= ST_JOB;
+              sign_start_reg <= long_reg;
+              state_reg <= long_reg ? ST_SIGN : ST_JOB;
             end else begin
               state_reg <= ST_METRIC;
             end
@@ -518,6 +555,16 @@ module itz_facq_engine #(
               aborted_reg <= cancel;
               state_reg   <= cancel ? ST_FINISH : ST_CONVERT;
             end
+          end
+        end
+
+        // Dump signs of a 4 ms window against the earlier dumps
+        ST_SIGN: begin
+          if (cancel) begin
+            aborted_reg <= 1'b1;
+            state_reg   <= ST_FINISH;
+          end else if (sign_done) begin
+            state_reg <= ST_JOB;
           end
         end
 

@@ -32,6 +32,8 @@ module itz_facq_rate #(
     output reg         [  4:0] best_edge,
     output reg signed  [ 26:0] best_rate,
     output wire        [ 47:0] best_noise,
+    output wire        [ 29:0] coherent_i,
+    output wire        [ 29:0] coherent_q,
     output reg         [511:0] data_bits
 );
 
@@ -189,6 +191,8 @@ module itz_facq_rate #(
   integer i;
 
   assign best_noise = noise_reg[best_tap];
+  assign coherent_i = coherent_i_reg[best_edge];
+  assign coherent_q = coherent_q_reg[best_edge];
 
   itz_facq_sincos u_sincos (
       .index    (st_theta_reg[31:24]),
