@@ -294,14 +294,82 @@ away. The unit therefore runs polarity 0 alone at ``NB = 1``. A record with a
 data sign on every dump keeps its 500 Hz ambiguity either way.
 
 At ``P = 4`` every dump carries its own sign (data or pilot sign times the
-secondary chip), so the signs ``D_j`` are only known up to the inversion of
-every second dump, and the tone of polarity 0 lies at the signal's bin or
+secondary chip), and the signs ``D_j`` of polarity 0 come from the dump
+decisions below instead of the products. They are known only up to the
+inversion of every second dump, because the Doppler step of the decisions
+comes from the product sum ``C``, whose phase carries the sign of the first
+two dumps. The tone of polarity 0 therefore lies at the signal's bin or
 ``Nf/2`` (125 Hz) away with about equal odds. The unit then takes the
 position that lies within 62.5 Hz of the coarse Doppler moved on to ``t_c``
 by the estimated rate (see Results), so the coarse Doppler must lie within
 62.5 Hz of the Doppler at R(0). The peak, its step ``g^`` and the statistic
 are those of polarity 0 unchanged, because the alias has the same power and
 neighbours.
+
+Dump signs at ``P = 4``. A wrong product sign inverts the rest of the
+window, so at ``P = 4`` each dump sign is decided against a decaying sum of
+the earlier decided dumps, after rate and Doppler wipe-off, and a wrong
+decision then costs that dump alone. Every residual job runs the decisions
+afresh for its bin ``k``, tap ``t*`` and edge ``b0*``:
+
+1. The angle ``a`` of ``C`` (the coherent sum of the bin from the rate
+   stage, two 30-bit components) is formed in 2^-16 cycle by 14 vectoring
+   steps. Start from ``(x, y, a) = (C_I, C_Q, 0)`` when ``C_I >= 0`` and
+   from ``(-C_I, -C_Q, 2^15)`` otherwise. For ``i = 0 .. 13``, when ``y >=
+   0`` set ``x' = x + (y >>> i)``, ``y' = y - (x >>> i)`` and ``a' = a +
+   ATN[i]``, and otherwise ``x' = x - (y >>> i)``, ``y' = y + (x >>> i)``
+   and ``a' = a - ATN[i]``. ``ATN[i] = round(2^16 atan(2^-i) / (2 pi))``
+   (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1), ``x``
+   and ``y`` fit 32 bits signed, and ``a`` is kept modulo 2^16.
+2. The Doppler step of the chirp-free dumps is ``w = ((a << 16) + ((q_k (L
+   - 2)) >>> 1)) mod 2^32`` in 2^-32 cycle. The product phase holds the
+   Doppler one dump after R(0), and the second term moves it to the window
+   centre that the chirp wipe-off refers to.
+3. For ``m = 0 .. W-1`` with ``W = min(L, Nf)``, ``n = b0* + m`` and ``v``
+   as in the transform input below, ``u = (((q_k v^2) >>> 3) + m w)[31:24]``,
+   ``z_I = (R_I(n) Cs[u] + R_Q(n) Sn[u] + 2^14) >>> 15`` and ``z_Q =
+   (R_Q(n) Cs[u] - R_I(n) Sn[u] + 2^14) >>> 15`` (17 bits signed).
+4. The reference starts at ``Y = z(0)`` with ``D_0 = +1``. For ``m = 1 ..
+   W-1``, ``D_m = +1`` when ``z_I(m) Y_I + z_Q(m) Y_Q >= 0`` and ``-1``
+   otherwise, and then ``Y = Y - (Y >>> 2) + D_m z(m)`` per component. ``Y``
+   stays below 2^18 in magnitude and is held in 20 bits signed.
+
+The decay of ``1 - 2^-2`` per dump was chosen from a double-precision run
+of the method on 1,000 fresh ``boc_4092`` trials (``python3
+dv/tb/facq/boc_expectation.py build/facq/boc_4092/facq_cases.txt --sweep
+1000``). With a longer memory an error of ``w`` turns the reference further
+away from the new dump, and a shorter one averages less noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reference
+     - Correct of 1,000
+   * - Product signs (the rate-stage selection)
+     - 642
+   * - Plain running sum
+     - 568
+   * - Decay ``1 - 2^-1``
+     - 972
+   * - Decay ``1 - 2^-2``
+     - 993
+   * - Decay ``1 - 2^-3``
+     - 975
+   * - Decay ``1 - 2^-4``
+     - 835
+   * - Decay ``1 - 2^-5``
+     - 699
+   * - Decay ``1 - 2^-6``
+     - 644
+   * - True dump signs
+     - 996
+
+The hardware forms ``u`` without a multiply per dump. It keeps the phase in
+2^-35 cycle, starts it at ``q_k (L - 1)^2`` with the increment ``8 w - 4
+q_k (L - 2)``, and after every dump adds the increment to the phase and
+``8 q_k`` to the increment, both modulo 2^35. ``u`` is bits 34 to 27 of the
+phase. A decision must be written before the projection of the next dump
+reads the reference, so one dump is taken every fourth cycle.
 
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
@@ -508,7 +576,8 @@ each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a
 hypothesis must finish before its next block enters, so products are then
 issued every fourth cycle. At ``P = 4`` this gives about ``12 (NB0 + 1) (T' +
 22)`` cycles for the rate stage and up to five residual jobs of one polarity
-each.
+each, and each job is preceded by its dump decisions of about ``4 W + 50``
+cycles (550 at ``T' = 125``).
 
 Handover
 --------
@@ -624,13 +693,9 @@ Known limits
 - BOC candidates searched at two samples per chip are retired with status 5.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
-- At ``P = 4`` and 30 dB-Hz the method gets the rate and Doppler of only
-  about two thirds of the records right. Each dump sign of the wipe-off
-  comes from the sign selection of a product of two 4 ms dumps with ``A^2 =
-  4``, and a wrong product sign inverts the rest of the residual window.
-  This splits the coherent peak and moves it by up to two rate bins or one
-  and a half residual bins. A record whose wipe-off has no wrong sign is
-  nearly always right (see Verification for the figures).
+- At ``P = 4`` and 30 dB-Hz the method gets the rate and Doppler of about
+  99 in 100 records right, against about 99.6 with the true dump signs
+  (see Verification for the figures).
 
 Verification
 ------------
@@ -646,7 +711,9 @@ values of the model and, for the dispatch arithmetic, the model's
 ``dispatch``, which the generator checks against an independent Python
 evaluation of the formulas in Dispatch. Both builds are instantiated, and the
 terrestrial case runs on the build with ``HIGH_DYNAMIC = 0``. The bound
-assertions of ``dv/sva/itz_facq_sva.sv`` are active in every run.
+assertions of ``dv/sva/itz_facq_sva.sv`` and ``dv/sva/itz_facq_sign_sva.sv``
+(read port sharing and read spacing of the dump decisions) are active in
+every run.
 
 ``make unit U=facq`` runs the first 6 of the 200 target trials, 6 more
 trials drawn with a fixed seed, and every corner case. Add ``+trials=200`` to
@@ -765,12 +832,16 @@ from the model's own.
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
 
-At ``P = 4`` and 30 dB-Hz the method itself misses part of the trials (see
+At ``P = 4`` and 30 dB-Hz the method itself misses a few of the trials (see
 Known limits), so ``boc_4092`` is checked against the success rate of the
-model rather than against a fixed share. The script
-``dv/tb/facq/boc_expectation.py`` measures that rate from the vector file
-and, with ``--fresh 1000``, on 1,000 trials of the same signal model drawn
-from a seed of their own.
+model rather than against a fixed share. The generator runs the bit-accurate
+model on 1,000 trials of the same signal model drawn from a seed of their
+own, writes the count of correct trials to ``boc_4092_rate.txt`` beside the
+vectors, and the testbench computes the floor from it. A missing or
+unreadable count stops the test. The script
+``dv/tb/facq/boc_expectation.py`` gives the same figures together with the
+method in double precision, the product signs of the rate stage and the
+true signs (``--fresh 1000``).
 
 .. list-table::
    :header-rows: 1
@@ -779,24 +850,27 @@ from a seed of their own.
      - 100 ``boc_4092`` trials
      - 1,000 fresh trials
    * - Bit-accurate model
-     - 71 (the unit misses the same 29)
-     - 644
+     - 98 (the unit misses the same 2)
+     - 987
    * - Same method in double precision
-     - 71 (27 misses shared with the model)
+     - 99 (its miss is shared with the model)
+     - 993
+   * - Product signs in double precision
+     - 71
      - 642
    * - Double precision with the true dump signs
      - not run
      - 996
-   * - Model, trials without a wrong wipe-off sign
+   * - Model, trials without a wrong dump sign
      - not run
-     - 281 of 287
+     - 637 of 639
    * - Model, trials with one or more
      - not run
-     - 363 of 713
+     - 350 of 361
 
 The case passes when its count of correct trials reaches the binomial floor
-at the fresh model rate ``p = 0.644``, which is the smallest count whose lower
-tail stays within 1% (2 of the default 8 trials, 53 of 100). Add
+at the fresh model rate, which is the smallest count whose lower tail stays
+within 1% (7 of the default 8 trials and 95 of 100 at ``p = 0.987``). Add
 ``+boc_trials=100`` to the simulation command to run all 100 trials of
 ``boc_4092``. ``boc_4092_data`` prints a ``KNOWN`` line when it misses its
 criterion. A 4,092-chip candidate that is not processed (status 2 to 5) is
@@ -808,9 +882,9 @@ spacing. It checks one dump every 65,472 samples (4 ms) and, relative to the
 prompt, -1/2 on the taps at -1/2 and +1/2 chip and 0 at -1 and +1 chip, each
 within 0.02.
 
-With ``+boc_trials=100`` one fail record (trial 39 of ``boc_4092``) is
-compared with the model, and in the default run every compared candidate
-passes. Late and aborted records and the rate-stage cells other than
+Every ``boc_4092`` record of the 100 trials is a pass, so no fail record of
+a 4,092-chip code is compared with the model, and in the default run every
+compared candidate passes. Late and aborted records and the rate-stage cells other than
 the best one are not compared. Noise-only trials, the false-alarm
 rate and threshold settings against the chi-square prediction are not run
 here.
