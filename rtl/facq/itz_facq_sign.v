@@ -156,7 +156,7 @@ module itz_facq_sign (
               window_reg <= ({1'b0, length} < (11'd1 << nf_log2)) ? {1'b0, length} :
                   (11'd1 << nf_log2);
 
-              // Turn the sum by half a cycle into the right half plane
+              // Turn the sum into the right half plane
               if (coherent_i[C_W-1]) begin
                 x_reg <= -coherent_i_wide;
                 y_reg <= -coherent_q_wide;
@@ -170,7 +170,7 @@ module itz_facq_sign (
             end
           end
 
-          // Products of the rate step and the window length
+          // Multiply the rate step by the window lengths
           ST_PREP: begin
             square_reg <= {10'd0, first_offset} * {10'd0, first_offset};
             span_product_reg <= $signed(phase_step) * $signed({1'b0, span});
@@ -205,7 +205,7 @@ module itz_facq_sign (
             end
           end
 
-          // Doppler step of the chirp-free dumps
+          // Add the window centre to the Doppler step
           ST_STEP: begin
             step_reg  <= {angle_reg, 16'd0} + span_product_reg[32:1];
             state_reg <= ST_GRAD;
@@ -219,7 +219,7 @@ module itz_facq_sign (
             state_reg <= ST_RUN;
           end
 
-          // One dump every fourth cycle, so a decision lands before the next dump needs it
+          // Take one dump every fourth cycle, so each decision lands before the next projection
           ST_RUN: begin
             gap_reg <= gap_reg + 2'd1;
             if (issue) begin
@@ -351,7 +351,7 @@ module itz_facq_sign (
       z2_i_reg <= z_wide(z_i_reg);
       z2_q_reg <= z_wide(z_q_reg);
 
-      // Stage 8: sign and reference, the first dump sets the reference with sign +1
+      // Stage 8: sign and reference, the first dump starts the reference with sign +1
       if (state_reg == ST_IDLE && start) begin
         decision_reg <= 7'd0;
         sign_bits <= 128'd0;
