@@ -815,6 +815,11 @@ from the model's own.
        trials
      - records and handovers against the model, and the truth criterion of
        ``boc_4092`` in every trial
+   * - ``boc_4092_abort``
+     - as ``boc_4092`` at 36 dB-Hz, a stop of the channel in the first cycle
+       of the dump decisions, then a normal candidate
+     - aborted record, then a pass whose record and handover match the
+       model
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
        candidate on the same channel before that stop

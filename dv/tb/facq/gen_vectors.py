@@ -316,6 +316,7 @@ def main():
                                dict(boc, random_data=True, rate=-150.0, residual=-25.0),
                                dict(boc, random_data=True, code_error=-0.5, cn0=33.0)]),
             ("boc_4092_36", [dict(boc, random_data=True, cn0=36.0) for _ in range(4)]),
+            ("boc_4092_abort", [dict(boc, action=12, cn0=36.0), dict(boc, cn0=36.0)]),
         ]
         for index, (name, candidates) in enumerate(memory_cases):
             if only is not None and name != only:

@@ -414,7 +414,7 @@ module tb_itz_facq;
     ch_first_dump[c] = cycle_count + 16;
     ch_pos[c] = (exp_chip[k] == 0 && exp_frac[k] == 0) ? 0 : -1;
     ch_stop_at[c] = (action[k] == 1) ? 150 : -1;
-    ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 : 0;
+    ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 : (action[k] == 12) ? 1 : 0;
     ch_halt[c] = 0;
     ch_release[c] = 0;
     first_sample[k] = (ch_pos[c] == 0) ? start_sample[k] : start_sample[k] + 777;
@@ -489,7 +489,8 @@ module tb_itz_facq;
         if (ch_cand[c] >= 0 && !ch_halt[c] && ch_pos[c] == cand_dumps[ch_cand[c]] &&
             ch_abort_at[c] > 0)
         begin
-          if (action[ch_cand[c]] == 6 || job_seen) begin
+          if (action[ch_cand[c]] == 6 ||
+              ((action[ch_cand[c]] == 12) ? dut.u_high_dynamic.u_engine.u_sign.busy : job_seen)) begin
             ch_abort_at[c] = ch_abort_at[c] - 1;
           end
           if (ch_abort_at[c] == 0) begin
@@ -499,6 +500,10 @@ module tb_itz_facq;
               $display("[%0d] %s revoke channel %0d during the rate stage", cycle_count, case_name,
                        c);
               release_channel(c, 20);
+            end else if (action[ch_cand[c]] == 12) begin
+              $display("[%0d] %s stop channel %0d during the dump signs", cycle_count, case_name,
+                       c);
+              send_stop(c);
             end else begin
               $display("[%0d] %s stop channel %0d during an FFT job", cycle_count, case_name, c);
               send_stop(c);
@@ -707,7 +712,7 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7, 11: begin
+      1, 6, 7, 11, 12: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
@@ -1170,16 +1175,19 @@ module tb_itz_facq;
         if (rate_fd == 0) begin
           $fatal(1, "cannot open %s/boc_4092_rate.txt", vec_dir);
         end
-        if ($fscanf(rate_fd, "%d %d", boc_model_correct, boc_model_trials) != 2 ||
-            boc_model_trials <= 0 || boc_model_correct < 0 || boc_model_correct > boc_model_trials) begin
+        if ($fscanf(
+                rate_fd, "%d %d", boc_model_correct, boc_model_trials
+            ) != 2 || boc_model_trials <= 0 || boc_model_correct < 0 ||
+                boc_model_correct > boc_model_trials) begin
           $fatal(1, "boc_4092_rate.txt: bad model count");
         end
         $fclose(rate_fd);
-        boc_floor = binomial_floor(
-            run_count, real'(boc_model_correct) / real'(boc_model_trials), BOC_4092_TAIL);
+        boc_floor = binomial_floor(run_count, real'(boc_model_correct) / real'(boc_model_trials),
+                                   BOC_4092_TAIL);
         $display("MEASURE facq_boc_4092_correct %0d/%0d", correct, run_count);
-        $display("INFO boc_4092: model %0d of %0d fresh trials correct, at least %0d of %0d expected",
-                 boc_model_correct, boc_model_trials, boc_floor, run_count);
+        $display(
+            "INFO boc_4092: model %0d of %0d fresh trials correct, at least %0d of %0d expected",
+            boc_model_correct, boc_model_trials, boc_floor, run_count);
         if (correct < boc_floor) begin
           $display("ERROR boc_4092: %0d of %0d correct, below the model's binomial floor %0d",
                    correct, run_count, boc_floor);
