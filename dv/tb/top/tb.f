@@ -9,6 +9,7 @@ dv/sva/itz_code_sva.sv
 dv/sva/itz_fft_sva.sv
 dv/sva/itz_cacq_sva.sv
 dv/sva/itz_facq_sva.sv
+dv/sva/itz_facq_sign_sva.sv
 dv/sva/itz_trk_sva.sv
 dv/sva/itz_loop_sva.sv
 dv/sva/itz_sync_sva.sv
