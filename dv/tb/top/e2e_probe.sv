@@ -7,6 +7,16 @@ package e2e_probe_pkg;
   int coarse_jobs = 0;
   int handovers = 0;
   int watch_channel = -1;
+  longint probe_cycle = 0;
+  int last_ho_ch = -1;
+  longint last_ho_cycle = -1;
+  longint dump_cycle[48];
+  longint dump_sample[48];
+  int dumps_taken = 0;
+  int start_waiting = 0;
+  int start_wait_last = -1;
+  int start_wait_max = 0;
+  int starts_waited = 0;
 endpackage
 
 module e2e_fft_probe (
@@ -36,16 +46,76 @@ module e2e_facq_probe (
     input logic clk,
     input logic rst_n,
     input logic ho_valid,
-    input logic ho_ready
+    input logic ho_ready,
+    input logic [5:0] ho_ch
 );
-  always @(posedge clk) if (rst_n && ho_valid && ho_ready) e2e_probe_pkg::handovers++;
+  always @(posedge clk) begin
+    if (rst_n && ho_valid && ho_ready) begin
+      e2e_probe_pkg::handovers++;
+      e2e_probe_pkg::last_ho_ch = int'(ho_ch);
+      e2e_probe_pkg::last_ho_cycle = e2e_probe_pkg::probe_cycle;
+    end
+  end
 endmodule
 
 bind itz_facq e2e_facq_probe u_e2e_probe (
     .clk     (clk),
     .rst_n   (rst_n),
     .ho_valid(ho_valid),
-    .ho_ready(ho_ready)
+    .ho_ready(ho_ready),
+    .ho_ch   (ho_ch)
+);
+
+// Dumps taken by the loop engine, and host starts held on the commit port
+module e2e_dump_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic dump_valid,
+    input logic dump_ready,
+    input logic [5:0] dump_ch,
+    input logic [47:0] dump_sample,
+    input logic commit_valid,
+    input logic commit_ready,
+    input logic [1:0] commit_kind
+);
+  initial begin
+    for (int ch = 0; ch < 48; ch++) begin
+      e2e_probe_pkg::dump_cycle[ch] = -1;
+      e2e_probe_pkg::dump_sample[ch] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    e2e_probe_pkg::probe_cycle++;
+    if (rst_n && dump_valid && dump_ready) e2e_probe_pkg::dumps_taken++;
+    if (rst_n && dump_valid && dump_ready && dump_ch < 48) begin
+      e2e_probe_pkg::dump_cycle[dump_ch] = e2e_probe_pkg::probe_cycle;
+      e2e_probe_pkg::dump_sample[dump_ch] = longint'(dump_sample);
+    end
+
+    // Count the cycles a start spends on the port before the engine takes it
+    if (rst_n && commit_valid && commit_kind == 2'd1) begin
+      if (commit_ready) begin
+        e2e_probe_pkg::start_wait_last = e2e_probe_pkg::start_waiting;
+        if (e2e_probe_pkg::start_waiting > e2e_probe_pkg::start_wait_max)
+          e2e_probe_pkg::start_wait_max = e2e_probe_pkg::start_waiting;
+        if (e2e_probe_pkg::start_waiting > 0) e2e_probe_pkg::starts_waited++;
+        e2e_probe_pkg::start_waiting = 0;
+      end else e2e_probe_pkg::start_waiting++;
+    end
+  end
+endmodule
+
+bind itz_loop e2e_dump_probe u_e2e_dump_probe (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .dump_valid  (dump_valid),
+    .dump_ready  (dump_ready),
+    .dump_ch     (dump_ch),
+    .dump_sample (dump_sample),
+    .commit_valid(commit_valid),
+    .commit_ready(commit_ready),
+    .commit_kind (commit_kind)
 );
 
 // Print lock, slip and C/N0 changes of one channel's loop status

@@ -230,6 +230,8 @@ module tb_itz_gnss;
   localparam int APB_WAIT_MAX = 16;
   localparam int APB_WAIT_CODE = 1030;
   int apb_waits_max = 0;
+  int apb_wait_allow = 0;
+  int apb_last_waits = 0;
 
   // APB access, returns the slave error flag
   // Signals change and are sampled at the falling edge, so the sampled PREADY, PRDATA and PSLVERR are the
@@ -238,6 +240,7 @@ module tb_itz_gnss;
                             input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     int waits = 0;
     int limit = (write && addr >= 16'h0200 && addr <= 16'h0220) ? APB_WAIT_CODE : APB_WAIT_MAX;
+    if (apb_wait_allow > limit) limit = apb_wait_allow;
     @(negedge clk);
     s_apb_psel = 1'b1;
     s_apb_pwrite = write;
@@ -256,6 +259,7 @@ module tb_itz_gnss;
     end
     rdata = s_apb_prdata;
     err = s_apb_pslverr;
+    apb_last_waits = waits;
     if (waits < 1) fail($sformatf("apb access at %h completed without a wait state", addr));
     if (waits > limit) fail($sformatf("apb access at %h took %0d wait cycles, more than %0d", addr, waits, limit));
     if (waits > apb_waits_max && limit == APB_WAIT_MAX) apb_waits_max = waits;
@@ -431,6 +435,7 @@ module tb_itz_gnss;
   `include "tests_e2e.svh"
   `include "tests_obs.svh"
   `include "tests_boc.svh"
+  `include "tests_ring.svh"
   `include "top_tests.svh"
 
   initial begin
