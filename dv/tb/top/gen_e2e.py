@@ -279,6 +279,98 @@ def build(out_dir, name, settings):
     return status
 
 
+def build_ho_before(out_dir, name, seed=13, searches=8):
+    """One signal searched several times on one snapshot, so identical candidates queue for the fine engine."""
+    rng = np.random.default_rng(seed)
+    prn = int(rng.integers(1, 33))
+    signal = siggen.Signal(siggen.ca_code(prn), doppler_hz=float(rng.uniform(-8e3, 8e3)),
+                           rate_hz_s=float(rng.uniform(100.0, 300.0)),
+                           code_phase_chips=float(rng.uniform(0, siggen.CA_LEN)),
+                           carrier_phase_cycles=float(rng.uniform()), cn0_dbhz=45.0,
+                           bits=np.zeros(64, dtype=np.int64), bit_offset_periods=int(rng.integers(0, 20)))
+    search = {"log2n": 11, "blocks": 4}
+    n = 1 << search["log2n"]
+    snapshot_inputs = int(search["blocks"] * n * RATE / OUTPUT_RATE)
+    fine_start = snapshot_inputs + 40_000
+    depth = FINE_TIMING["t"] + 2 * FINE_TIMING["nb"] - 1
+    count = int(fine_start + (depth + 4 + 8) * PERIOD)
+    fe_i, fe_q, _ = siggen.generate([signal], RATE, count, bits=4, if_hz=gen_top_acq.IF_HZ, seed=seed)
+    if_word = round(gen_top_acq.IF_HZ / RATE * 2 ** 32) & 0xFFFFFFFF
+    rs_rate = round(OUTPUT_RATE / RATE * 2 ** 32)
+    rs_shift = 6 + int(round(np.log2(RATE / OUTPUT_RATE / 4.0) / 2.0))
+    samples = fe.front_end(fe_i, fe_q, 2, gen_top_acq.FE_SHIFT, if_word)
+    code = siggen.ca_code(prn)
+    words = search["blocks"] * n // fe.WORD_SAMPLES
+    snap = rsmp.capture(samples, rs_shift, 0, rs_rate, 1, words)
+    print(f"gen_e2e: {name}, {count} input samples, PRN {prn} at {signal.doppler_hz:.1f} Hz, "
+          f"{signal.rate_hz_s:.1f} Hz/s, fine start {fine_start}, {searches} searches of one hypothesis")
+
+    # one hypothesis on the 500 Hz grid next to the signal, the same search repeated with new ids
+    bin_hz = OUTPUT_RATE / n
+    hypothesis_hz = 500.0 * round(signal.doppler_hz / 500.0)
+    candidates = []
+    configs = []
+    for search_id in range(1, searches + 1):
+        cfg = search_config(search, 6 * 256, gen_top_acq.DEDUP, fine_start, snap, search_id)
+        cfg.update(dop_start=round(hypothesis_hz / bin_hz * 65536), dop_count=1,
+                   dop_start_hz=round(hypothesis_hz * 256))
+        found = cacq.coarse_search(snap["samples"], code, siggen.CA_LEN, False, cfg)["candidates"]
+        if len(found) != 1:
+            print(f"gen_e2e: search {search_id} gives {len(found)} candidates, the scenario needs one")
+            return 1
+        configs.append(cfg)
+        candidates.append(found[0])
+
+    # every candidate sees the same dumps, so one lane run per build gives every record
+    hz_to_nco = round(2.0 ** 72 / RATE) & facq.MASK64
+    nom_code_freq = round(siggen.CHIP_RATE / RATE * 2.0 ** 64) & facq.MASK64
+    expect = {"candidates": len(candidates), "searches": searches, "fine_start": fine_start,
+              "tag_sample": snap["tag_sample"], "tag_phase": snap["tag_phase"], "samples": count}
+    for high_dynamic, suffix in ((True, "hd"), (False, "terr")):
+        registers = fine_registers(FINE_TIMING, high_dynamic, zero_thresholds=True)
+        registers.update(hz_to_nco=hz_to_nco, nom_code_freq=nom_code_freq)
+        expect[f"fa_cfg_{suffix}"] = registers["fa_cfg"]
+        expect[f"rate_thr_{suffix}"] = 0
+        expect[f"res_thr_{suffix}"] = 0
+        _, fine, info = lane.process(samples, candidates[0], lane.Code(code), registers, 0, high_dynamic)
+        records = [facq.pass_record(fine, candidate, candidate["sequence"], facq.NO_CHANNEL, info["reference"])
+                   for candidate in candidates]
+        write_lines(os.path.join(out_dir, f"e2e_records_{suffix}.hex"), [f"{r:064x}" for r in records])
+        if not fine["passed"] or len(info["next"]) < 2:
+            print(f"gen_e2e: {suffix} candidate {'fails' if not fine['passed'] else 'has too few later dumps'}")
+            return 1
+        handover = facq.handover_carrier(fine, hz_to_nco, nom_code_freq)
+        expect[f"reference_{suffix}"] = info["reference"]
+        expect[f"collect_end_{suffix}"] = info["samples"][-1]
+        expect[f"next_dump_{suffix}"] = info["next"][0]
+        expect[f"switch_{suffix}"] = info["next"][1]
+        expect[f"ho_freq_{suffix}"] = lane.sext(handover["carr_freq"], 64)
+        expect[f"ho_rate_{suffix}"] = lane.sext(handover["carr_rate"], 64)
+        expect[f"fine_freq_{suffix}"] = lane.sext(info["carr"], 64)
+        print(f"gen_e2e: {suffix} R(0) at {info['reference']}, last collected dump ends at {info['samples'][-1]}, "
+              f"next dumps at {info['next'][0]} and {info['next'][1]}, tap {fine['tap']}, "
+              f"Doppler {fine['doppler_centre'] / 256.0:.2f} Hz, rate {fine['rate'] / 65536.0:+.1f} Hz/s")
+
+    setup = [(gen_top_acq.FE_CFG, 2 | gen_top_acq.FE_SHIFT << 4), (gen_top_acq.FE_IF_FREQ, if_word),
+             (gen_top_acq.RS_CFG, rs_shift), (gen_top_acq.RS_SB_FREQ, 0), (gen_top_acq.RS_RATE, rs_rate),
+             (gen_top_acq.HZ_TO_NCO, hz_to_nco & 0xFFFFFFFF), (gen_top_acq.HZ_TO_NCO + 4, hz_to_nco >> 32),
+             (gen_top_acq.NOM_CODE_FREQ, nom_code_freq & 0xFFFFFFFF),
+             (gen_top_acq.NOM_CODE_FREQ + 4, nom_code_freq >> 32)]
+    setup += [(0x100 + 4 * k, value & 0xFFFFFFFF)
+              for k, value in enumerate(loop_model.loop_coefficients(RATE, 1e-3, **LOOP))]
+    setup += gen_top_acq.code_writes(code, False, prn)
+    setup += [(gen_top_acq.ACQ_RING + 0x00, gen_top_acq.ACQ_RING_BASE), (gen_top_acq.ACQ_RING + 0x04, 0),
+              (gen_top_acq.ACQ_RING + 0x08, gen_top_acq.ACQ_RING_LOG2), (gen_top_acq.ACQ_RING + 0x14, 1)]
+    gen_top_acq.write_apb(os.path.join(out_dir, "setup.apb"), setup)
+    gen_top_acq.write_apb(os.path.join(out_dir, "capture.apb"), [(gen_top_acq.SNAP_CTRL, (1 << 31) | words)])
+    for search_id, cfg in enumerate(configs, start=1):
+        gen_top_acq.write_apb(os.path.join(out_dir, f"search{search_id}.apb"), cacq.register_writes(cfg))
+    write_lines(os.path.join(out_dir, "samples.hex"),
+                [f"{int(i) & 15:x} {int(q) & 15:x}" for i, q in zip(fe_i, fe_q)])
+    write_lines(os.path.join(out_dir, "e2e_expect.txt"), [f"{key} {int(value)}" for key, value in expect.items()])
+    return 0
+
+
 def build_search_fine(out_dir, name, seed=14):
     """A short search whose candidates run residual jobs while the target search runs."""
     rng = np.random.default_rng(seed)
@@ -429,6 +521,8 @@ def main(out_dir, name):
         return build_repeat(out_dir, name)
     if name == "e2e_search_fine":
         return build_search_fine(out_dir, name)
+    if name == "e2e_ho_before":
+        return build_ho_before(out_dir, name)
     if name not in SCENARIOS:
         print(f"gen_e2e: test {name} needs no vectors")
         return 0

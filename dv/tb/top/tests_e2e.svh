@@ -563,6 +563,154 @@
     mem.b_stall_pct = 0;
   endtask
 
+  // Measurement record of one channel from the epoch that starts at a ring index
+  task automatic e2e_epoch_channel(input longint tick, input int first, input int channel, output logic [255:0] record);
+    logic [31:0] index;
+    logic [255:0] epoch_record;
+    int active = 0;
+    record = '0;
+    while (longint'(samples_sent) < tick) @(posedge clk);
+    repeat (5) @(posedge clk);
+    pulse_epoch_tick();
+    ring_wait(0, first + 1, 200_000, index);
+    epoch_record = ring_record(E2eMeasBase, first);
+    if (index[16:0] < 17'(first + 1) || epoch_record[7:0] != 8'h01 || epoch_record[64+:48] != 48'(tick)) begin
+      fail($sformatf("no epoch record at ring index %0d for S_e %0d: %h", first, tick, epoch_record));
+      return;
+    end
+    for (int ch = 0; ch < 48; ch++) active += int'(epoch_record[192+ch]);
+    ring_wait(0, first + 1 + active, 200_000, index);
+    for (int k = first + 1; k <= first + active; k++) begin
+      logic [255:0] candidate_record = ring_record(E2eMeasBase, k);
+      if (candidate_record[7:0] == 8'h02 && int'(candidate_record[13:8]) == channel) record = candidate_record;
+    end
+    if (record == '0) fail($sformatf("no measurement record of channel %0d among %0d after S_e %0d", channel, active, tick));
+  endtask
+
+  // Identical candidates from repeated searches queue for the fine engine. The strobes stop one sample
+  // before the block that ends the dump after the collection, so a later handover lands just before that dump.
+  task automatic test_e2e_ho_before();
+    logic [31:0] data;
+    logic [31:0] index;
+    string build = e2e_build();
+    int candidates;
+    int held_handovers = -1;
+    int channel = -1;
+    int first = 0;
+    bit done = 1'b0;
+    bit landed = 1'b0;
+    longint next_dump;
+    longint switch_sample;
+    longint hold;
+    longint ho_sample = -1;
+    longint ho_cycle = -1;
+    e2e_setup(1'b1);
+    ring_setup(0, E2eMeasBase, 6);
+    mem.clear_region(E2eMeasBase, 32 * 64);
+    candidates = int'(e2e("candidates"));
+    next_dump = e2e({"next_dump_", build});
+    switch_sample = e2e({"switch_", build});
+    hold = 512 * ((next_dump - 1) / 512 + 1) - 1;
+    $display("[%0t] %0d searches of one hypothesis, last collected dump at %0d, next dump at %0d in the block ending at %0d, switch at %0d",
+             $time, int'(e2e("searches")), e2e({"collect_end_", build}), next_dump, hold, switch_sample);
+    fork
+      begin
+        drive_samples(hold);
+        held_handovers = e2e_probe_pkg::handovers;
+        $display("[%0t] strobes held at sample %0d with %0d of %0d handovers taken", $time, samples_sent,
+                 held_handovers, candidates);
+        if (held_handovers >= candidates) fail("every handover arrived before the hold, the placement is not reached");
+        else begin
+          for (int waited = 0; waited < 3_000_000 && e2e_probe_pkg::handovers == held_handovers; waited++)
+            @(posedge clk);
+          if (e2e_probe_pkg::handovers > held_handovers) begin
+            landed = 1'b1;
+            ho_sample = longint'(samples_sent);
+            ho_cycle = e2e_probe_pkg::last_ho_cycle;
+            channel = e2e_probe_pkg::last_ho_ch;
+          end else fail("no handover within 3,000,000 cycles of the hold");
+        end
+        drive_samples(sample_i.size());
+      end
+      begin
+        apb_script({vec_dir, "/capture.apb"});
+        do begin
+          repeat (1000) @(posedge clk);
+          apb_read(REG_SNAP_STATUS, data);
+        end while (data[0] || !data[1]);
+        apb_check(REG_SNAP_TAG_SAMPLE_LO, 32'(e2e("tag_sample")), 32'hFFFF_FFFF, "SNAP_TAG_SAMPLE_LO");
+        for (int search = 1; search <= int'(e2e("searches")); search++) begin
+          apb_script({vec_dir, $sformatf("/search%0d.apb", search)});
+          do begin
+            repeat (500) @(posedge clk);
+            apb_read(REG_SRCH_STATUS, data);
+          end while (data[0]);
+          if (!data[1] || data[15:8] != 8'd1 || data[31:16] != 16'(search))
+            fail($sformatf("search %0d: SRCH_STATUS %h, expected done with one candidate", search, data));
+        end
+        $display("[%0t] searches done at sample %0d, fine start %0d", $time, samples_sent, e2e("fine_start"));
+        if (longint'(samples_sent) >= e2e("fine_start")) fail("searches ended after the fine start sample, the test is void");
+
+        // Placement: the channel's first dump taken after the handover must be the one at the next dump
+        while (!landed && held_handovers < candidates && errors == 0) @(posedge clk);
+        if (landed) begin
+          while (e2e_probe_pkg::dump_cycle[channel] <= ho_cycle) @(posedge clk);
+          $display("MEASURE ho_before_dump_samples %0d", hold + 1 - ho_sample);
+          $display("MEASURE ho_before_boundary_samples %0d", next_dump - ho_sample);
+          $display("MEASURE ho_to_dump_cycles %0d", e2e_probe_pkg::dump_cycle[channel] - ho_cycle);
+          $display("[%0t] handover of channel %0d taken at sample %0d, %0d handovers before it; its next dump ends at %0d",
+                   $time, channel, ho_sample, held_handovers, e2e_probe_pkg::dump_sample[channel]);
+          if (ho_sample != hold) fail($sformatf("handover at sample %0d, not at the hold %0d", ho_sample, hold));
+          if (e2e_probe_pkg::dump_sample[channel] != next_dump)
+            fail($sformatf("first dump after the handover ends at %0d, expected %0d", e2e_probe_pkg::dump_sample[channel],
+                           next_dump));
+
+          // Fine frequency before the switch, handover frequency with its rate after it
+          for (int tick = 0; tick < 2; tick++) begin
+            logic [255:0] record;
+            logic [63:0] want;
+            longint tick_sample = switch_sample + (tick == 0 ? -1200 : 300);
+            ring_read(0, RING_WR, index);
+            first = int'(index[16:0]);
+            e2e_epoch_channel(tick_sample, first, channel, record);
+            if (tick == 0) want = 64'(e2e({"fine_freq_", build}));
+            else want = 64'(e2e({"ho_freq_", build})) + 64'(tick_sample - e2e({"reference_", build})) *
+                        64'(e2e({"ho_rate_", build}));
+            $display("[%0t] epoch at sample %0d: mode %0d, carrier frequency %h, expected mode %0d and %h", $time,
+                     tick_sample, record[21:20], record[255:192], tick == 0 ? 1 : 2, want);
+            if (record[21:20] != (tick == 0 ? 2'd1 : 2'd2) || record[255:192] !== want)
+              fail($sformatf("%s the switch: mode %0d and frequency %h, expected mode %0d and %h",
+                             tick == 0 ? "before" : "after", record[21:20], record[255:192], tick == 0 ? 1 : 2, want));
+          end
+        end
+
+        // Every handover record against the model, channel field aside
+        ring_wait(2, candidates, 4_000_000, index);
+        if (index[16:0] != 17'(candidates))
+          fail($sformatf("acquisition ring write index %0d, expected %0d records", index[16:0], candidates));
+        for (int k = 0; k < candidates && k < int'(index[16:0]); k++) begin
+          logic [255:0] record = ring_record(E2eAcqBase, k);
+          logic [255:0] masked = record;
+          int search = int'(record[47:32]);
+          masked[21:16] = 6'd63;
+          if (search < 1 || search > candidates) fail($sformatf("record %0d names search %0d", k, search));
+          else if (masked !== e2e_records[search - 1])
+            fail($sformatf("handover record of search %0d: model %h observed %h (channel field ignored)", search,
+                           e2e_records[search - 1], record));
+          else $display("[%0t] record %0d of search %0d on channel %0d matches the model", $time, k, search,
+                        record[21:16]);
+        end
+        done = 1'b1;
+      end
+    join_any
+    while (!(done)) @(posedge clk);
+    disable fork;
+    $display("MEASURE e2e_ho_before_cycles %0d", cycle);
+    mem.aw_stall_pct = 0;
+    mem.w_stall_pct = 0;
+    mem.b_stall_pct = 0;
+  endtask
+
   // One run of the repeat scenario from reset, its processed records against the lane and fine models
   task automatic test_e2e_repeat(input int poll_cycles, input int stall_pct);
     logic [255:0] records[int];
@@ -605,6 +753,7 @@
       "e2e_noise": test_e2e_noise();
       "e2e_search_fine": test_e2e_search_fine();
       "e2e_ho_edge": test_e2e_ho_edge();
+      "e2e_ho_before": test_e2e_ho_before();
       "e2e_repeat_fast": test_e2e_repeat(500, 0);
       "e2e_repeat_slow": test_e2e_repeat(1733, 40);
       default: handled = 1'b0;
