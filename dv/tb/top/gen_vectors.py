@@ -19,6 +19,7 @@ SCENARIOS = {
     "acq_r32": (32.736e6, 4, 2, "short"),
     "search_time": (8.184e6, 3, 1, "target"),
     "dma_err": (8.184e6, 5, 1, "many"),
+    "ring_full": (8.184e6, 5, 1, "many"),
     "late": (8.184e6, 5, 1, "many"),
     "repeat": (8.184e6, 5, 1, "many"),
 }
