@@ -196,8 +196,8 @@
     int polarity = -1;
     $display("[%0t] navigation record %0d: channel %0d, %0d symbols from symbol %0d, start sample %0d (period %0d)", $time,
              number, ch, count, record[63:32], start, period);
-    if (record[7:0] != 8'h04 || ch >= NavChannels || seen[ch % 4] || count < 1 || count > 8) begin
-      fail($sformatf("navigation record %0d: %h, expected one record for each of channels 0 to %0d", number, record,
+    if (record[7:0] != 8'h04 || ch >= NavChannels || seen[ch % 4] || count < 2 || count > 8) begin
+      fail($sformatf("navigation record %0d: %h, expected one record of two or more symbols for each of channels 0 to %0d", number, record,
                      NavChannels - 1));
       return;
     end
@@ -272,8 +272,8 @@
     obs_read(REG_IRQ_RAW, data);
     if (!data[12]) fail($sformatf("IRQ_RAW %h lacks the measurement record dropped event", data));
 
-    // Stop every channel after at least one whole symbol, which closes each partial group into a record
-    stop_period = 20 * (sync_period / 20 + 2) + 2;
+    // Stop every channel after two whole symbols, which closes each partial group into a record
+    stop_period = 20 * (sync_period / 20 + 3) + 2;
     $display("[%0t] bit sync by period %0d, channels stop at period %0d", $time, sync_period, stop_period);
     if (stop_period >= NavMovePeriod + 20) fail($sformatf("bit sync at period %0d is too late for the case", sync_period));
     while (nav_period() < stop_period) @(posedge clk);
