@@ -656,7 +656,7 @@
         if (landed) begin
           while (e2e_probe_pkg::dump_cycle[channel] <= ho_cycle) @(posedge clk);
           $display("MEASURE ho_before_dump_samples %0d", hold + 1 - ho_sample);
-          $display("MEASURE ho_before_boundary_samples %0d", next_dump - ho_sample);
+          $display("MEASURE ho_after_boundary_samples %0d", ho_sample - next_dump);
           $display("MEASURE ho_to_dump_cycles %0d", e2e_probe_pkg::dump_cycle[channel] - ho_cycle);
           $display("[%0t] handover of channel %0d taken at sample %0d, %0d handovers before it; its next dump ends at %0d",
                    $time, channel, ho_sample, held_handovers, e2e_probe_pkg::dump_sample[channel]);
