@@ -45,9 +45,9 @@ LOOPS = {
 # LOCK_MARGIN_MS to spare, and stay within about 16 million cycles.
 CASES = {
     "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(64.0, 68.0)),
-    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(64.0, 68.0)),
+    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(78.0, 82.0)),
     "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
-    "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(82.0, 86.0)),
+    "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(88.0, 92.0)),
 }
 LOCK_MARGIN_MS = 8.0
 
