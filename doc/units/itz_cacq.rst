@@ -213,8 +213,12 @@ Arithmetic rules
 The rules below are not stated in the interface specification. The
 bit-accurate model follows the same rules where it covers the case.
 
-- A cell that would exceed 32 bits saturates at ``2^32 - 1``. The model
-  raises an error in that case, so no test covers it.
+- A cell that would exceed 32 bits saturates at ``2^32 - 1``, and the model
+  does the same. No search can reach it. A plane takes at most 504 jobs (63
+  blocks, 4 masks, 2 sidebands). The last IFFT pass is radix 4 with inputs
+  of at most ``2^14`` per component, so ``|z|^2`` stays within ``2^33`` plus
+  the twiddle rounding and ``P`` below ``2^23 + 2^10``. A cell therefore
+  stays below 4,228,900,000.
 - The second peak is 0 when no cell lies outside the dedup window.
 - The plane sum wraps at 48 bits.
 - ``d_h`` and the Doppler in Hz wrap at 32 bits.
@@ -370,7 +374,8 @@ the entries leave in the order in which they entered, that the level equals
 entries in minus entries out, and that ``in_ready`` is low exactly when four
 entries are held. The proof is unbounded (``abc pdr``).
 
-The following are not covered by a test: a cell that saturates, two
+The following are not covered by a test: a cell that saturates (it cannot
+be reached, see Arithmetic rules), two
 correlation jobs of one plane whose output beats follow each other without a
 gap (the exponent bypass in the accumulator, which the current engine never
 produces), fine acquisition jobs competing for the engine, and a snapshot

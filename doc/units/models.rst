@@ -265,9 +265,10 @@ Where the text leaves a choice open, the models take the reading below.
   zero.
 - ``v2`` is zero when no cell lies outside the dedup window.
 - ``d_h`` and the Doppler in Hz wrap at 32 bits.
-- A plane cell that would exceed 32 bits raises ``OverflowError``, and an
-  IFFT input of ``2^14`` or more raises ``ValueError``. Neither occurred in
-  the runs above.
+- A plane cell that would exceed 32 bits saturates at ``2^32 - 1``, as in
+  the design. No search reaches it (see the ``itz_cacq`` unit document), so
+  only the self-test exercises the rule. An IFFT input of ``2^14`` or more
+  raises ``ValueError``, which never occurred in the runs above.
 - The rate NCO and the sideband NCO of the resampler start at zero when the
   front end is enabled.
 - ``CODE_GEN[9:0]`` holds G2 stage ``k+1`` in bit ``k``.

@@ -158,10 +158,9 @@ def accumulate(powers, exponents):
         top = np.maximum(e_a, e)
         old_shift = np.minimum(top - e_a, 63)[..., None]
         new_shift = np.minimum(top - e, 63)[..., None]
-        cells = (cells >> old_shift) + (powers[..., job, :] >> new_shift)
+        # Saturate a cell that would exceed its 32 bits
+        cells = np.minimum((cells >> old_shift) + (powers[..., job, :] >> new_shift), (1 << CELL_BITS) - 1)
         e_a = top
-        if np.any(cells >= 1 << CELL_BITS):
-            raise OverflowError(f"plane cell {int(np.max(cells))} exceeds {CELL_BITS} bits")
     return cells, e_a
 
 
@@ -382,6 +381,16 @@ def self_test(verbose=True):
               f"of the other cells")
     if cells[0] > 4.0 * cells[1:].mean():
         raise AssertionError("coarse search leaves a peak at code offset 0 on noise")
+
+    # Saturate a cell at 2^32 - 1, also after the older sum is aligned to a larger exponent
+    top = (1 << CELL_BITS) - 1
+    powers = np.array([[[top - 5, 7, 1 << 24], [10, 3, 1 << 23], [0, 0, 1 << 23]]], dtype=np.int64)
+    cells, e_a = accumulate(powers, np.array([[4, 4, 6]]))
+    want = [top >> 2, (7 + 3) >> 2, ((1 << 24) + (1 << 23)) // 4 + (1 << 23)]
+    if verbose:
+        print(f"cacq self-test saturation: cells {[int(cell) for cell in cells[0]]}, exponent {int(e_a[0])}")
+    if list(cells[0]) != want or int(e_a[0]) != 6:
+        raise AssertionError(f"plane cells {list(cells[0])} saturate unlike the specification, expected {want}")
 
 
 if __name__ == "__main__":
