@@ -186,6 +186,9 @@ def apply_update(st, upd, slots, high_dynamic=True):
         st.crate = (upd["code_rate"] & M32) << 32
         st.cjerk = sext(upd["code_jerk"], 32) if high_dynamic else 0
     if mask >> FLD_CODE_PHASE & 1:
+        if "code_step" in upd:
+            # Split the loop engine's 44-bit step into the chip and fraction of the lane command
+            upd = dict(upd, code_chip=(upd["code_step"] >> 32) & 0xFFF, code_frac=upd["code_step"] & M32)
         total = (st.cphase >> 32) + upd["code_frac"]
         carry = total >> 32
         st.cphase = ((total & M32) << 32) | (st.cphase & M32)
