@@ -13,5 +13,5 @@ if [ ${#data[@]} -eq 0 ]; then
   exit 1
 fi
 verilator_coverage --write-info "$out/merged.info" "${data[@]}" > /dev/null
-python3 scripts/coverage_report.py "$out/merged.info"
+python3 scripts/coverage_report.py "$out/merged.info" "${data[@]}"
 exit $status

@@ -169,7 +169,185 @@ module itz_cover_facq (
 
 endmodule
 
+// Stops and commits against the dumps seen by the loop engine
+module itz_cover_loop #(
+    parameter integer RACE_CYCLES = 16
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 commit_valid,
+    input logic                 commit_ready,
+    input logic [`ITZ_CH_W-1:0] commit_ch,
+    input logic [          1:0] commit_kind,
+    input logic                 dump_valid,
+    input logic                 dump_ready,
+    input logic [`ITZ_CH_W-1:0] dump_ch,
+    input logic                 stop_valid,
+    input logic [`ITZ_CH_W-1:0] stop_ch,
+    input logic                 cmd_valid,
+    input logic                 cmd_ready,
+    input logic [          1:0] cmd_kind
+);
+
+  wire commit_take = commit_valid && commit_ready;
+  wire dump_take = dump_valid && dump_ready;
+  wire update_sent = cmd_valid && cmd_ready && cmd_kind == `ITZ_CMD_UPDATE;
+
+  // Count dumps taken by the engine and not yet answered
+  int held = 0;
+  always @(posedge clk) begin
+    if (!rst_n) held <= 0;
+    else held <= held + int'(dump_take) - int'(update_sent);
+  end
+
+  // Mark channels between their stop commit and their stop
+  logic [`ITZ_NUM_CH-1:0] stopping = '0;
+  always @(posedge clk) begin
+    if (!rst_n) stopping <= '0;
+    else begin
+      if (commit_take && commit_kind == `ITZ_CMD_STOP) stopping[commit_ch] <= 1'b1;
+      if (stop_valid) stopping[stop_ch] <= 1'b0;
+    end
+  end
+
+  // Count cycles since each channel's last dump and last update commit
+  int unsigned since_dump[`ITZ_NUM_CH];
+  int unsigned since_commit[`ITZ_NUM_CH];
+  bit commit_open[`ITZ_NUM_CH];
+  always @(posedge clk) begin
+    for (int ch = 0; ch < `ITZ_NUM_CH; ch++) begin
+      if (!rst_n) begin
+        since_dump[ch] <= RACE_CYCLES + 1;
+        since_commit[ch] <= RACE_CYCLES + 1;
+        commit_open[ch] <= 0;
+      end else begin
+        if (since_dump[ch] <= RACE_CYCLES) since_dump[ch] <= since_dump[ch] + 1;
+        if (since_commit[ch] <= RACE_CYCLES) since_commit[ch] <= since_commit[ch] + 1;
+      end
+    end
+    if (rst_n && dump_take) begin
+      since_dump[dump_ch] <= 1;
+      commit_open[dump_ch] <= 0;
+    end
+    if (rst_n && commit_take && commit_kind == `ITZ_CMD_UPDATE) begin
+      since_commit[commit_ch] <= 1;
+      commit_open[commit_ch] <= 1;
+    end
+  end
+
+  // Stop or release arriving with one dump in the engine and another waiting in the FIFO
+  cov_stop_dump_engine_fifo: cover property (@(posedge clk)
+      rst_n && commit_take && commit_kind == `ITZ_CMD_STOP && held > 0 && dump_valid);
+
+  // Dump of a stopping channel reaching the engine after its stop commit
+  cov_stop_dump_in_flight: cover property (@(posedge clk) rst_n && dump_take && stopping[dump_ch]);
+
+  // Update commit taken a few cycles before or after a dump of its channel
+  cov_commit_before_dump: cover property (@(posedge clk)
+      rst_n && dump_take && commit_open[dump_ch] && since_commit[dump_ch] <= RACE_CYCLES);
+  cov_commit_after_dump: cover property (@(posedge clk)
+      rst_n && commit_take && commit_kind == `ITZ_CMD_UPDATE && since_dump[commit_ch] <= RACE_CYCLES);
+
+endmodule
+
+// Epochs next to a code period end inside a 20-period integration
+module itz_cover_epoch (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   cmd_valid,
+    input logic                   cmd_ready,
+    input logic [            1:0] cmd_kind,
+    input logic [  `ITZ_CH_W-1:0] cmd_ch,
+    input logic [            5:0] cmd_slot,
+    input logic [            4:0] cmd_int_len,
+    input logic [           63:0] cmd_code_freq,
+    input logic [            7:0] code_rd_ack,
+    input logic [        8*6-1:0] code_rd_slot,
+    input logic [           12:0] code_rd_len,
+    input logic                   dump_valid,
+    input logic                   dump_ready,
+    input logic [  `ITZ_CH_W-1:0] dump_ch,
+    input logic [`ITZ_SIDX_W-1:0] dump_sample,
+    input logic                   epoch_post_valid,
+    input logic [`ITZ_SIDX_W-1:0] epoch_post_sample,
+    input logic                   latch_rd_en,
+    input logic [  `ITZ_CH_W-1:0] latch_rd_ch,
+    input logic [          191:0] latch_rd_data
+);
+
+  typedef enum int {
+    WrapNone,
+    WrapBefore,
+    WrapAt,
+    WrapAfter
+  } wrap_t;
+
+  // Keep each slot's length, each channel's slot, code rate and integration from the start commands
+  logic [12:0] slot_len[64];
+  logic [5:0] chan_slot[`ITZ_NUM_CH];
+  logic [31:0] chan_rate[`ITZ_NUM_CH];
+  logic [4:0] chan_int_len[`ITZ_NUM_CH];
+  always @(posedge clk) begin
+    for (int k = 0; k < 8; k++) if (code_rd_ack[k]) slot_len[code_rd_slot[6*k+:6]] <= code_rd_len;
+    if (cmd_valid && cmd_ready && cmd_kind == `ITZ_CMD_START) begin
+      chan_slot[cmd_ch] <= cmd_slot;
+      chan_rate[cmd_ch] <= cmd_code_freq[63:32];
+      chan_int_len[cmd_ch] <= cmd_int_len;
+    end
+  end
+
+  // Classify each latched code phase against the period end at S_e
+  logic [`ITZ_SIDX_W-1:0] epoch_sample = '0;
+  logic read_valid = 0;
+  logic [`ITZ_CH_W-1:0] read_ch = '0;
+  always @(posedge clk) begin
+    if (epoch_post_valid) epoch_sample <= epoch_post_sample;
+    read_valid <= rst_n && latch_rd_en;
+    read_ch <= latch_rd_ch;
+  end
+
+  function automatic wrap_t classify(input logic [11:0] chip, input logic [31:0] frac, input logic [31:0] rate,
+                                     input logic [12:0] len);
+    if (chip == 0 && 33'(frac) <= 33'(rate)) return WrapAt;
+    if (chip == 0 && 33'(frac) <= 33'(rate) * 2 + 1) return WrapAfter;
+    if (13'(chip) == len - 1 && 33'(frac) + 33'(rate) + 1 >= 33'h1_0000_0000) return WrapBefore;
+    return WrapNone;
+  endfunction
+
+  // Hold each candidate until the channel's next dump shows whether S_e was an integration boundary
+  wrap_t pending[`ITZ_NUM_CH];
+  logic [`ITZ_SIDX_W-1:0] pending_sample[`ITZ_NUM_CH];
+  wrap_t wrap_hit = WrapNone;
+  always @(posedge clk) begin
+    wrap_hit <= WrapNone;
+    if (!rst_n) begin
+      for (int ch = 0; ch < `ITZ_NUM_CH; ch++) pending[ch] <= WrapNone;
+    end else begin
+      // A dump within two samples of S_e ends the integration there, and an earlier one decides nothing
+      if (dump_valid && dump_ready && pending[dump_ch] != WrapNone && dump_sample + 2 >= pending_sample[dump_ch]) begin
+        if (dump_sample > pending_sample[dump_ch] + 2) wrap_hit <= pending[dump_ch];
+        pending[dump_ch] <= WrapNone;
+      end
+      if (read_valid && chan_int_len[read_ch] == 5'd20) begin
+        wrap_t kind = classify(latch_rd_data[43:32], latch_rd_data[31:0], chan_rate[read_ch],
+                               slot_len[chan_slot[read_ch]]);
+        if (kind != WrapNone) begin
+          pending[read_ch] <= kind;
+          pending_sample[read_ch] <= epoch_sample;
+        end
+      end
+    end
+  end
+
+  cov_epoch_before_code_end: cover property (@(posedge clk) rst_n && wrap_hit == WrapBefore);
+  cov_epoch_at_code_end: cover property (@(posedge clk) rst_n && wrap_hit == WrapAt);
+  cov_epoch_after_code_end: cover property (@(posedge clk) rst_n && wrap_hit == WrapAfter);
+
+endmodule
+
 bind itz_gnss itz_cover_top u_cover_top (.*);
 bind itz_cacq_queue itz_cover_queue #(.DEPTH_LOG2(DEPTH_LOG2)) u_cover_queue (.*);
 bind itz_trk itz_cover_chan u_cover_chan (.*);
 bind itz_facq itz_cover_facq u_cover_facq (.*);
+bind itz_loop itz_cover_loop u_cover_loop (.*);
+bind itz_trk itz_cover_epoch u_cover_epoch (.*);
