@@ -40,7 +40,8 @@ QUANT = {2: (0, 4, 1.0), 3: (1, 6, 2.0), 4: (2, 7, 3.5)}
 
 # Signals: PRN, Doppler (Hz), rate (Hz/s), C/N0 (dB-Hz)
 SIGNALS = [(5, 2500.0, 40.0, 49.0), (12, -1200.0, -25.0, 47.0), (19, 400.0, 60.0, 50.0), (26, -3100.0, -10.0, 48.0),
-           (8, 1700.0, 15.0, 48.0), (31, -2200.0, 30.0, 49.0), (2, 3300.0, -35.0, 48.0), (15, -400.0, 20.0, 47.0)]
+           (8, 1700.0, 15.0, 48.0), (31, -2200.0, 30.0, 49.0), (2, 3300.0, -35.0, 48.0), (15, -400.0, 20.0, 47.0),
+           (23, 1100.0, 25.0, 35.0)]
 
 # Start errors of the host starts
 ERRORS = [dict(carrier_cycles=0.02, doppler_hz=0.3, rate_hz_s=1.0, code_chips=0.02),
@@ -84,6 +85,11 @@ CASES = {
                               strobe=12.0),
     "track_boc_lock": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=152.0,
                            epochs_ms=[110.0, 130.0, 145.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True),
+    "track_code_step": dict(rate=8.184e6, bits=4, seed=29, signals=[4, 6], channels=[11, 38], run_ms=12.5,
+                            epochs_ms=[2.6, 5.6, 7.6, 11.6], nav=False, strobe=12.0, code_step=True),
+    "track_cn0_35": dict(rate=8.184e6, bits=4, seed=31, signals=[8], channels=[27], run_ms=35.0,
+                         epochs_ms=[33.6, 34.4], nav=False, strobe=12.0, lock_threshold=9830, lock_shift=3,
+                         flags=True),
 }
 
 START_MS = 0.25
@@ -95,6 +101,13 @@ RESTART_MS = 7.0
 COMMIT_MS = 6.0
 # First bit edge with a transition, after PLL lock is expected
 FIRST_EDGE_MS = 5.5
+# Code phase step case: the first channel starts 0.3 chip ahead and a host commit steps it back by that much, the
+# second starts 0.75 chip ahead on set 1 with bump-jumping after 2 updates, so the loop steps it back by 0.5 chip
+STEP_START_CHIPS = (0.3, 0.75)
+STEP_COMMIT_MS = 4.5
+STEP_BUMP = 2
+# Code bound after the host step, which leaves at most the part of the start error the DLL removed before it
+STEP_RESIDUAL_CHIPS = 0.05
 
 
 def ms_sample(ms, rate):
@@ -176,18 +189,19 @@ def apb_lines(writes):
     return "".join(f"{address:04x} {data & 0xFFFFFFFF:08x}\n" for address, data in writes)
 
 
-def coefficient_writes(rate, case, coef_set=0, lock_shift=2):
+def coefficient_writes(rate, case, coef_set=0, lock_shift=2, bump=0):
     pll_bw = case.get("pll_bw", LOOP["pll_bw"])
     boc = bool(case.get("boc"))
     regs = loop_model.loop_coefficients(rate, integration(case), pll_bw=pll_bw, fll_bw=LOOP["fll_bw"],
                                         dll_bw=LOOP["dll_bw"], spacing=spacing_chips(case), boc=boc,
                                         period_ms=4 if boc else 1)
     # Slip at 1/8 cycle, code lock at 35 dB-Hz, PLL lock at 0.5. C/N0 over 16 dumps, lock filter shift 2
-    regs[6] = (32 << 24) | (35 << 16) | 16384
-    regs[7] = (lock_shift << 4) | 4
+    regs[6] = (32 << 24) | (35 << 16) | case.get("lock_threshold", 16384)
+    regs[7] = (case.get("lock_shift", lock_shift) << 4) | 4
     if boc:
         # Bump-jumping after 4 dumps, the BOC spacing for a handover
         regs[7] |= 4 << 8 | BOC_SPACING << 16
+    regs[7] |= bump << 8
     return [(COEF_SET + 0x20 * coef_set + 4 * k, value) for k, value in enumerate(regs)]
 
 
@@ -204,7 +218,8 @@ def measurement_lines(channels, epochs, case, rate, bound_of, exact):
             bound["code_chips"] = track.code_bound(bound["code_chips"], channel.errors.get("code_chips", 0.0),
                                                    LOOP["dll_bw"], elapsed)
             if elapsed < 1.0 / pll_bw:
-                bound = {"carrier_cycles": 0.25, "code_chips": 0.25, "doppler_hz": 25.0}
+                bound = {"carrier_cycles": max(0.25, bound["carrier_cycles"]),
+                         "code_chips": max(0.25, bound["code_chips"]), "doppler_hz": max(25.0, bound["doppler_hz"])}
             code_tol, carrier_tol, freq_tol = track.tolerance_words(bound, rate)
             model = exact(channel).get(sample)
             model_words = f" {model[0]:x} {model[1]:x} {model[2]:x}" if model else ""
@@ -254,7 +269,7 @@ def main(out_dir, name):
              (NOM_CODE_FREQ, nominal & track.M32), (NOM_CODE_FREQ + 4, nominal >> 32),
              (SYNC_CFG, 1 | 1 << 6 | soft_shift << 8)]
     setup += coefficient_writes(rate, case)
-    setup += coefficient_writes(rate, case, coef_set=1, lock_shift=1)
+    setup += coefficient_writes(rate, case, coef_set=1, lock_shift=1, bump=STEP_BUMP if case.get("code_step") else 0)
     for slot, signal in enumerate(signals, start=1):
         setup += slot_writes(slot, signal)
     claim = sum(1 << ch for ch in case["channels"])
@@ -268,6 +283,8 @@ def main(out_dir, name):
     starts = []
     for order, number in enumerate(case["channels"]):
         errors = {} if hold else BOC_ERRORS if case.get("boc") else ERRORS[order % len(ERRORS)]
+        if case.get("code_step"):
+            errors = dict(errors, code_chips=STEP_START_CHIPS[order])
         signal = signals[order]
         first = start
         if hold:
@@ -280,7 +297,8 @@ def main(out_dir, name):
             code_freq = track.code_freq_word(signal.chip_rate * (1.0 + signal.doppler_hz / siggen.L1_HZ), rate)
             starts += channel.start_registers(MODE_HOLD, 20, SPACING, 1, code_freq=code_freq)
         else:
-            starts += channel.start_registers(MODE_TRACK, 1, BOC_SPACING if case.get("boc") else SPACING, 0)
+            coef_set = order if case.get("code_step") else 0
+            starts += channel.start_registers(MODE_TRACK, 1, BOC_SPACING if case.get("boc") else SPACING, coef_set)
     with open(os.path.join(out_dir, "start.apb"), "w") as handle:
         handle.write(apb_lines(starts))
 
@@ -293,6 +311,12 @@ def main(out_dir, name):
               f"rate {channel.signal.rate_hz_s} Hz/s C/N0 {channel.signal.cn0_dbhz} dB-Hz, start {channel.start}")
 
     def bound_of(channel, sample=0):
+        if case.get("code_step") and sample < step_applied.get(channel.number, 0):
+            # Before its step a channel still carries its start code error
+            return {"carrier_cycles": 0.5, "code_chips": 0.25 + channel.errors["code_chips"], "doppler_hz": 50.0}
+        if case.get("code_step") and channel is channels[0]:
+            return dict(track.bounds(channel.signal.cn0_dbhz, LOOP["pll_bw"], LOOP["fll_bw"], LOOP["dll_bw"],
+                                     integration(case), spacing_chips(case)), code_chips=STEP_RESIDUAL_CHIPS)
         if name == "track_commit_len" and channel is channels[0] and sample > ms_sample(COMMIT_MS, rate):
             # The set is made for 1 ms, so after the length-only commit only continuity is bounded: no slipped
             # cycle, the code phase kept, and the frequency within the pull of the proportional term
@@ -300,6 +324,7 @@ def main(out_dir, name):
         return track.bounds(channel.signal.cn0_dbhz, case.get("pll_bw", LOOP["pll_bw"]), LOOP["fll_bw"],
                             LOOP["dll_bw"], integration(case), spacing_chips(case))
 
+    step_applied = {}
     for channel in channels:
         bound = bound_of(channel)
         print(f"gen_track: channel {channel.number} bounds carrier {bound['carrier_cycles']:.4f} cycle, code "
@@ -313,10 +338,32 @@ def main(out_dir, name):
         epochs = [epoch_sample(ms, rate, k) for k, ms in enumerate(case.get("epochs_ms", []))]
         # The commit's boundary is known only in the run, so the committed channel is modelled up to it
         exact = {}
-        for channel in channels:
+        step_commit = code_step_commit(channels[0], rate) if case.get("code_step") else None
+        for order, channel in enumerate(channels):
             modelled = [sample for sample in epochs
                         if name != "track_commit_len" or channel is not channels[0] or sample < ms_sample(COMMIT_MS, rate)]
-            exact[channel.number] = replay(samples, case, starts, channel, modelled, high_dynamic) if modelled else {}
+            coef_set = order if case.get("code_step") else 0
+            commit = step_commit if order == 0 else None
+            result = replay(samples, case, starts, channel, modelled, high_dynamic, coef_set, commit) if modelled else Latches()
+            exact[channel.number] = result
+            report_replay(channel, result, epochs, rate)
+            if case.get("code_step"):
+                step_applied[channel.number] = result.steps[0] if result.steps else run_samples
+        if case.get("code_step"):
+            if len(exact[channels[0].number].steps) != 1 or not exact[channels[1].number].steps:
+                print("gen_track: the model shows no host step on the first channel or no jump on the second")
+                return 1
+            lines += code_step_lines(channels[0], step_commit, exact[channels[0].number])
+        if case.get("flags"):
+            # The accuracy bounds hold only for a channel that reports PLL lock
+            for channel in channels:
+                for epoch in epochs:
+                    status = [word for sample, word in exact[channel.number].status if sample <= epoch]
+                    if not status or not status[-1] >> 3 & 1:
+                        print(f"gen_track: channel {channel.number} has no PLL lock in the model at epoch {epoch}")
+                        return 1
+        if case.get("code_step") or case.get("flags"):
+            lines += flag_lines(channels, epochs, exact)
         lines += measurement_lines(lambda sample: channels, epochs, case, rate, bound_of,
                                    lambda channel: exact[channel.number])
         if case["nav"]:
@@ -399,13 +446,67 @@ def front_end_samples(fe_i, fe_q, case, if_hz_word, first_index):
     return ((out[:, 0] & 15) << 4 | (out[:, 1] & 15)).astype(np.int64)
 
 
-def replay(samples, case, writes, channel, epochs, high_dynamic=True):
-    """Closed loop of one track-mode channel from the tracking and loop models, latched at the epochs."""
+class Latches(dict):
+    """Latched record words by epoch sample, with the loop status of each dump and the boundaries of code steps."""
+
+    def __init__(self):
+        super().__init__()
+        self.status = []
+        self.steps = []
+        self.commit_at = None
+
+
+def code_step_commit(channel, rate):
+    """Host commit of the step case: the write sample, half a code period from the boundaries, and the step."""
+    period = channel.period_at(ms_sample(STEP_COMMIT_MS, rate))
+    written = (channel.boundary_sample(period) + channel.boundary_sample(period + 1)) // 2
+    step = track.code_units(-STEP_START_CHIPS[0], 1 << 12) - (1 << 44)
+    return written, step & ((1 << 44) - 1)
+
+
+def flag_lines(channels, epochs, exact):
+    """PLL lock of the last update before each epoch and any slip since the previous one, from the model."""
+    lines = []
+    for channel in channels:
+        previous = -1
+        for index, epoch in enumerate(epochs):
+            status = [word for sample, word in exact[channel.number].status if sample <= epoch]
+            slips = [word for sample, word in exact[channel.number].status if previous < sample <= epoch and word >> 5 & 1]
+            lines.append(f"flags {index} {channel.number} {status[-1] >> 3 & 1 if status else 0} {int(bool(slips))}\n")
+            previous = epoch
+    return lines
+
+
+def code_step_lines(channel, commit, result):
+    written, step = commit
+    return [f"param commit_sample {written}\n", f"param commit_chip {step >> 32}\n",
+            f"param commit_frac {step & track.M32}\n", f"param commit_at {result.commit_at}\n",
+            f"param commit_ch {channel.number}\n"]
+
+
+def report_replay(channel, result, epochs, rate):
+    """Print the model's lock and code steps, so a run that cannot pass is seen before the simulation."""
+    for epoch in epochs:
+        last = [status for sample, status in result.status if sample <= epoch]
+        if last:
+            print(f"gen_track: channel {channel.number} model status {last[-1]:04x} before epoch sample {epoch}")
+    for sample in result.steps:
+        print(f"gen_track: channel {channel.number} code phase step applied at sample {sample} "
+              f"({sample / rate * 1e3:.3f} ms)")
+
+
+def replay(samples, case, writes, channel, epochs, high_dynamic=True, coef_set=0, commit=None):
+    """Closed loop of one track-mode channel from the tracking and loop models, latched at the epochs.
+
+    commit is a host commit of a code phase step (write sample, 44-bit step). It joins the update of the first
+    dump whose boundary comes after the write, which the write sample must leave no doubt about."""
     rate = case["rate"]
     registers = dict(writes)
     base = 0x1000 + 0x40 * channel.number
     freq = registers[base + 0x0C] | registers[base + 0x10] << 32
-    coefficients = [value for _, value in coefficient_writes(rate, case)[:8]]
+    coefficients = [value for _, value in coefficient_writes(rate, case, coef_set)[:8]]
+    if coef_set == 1:
+        coefficients = [value for _, value in coefficient_writes(rate, case, 1, 1, STEP_BUMP)[:8]]
     loop = loop_model.Channel(coefficients, track.nominal_code_freq(rate), high_dynamic)
     # A track-mode start takes the carrier-aided code terms, not CH_CODE_FREQ
     host_code_freq = registers[base + 0x30] | registers[base + 0x34] << 32
@@ -424,7 +525,9 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True):
     end = min(len(samples) - 1, max(epochs) + piece)
     sample = channel.start
     pending = None
-    latches = {}
+    latches = Latches()
+    previous = None
+    merged = None
     while sample < end:
         segment = trk_model.Segment(state, slots[0], sample, min(piece, end - sample), samples, high_dynamic)
         boundaries = [int(k) for k in segment.boundaries if k > 0]
@@ -440,7 +543,19 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True):
         at_boundary = segment.state_at(stop)
         if pending is not None:
             at_boundary = trk_model.apply_update(at_boundary, pending, slots, high_dynamic)
+            if pending["mask"] >> trk_model.FLD_CODE_PHASE & 1:
+                latches.steps.append(sample + stop)
+            if merged is not None and latches.commit_at is None:
+                latches.commit_at = sample + stop
         pending = loop.dump(sample + stop, tuple(taps[2:8]), tuple(taps[0:2]) + tuple(taps[8:10]))
+        latches.status.append((sample + stop, pending["status"]))
+        if commit is not None and merged is None and sample + stop > commit[0]:
+            # The host field replaces the loop's step in the update of this dump
+            if sample + stop - commit[0] < 2 * BLOCK or previous is None or commit[0] - previous < 3 * BLOCK:
+                raise ValueError(f"commit write at {commit[0]} too close to the boundaries {previous}, {sample + stop}")
+            pending = dict(pending, mask=pending["mask"] | 1 << trk_model.FLD_CODE_PHASE, code_step=commit[1])
+            merged = sample + stop
+        previous = sample + stop
         sample += stop
         state = at_boundary
     return latches

@@ -41,6 +41,7 @@
   int track_edge_bit[$];
   longint track_boundaries[$];
   longint track_lock_sample[int];
+  logic [1:0] track_flags[int];
   int track_meas_count = 0;
   real track_rate = 8.184e6;
   real track_worst_code = 0.0;
@@ -93,6 +94,11 @@
           end else $fatal(1, "unparsed line in track.txt: %s", line);
         end
         "boundary": if ($sscanf(line, "boundary %d %d", ch, sample) == 2) track_boundaries.push_back(sample);
+        "flags": begin
+          int epoch, lock, slip;
+          if ($sscanf(line, "flags %d %d %d %d", epoch, ch, lock, slip) == 4) track_flags[epoch * 64 + ch] = {1'(lock), 1'(slip)};
+          else $fatal(1, "unparsed line in track.txt: %s", line);
+        end
         default: $fatal(1, "unknown line in track.txt: %s", line);
       endcase
     end
@@ -205,7 +211,13 @@
                            want.model_code[43:32], want.model_code[31:0], want.model_carr, want.model_freq));
           else $display("[%0t] track: epoch %0d channel %0d record equal to the closed-loop model", $time, epoch, ch);
         end
-        if (!record[16] || record[21:20] != 2'd2 || !record[17] || record[19])
+        if (track_flags.exists(epoch * 64 + ch)) begin
+          // Lock and slip as the model has them
+          if (!record[16] || record[21:20] != 2'd2 || {record[17], record[19]} != track_flags[epoch * 64 + ch])
+            fail($sformatf("epoch %0d channel %0d record flags valid %b mode %0d PLL lock %b slip %b, model lock %b slip %b",
+                           epoch, ch, record[16], record[21:20], record[17], record[19], track_flags[epoch * 64 + ch][1],
+                           track_flags[epoch * 64 + ch][0]));
+        end else if (!record[16] || record[21:20] != 2'd2 || !record[17] || record[19])
           fail($sformatf("epoch %0d channel %0d record flags valid %b mode %0d PLL lock %b slip %b", epoch, ch,
                          record[16], record[21:20], record[17], record[19]));
         if (code_chips < 0) code_chips = -code_chips;
@@ -345,6 +357,7 @@
     $display("MEASURE track_worst_code_chip %0.4f", track_worst_code);
     $display("MEASURE track_worst_carrier_cycle %0.4f", track_worst_carr);
     $display("MEASURE track_worst_doppler_hz %0.3f", track_worst_freq);
+    $display("MEASURE sim_cycles %0d", cycle);
   endtask
 
   // Lock, measurement records and navigation symbols of several channels
@@ -779,6 +792,58 @@
     disable fork;
   endtask
 
+  // Code phase steps back by a host commit and by a bump-jump of the loop
+  task automatic test_track_code_step();
+    bit done = 1'b0;
+    track_begin();
+    fork
+      drive_samples(track_get("run_samples"));
+      begin
+        int ch = int'(track_get("commit_ch"));
+        logic [31:0] data;
+        logic [31:0] err_data;
+        logic err;
+        longint written_at;
+        track_start_channels("start.apb");
+        track_poll_until(track_epochs[0], track_chans);
+        track_epoch(0, track_chans);
+
+        // Chip bytes only, so the secondary index is not committed
+        apb_write(ch_reg(ch, 16'h1C), 32'(track_get("commit_frac")));
+        apb_access(1'b1, ch_reg(ch, 16'h20), 32'(track_get("commit_chip")), 4'b0011, err_data, err);
+        if (err) fail("CH_CODE_CHIP write refused");
+        if (longint'(samples_sent) > track_get("commit_sample"))
+          fail($sformatf("commit sample %0d passed before the write", track_get("commit_sample")));
+        wait (longint'(samples_sent) >= track_get("commit_sample"));
+        written_at = longint'(samples_sent);
+        apb_write(ch_reg(ch, CH_CTRL), 32'h2);
+
+        // Epoch 1 falls between the write and the boundary where the step applies
+        track_poll_until(track_epochs[1], track_chans);
+        track_epoch(1, track_chans);
+        do begin
+          wait_samples(256);
+          apb_read(ch_reg(ch, CH_STATUS), data);
+        end while (data[2]);
+        if (data[3]) fail($sformatf("channel %0d step commit cancelled, status %h", ch, data));
+        apb_read(ch_reg(ch, 16'h3C), data);
+        $display("[%0t] track: step of chip %0d frac %h written at sample %0d took effect at sample %0d", $time,
+                 track_get("commit_chip"), track_get("commit_frac"), written_at, data);
+        if (longint'(data) != track_get("commit_at"))
+          fail($sformatf("CH_COMMIT_AT %0d, the model applies the step at %0d", data, track_get("commit_at")));
+        for (int k = 2; k < track_epochs.size(); k++) begin
+          track_poll_until(track_epochs[k], track_chans);
+          track_epoch(k, track_chans);
+        end
+        track_check_no_overrun(track_chans);
+        done = 1'b1;
+      end
+    join_any
+    if (!done) fail("sample file ended before the test");
+    disable fork;
+    track_report();
+  endtask
+
   task automatic run_track_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -788,6 +853,8 @@
       "track_reassign": test_track_restart(1'b1);
       "track_commit_len": test_track_commit_len();
       "track_commit_race": test_track_commit_race();
+      "track_code_step": test_track_code_step();
+      "track_cn0_35": test_track_lock();
       default: handled = 1'b0;
     endcase
   endtask
