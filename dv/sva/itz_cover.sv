@@ -318,6 +318,7 @@ module itz_cover_epoch (
   wrap_t pending[`ITZ_NUM_CH];
   logic [`ITZ_SIDX_W-1:0] pending_sample[`ITZ_NUM_CH];
   wrap_t wrap_hit = WrapNone;
+  wrap_t kind;
   always @(posedge clk) begin
     wrap_hit <= WrapNone;
     if (!rst_n) begin
@@ -329,8 +330,8 @@ module itz_cover_epoch (
         pending[dump_ch] <= WrapNone;
       end
       if (read_valid && chan_int_len[read_ch] == 5'd20) begin
-        wrap_t kind = classify(latch_rd_data[43:32], latch_rd_data[31:0], chan_rate[read_ch],
-                               slot_len[chan_slot[read_ch]]);
+        // Assign apart from the declaration, which a static block would evaluate only once
+        kind = classify(latch_rd_data[43:32], latch_rd_data[31:0], chan_rate[read_ch], slot_len[chan_slot[read_ch]]);
         if (kind != WrapNone) begin
           pending[read_ch] <= kind;
           pending_sample[read_ch] <= epoch_sample;
