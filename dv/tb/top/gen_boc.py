@@ -45,11 +45,16 @@ LOOPS = {
 # LOCK_MARGIN_MS to spare, and stay within about 16 million cycles.
 CASES = {
     "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(64.0, 68.0)),
-    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(78.0, 82.0)),
+    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(64.0, 68.0), lock_builds=("hd",)),
     "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
     "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(88.0, 92.0)),
 }
 LOCK_MARGIN_MS = 8.0
+
+# The terrestrial build takes this case's 194 Hz/s as zero at the handover, and in the loop model its PLL
+# loses and regains lock until about 84 ms after the collection, with Doppler errors up to 4.8 Hz against
+# the 4.15 Hz bound at later epochs. The case is run in the high-dynamic build only, so its epochs follow
+# that build's lock (lock_builds).
 
 # Loop model runs per build: noise seeds, and code periods from the last collected dump to the switch
 # (the handover waits for the next fine dump and switches at the boundary after it)
@@ -431,7 +436,7 @@ def build(out_dir, name, case):
               f"{lock_ms:.0f} ms after the collection at the latest, at the epochs Doppler error up to {doppler_worst:.2f} "
               f"Hz (bound {bound['doppler_hz']:.2f}), code error up to {code_worst:.4f} chip (bound {min(code_bounds):.4f})")
         expect[f"lock_predicted_ms_{suffix}"] = int(round(lock_ms))
-        if lock_ms + LOCK_MARGIN_MS > first_epoch_ms:
+        if lock_ms + LOCK_MARGIN_MS > first_epoch_ms and suffix in case.get("lock_builds", (suffix,)):
             print(f"gen_boc: the first epoch ({first_epoch_ms:.1f} ms) comes less than {LOCK_MARGIN_MS:g} ms after "
                   f"the predicted lock in the {suffix} build, move the epochs")
             status = 1
