@@ -9,8 +9,8 @@ UNITS := trk facq fe rsmp code fft cacq loop sync meas host
 # Longest cases first (CPU time of the last CI run), so that the side-by-side run ends with short ones
 TOP_TESTS := top:e2e_ca top_terr:e2e_ca top:boc_ca_r8 top:boc_mem_r8 top_terr:boc_mem_r8 top:track_boc_lock \
              top:e2e_noise top:repeat top:obs_irq_drop top_terr:track_lock_r8 top:track_lock_r32
-TOP_TESTS += top:track_commit_len top:track_lock_r8 top:e2e_ho_before top:e2e_search_fine top:track_code_wrap top:track_cn0_35 \
-             top:e2e_ho_edge top:track_commit_race top:e2e_repeat_slow top:e2e_repeat_fast top:late top:search_time
+TOP_TESTS += top:track_commit_len top:track_lock_r8 top:e2e_ho_before top:e2e_search_fine top:track_code_wrap \
+             top:track_cn0_35 top:e2e_ho_edge top:track_commit_race top:e2e_repeat_slow top:e2e_repeat_fast top:late top:search_time
 TOP_TESTS += top:acq_r32 top_terr:acq_r8 top:acq_r8 top:obs_boc16k_width top:obs_fine_abort top:obs_boc16k_power \
              top:track_reassign top:track_stop top:track_code_step top:obs_boc_r32 top:obs_ca_r32 top:obs_boc_two \
              top:obs_agc
