@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C18. Each row gives
+of the landed RTL and of its known issues added cases C1 to C22. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -42,7 +42,7 @@ open, and stands in the known issues of the README.
      - major
      - Every update applies at the boundary after the dump that produced it,
        and handover values are extrapolated to exactly that boundary.
-     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model, and ``switch``) and ``top:e2e_ho_edge`` (a handover 306 samples after a dump, frequency exact after the switch). Open: a handover just before a dump is not reached at the top level.
+     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model, and ``switch``) ``top:e2e_ho_edge`` (a handover 306 samples after a dump, frequency exact after the switch) and ``top:e2e_ho_before`` (a handover taken one strobe before the block that ends the channel's next fine dump, 317 cycles before the loop engine takes that dump, frequency exact after the switch).
    * - 4
      - Candidates queued behind eight busy fine slots started 0.5 s after the
        snapshot with the coarse Doppler, and the residual aliased by 1 kHz.
@@ -210,7 +210,7 @@ open, and stands in the known issues of the README.
      - Fine acquisition retired every 4,092-chip BOC(1,1) memory-code candidate with status 5, because its stages took 1 ms dumps only.
      - major
      - The record is counted in 4 ms code periods (T' = floor(T / 4), NB' = 1), the rate phase step scales by P^2, the residual stage evaluates two rate bins either side, and the 125 Hz sign alias is resolved against the coarse Doppler moved by the rate, as written in the ``itz_facq`` document.
-     - ``facq`` unit test (``boc_4092``, ``boc_4092_data``, ``boc_4092_36``), which fails on the old design (status 5 on every candidate), and ``top:boc_mem_r8`` in both builds against the bit-accurate model. ``boc_4092`` records and handovers are compared bit for bit with the model, and its trial count against the model's binomial floor (644 of 1,000).
+     - ``facq`` unit test (``boc_4092``, ``boc_4092_data``, ``boc_4092_36``), which fails on the old design (status 5 on every candidate), and ``top:boc_mem_r8`` in both builds against the bit-accurate model. ``boc_4092`` records and handovers are compared bit for bit with the model, and its trial count against the model's binomial floor (987 of 1,000 fresh trials, counted by the generator).
    * - C14
      - A fine start selected loop coefficient set 0 for every handover, so one configuration could not hand over BOC(1,1) and C/A channels at once.
      - major
@@ -251,3 +251,8 @@ open, and stands in the known issues of the README.
      - major
      - ``ho_code_step`` is -1/2 chip for the early tap and +1/2 chip for the late tap, in the RTL, the model and the ``itz_facq`` document.
      - ``facq`` unit test, which fails on the old design (``boc_4092_data`` candidate 2, late tap, step ``ff800000`` against ``00800000``), and ``top:boc_ca_r8``, which tracks after the fix (PLL lock 13.1 ms after the collection, code error -0.056 chip against 0.127).
+   * - C22
+     - At a 4 ms code period and 30 dB-Hz, fine acquisition was right in 71 of 100 trials, because each dump sign was decided from the product of two dumps and a wrong sign inverted the rest of the residual window.
+     - major
+     - Each dump sign is decided against a decaying sum (factor 1 - 2^-2) of the earlier decided dumps after rate and Doppler wipe-off, as written in the ``itz_facq`` document.
+     - ``facq`` unit test (``boc_4092``, 98 of 100 with ``+boc_trials=100``), which fails on the old design (6 of 8 correct against a floor of 7, and 9 records or handovers differ from the model), and ``boc_4092_abort``.

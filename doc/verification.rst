@@ -401,12 +401,23 @@ free channel a claim is granted.
        expected switch boundary must show the fine start frequency, and one
        latched 300 samples after it must show track mode and exactly the
        handover frequency extrapolated with the handover rate, with fine and
-       track mode in the records. A handover just before a dump is not
-       reached: the next dump comes at least 98,000 cycles after the last
-       collected one, and holding the strobes delays only the dump, so that
-       case needs a candidate whose processing waits behind other slots
+       track mode in the records
      - design-review row 3, handover just after a dump
      - passes
+   * - ``e2e_ho_before``
+     - One search of one hypothesis run eight times on one snapshot, so the
+       eight equal candidates share a fine start and are processed one after
+       another. The strobes stop one sample before the block that ends the
+       next fine dump until the third handover arrives. The handover must
+       land at the held sample and the channel's first dump after it must be
+       the expected one. Epochs before and after the switch show fine mode
+       with the fine start frequency and track mode with the handover
+       frequency extrapolated with its rate. All eight handover records
+       against the model
+     - design-review row 3, handover just before a dump
+     - passes. The handover lands one sample before the held block, 349
+       samples after the dump boundary, and the loop engine takes the dump
+       317 cycles after the handover. About 3.4 million cycles
    * - ``e2e_repeat_fast``, ``e2e_repeat_slow``
      - The ``repeat`` scenario, one run each from reset, with the first and
        the second host timing of ``repeat``. The eight processed records
@@ -525,6 +536,33 @@ free channel a claim is granted.
      - not-handed-over records
      - passes. Four candidates, four status 5 records equal to the model,
        about 284,000 cycles
+   * - ``ring_full``
+     - An acquisition ring of two records filled by 15 coarse-only records
+       and held full while software reads one or two records at a time, and
+       a measurement ring of one record. Every acquisition record against the
+       model, measurement drops counted, interrupt 12
+     - full acquisition and measurement rings, ring index wrap
+     - passes. No acquisition record is dropped, the drop count reads 2 and
+       then 3, and the write indices wrap three and two times. About 207,000
+       cycles
+   * - ``obs_ring_nav``
+     - A measurement ring of two records and a navigation ring of one. An
+       epoch of four channels keeps the epoch record and one channel record,
+       and four stops give four navigation records, which software reads one
+       at a time
+     - measurement drop, navigation wait, ring index wrap
+     - passes. The kept channel record equals the NCO arithmetic and three
+       are dropped and counted. Three navigation records wait behind the
+       first with nothing dropped and no interrupt 13, and each comes out
+       with two symbols from a bit edge, the signs following the bits. About
+       574,000 cycles
+   * - ``cmd_wait``
+     - A start written while the loop engine runs a job, followed by a
+       commit of another channel, in three rounds. Started and committed
+       channels against the NCO arithmetic at an epoch
+     - the second exception to the 16-cycle APB bound
+     - passes. The commit waited 90, 50 and 10 cycles, against one loop
+       engine job (119-cycle track update) plus 16. About 572,000 cycles
    * - ``obs_fine_abort``
      - C/A at 8.184 Msps, two searches of N = 64 and K = 8 on one snapshot.
        The two candidates of the first search each claim a channel. The
@@ -751,13 +789,11 @@ Not covered yet
 
 These items of the test plan have no top-level test yet:
 
-- A handover arriving just before a dump (design-review row 3). Holding the
-  strobes delays only the dump, so it needs a candidate queued behind busy
-  fine slots.
 - Navigation symbols at 32.736 Msps. The C/N0 field of the records is
   printed but not checked.
-- Full rings (measurement drop, navigation wait, acquisition hold) and ring
-  index wrap.
+- A channel FIFO overflowing behind a full navigation ring (``obs_irq_drop``
+  reaches it behind a halted ring). Full rings are tested at sizes of one
+  and two records only.
 
 Checked in unit tests only
 --------------------------
