@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Bias and spread of the loop engine's C/N0 estimators against the true C/N0"""
+
+import argparse
+import math
+import sys
+
+import numpy as np
+
+import loop_model as model
+
+AMPLITUDE = 40000.0
+
+# Dump kinds: integration time, code period exponent p, data bit length in dumps
+KINDS = {
+    "ca_1ms": dict(t=1e-3, period=0, bit_dumps=20),
+    "boc_4ms": dict(t=4e-3, period=2, bit_dumps=1),
+}
+
+
+def prompts(rng, cn0, kind, count, locked, freq_hz=7.0, gain=1.0):
+    """Prompt sums of count dumps. Unlocked prompts turn at freq_hz from a random phase."""
+    t = kind["t"]
+    sigma = AMPLITUDE / math.sqrt(2.0 * 10.0 ** (cn0 / 10.0) * t)
+    bits = rng.choice((-1.0, 1.0), size=count // kind["bit_dumps"] + 2)
+    data = np.repeat(bits, kind["bit_dumps"])[:count]
+    if locked:
+        phase = np.full(count, 0.02)
+    else:
+        phase = 2.0 * np.pi * (rng.uniform() + freq_hz * t * np.arange(count))
+    signal = gain * AMPLITUDE * data * np.exp(1j * phase)
+    noise = sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
+    value = signal + noise
+    return np.round(value.real).astype(np.int64), np.round(value.imag).astype(np.int64)
+
+
+def inphase_estimate(pi, pq, window, int_len, period):
+    """Estimator with the signal power from the prompt I sum: Ps = (sum |P_I| >> n)^2."""
+    amp = sum(abs(int(v)) for v in pi) >> window
+    power = sum(int(i) * int(i) + int(q) * int(q) for i, q in zip(pi, pq)) >> window
+    signal = amp * amp
+    noise = power - signal
+    log_value = model.wrap(model.log2q(signal) - model.log2q(noise if noise > 0 else 1) - model.log2q(int_len)
+                           - 16 * period, 12)
+    db = (model.mul(log_value, 771) + 124928) >> 12
+    return 0 if signal == 0 else max(0, min(255, db))
+
+
+def float_moments(pi, pq, t):
+    """Double-precision moments estimator of one window, dB-Hz, NaN when the signal term is not positive."""
+    power = pi.astype(float) ** 2 + pq.astype(float) ** 2
+    m2 = power.mean()
+    m4 = (power**2).mean()
+    spread = 2.0 * m2 * m2 - m4
+    if spread <= 0.0:
+        return float("nan")
+    signal = math.sqrt(spread)
+    return 10.0 * math.log10(signal / (m2 - signal) / t) if m2 > signal else float("inf")
+
+
+ESTIMATORS = {"inphase": inphase_estimate}
+
+
+def measure(estimator, kind_name, cn0, window, locked, trials, seed, gain=1.0):
+    """Mean, standard deviation, lowest and highest reading over trials windows, in dB-Hz."""
+    kind = KINDS[kind_name]
+    rng = np.random.default_rng(seed)
+    count = 1 << window
+    readings = []
+    for _ in range(trials):
+        pi, pq = prompts(rng, cn0, kind, count, locked, gain=gain)
+        readings.append(ESTIMATORS[estimator](pi, pq, window, 1, kind["period"]))
+    values = np.array(readings, dtype=float)
+    return values.mean(), values.std(), values.min(), values.max()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--levels", default="25,30,35,40,45,50")
+    args = parser.parse_args()
+    levels = [float(v) for v in args.levels.split(",")]
+    failures = 0
+
+    # Readings of both estimators, locked and turning carrier
+    print("cn0_bias: mean error, standard deviation and range of the reading, dB (reading minus true C/N0)")
+    print("  inphase: Ps = (sum |P_I| >> n)^2 of loop_model, the loop engine's estimator")
+    print(f"{'kind':8} {'W':>4} {'carrier':8} {'estimator':9} " + " ".join(f"{c:>17.0f}" for c in levels))
+    for kind_name, windows in (("ca_1ms", (4, 5, 7)), ("boc_4ms", (2, 5))):
+        for window in windows:
+            for locked in (True, False):
+                for estimator in ESTIMATORS:
+                    cells = []
+                    for cn0 in levels:
+                        mean, std, low, high = measure(estimator, kind_name, cn0, window, locked, args.trials,
+                                                       args.seed + int(cn0))
+                        cells.append(f"{mean - cn0:+5.1f} {std:4.1f} {low - cn0:+3.0f}/{high - cn0:+3.0f}")
+                    print(f"{kind_name:8} {1 << window:4} {'locked' if locked else 'turning':8} {estimator:9} "
+                          + " ".join(f"{c:>17}" for c in cells), flush=True)
+
+    # Losses that any estimator sees in the correlator output
+    print("cn0_bias: correlation losses that the field reports as a lower C/N0, dB")
+    print(f"  C/A code 1/4 chip off: {20 * math.log10(0.75):+.2f}")
+    print(f"  BOC(1,1) code 1/8 chip off: {20 * math.log10(1 - 3 * 0.125):+.2f}")
+    for freq in (10.0, 25.0):
+        for t in (1e-3, 4e-3):
+            print(f"  carrier {freq:.0f} Hz off over {t * 1e3:.0f} ms: {20 * math.log10(np.sinc(freq * t)):+.2f}")
+    for name, log2q in (("loop_model", model.log2q),):
+        error = [log2q(1024 + f) - 160 - 16 * math.log2(1 + f / 1024) for f in range(1024)]
+        print(f"  piecewise-linear log, {name}: {10 * math.log10(2) / 16 * min(error):+.2f} to "
+              f"{10 * math.log10(2) / 16 * max(error):+.2f} dB per logarithm")
+
+    # Double-precision reference of the moments estimator
+    print("cn0_bias: double-precision moments estimator, mean error and deviation over positive windows, dB")
+    for kind_name, window in (("ca_1ms", 5), ("boc_4ms", 2), ("boc_4ms", 5)):
+        kind = KINDS[kind_name]
+        rng = np.random.default_rng(args.seed)
+        cells = []
+        for cn0 in levels:
+            values = []
+            for _ in range(args.trials):
+                pi, pq = prompts(rng, cn0, kind, 1 << window, True)
+                values.append(float_moments(pi, pq, kind["t"]))
+            values = np.array(values)
+            good = values[np.isfinite(values)]
+            cells.append(f"{good.mean() - cn0:+5.1f} {good.std():4.1f} ({len(values) - len(good):3d} out)")
+        print(f"  {kind_name:8} W {1 << window:3}: " + "  ".join(cells), flush=True)
+
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
