@@ -773,6 +773,10 @@ Word Bits       Field
 The mode is the one the channel used at S_e, so a switch from fine to track
 mode shows from the first epoch after its boundary. PLL lock, code lock and
 C/N0 are those of the last loop update before the record is written.
+The C/N0 is the moments estimate of the last complete window (``itz_loop``
+unit document). It does not depend on the carrier phase, and it reports the
+correlator output, so the implementation loss of the front end and any code
+or frequency error lower it.
 
 Measurement accuracy
 ^^^^^^^^^^^^^^^^^^^^

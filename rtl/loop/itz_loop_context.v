@@ -48,8 +48,9 @@ module itz_loop_context (
     input  wire [              31:0] prev_phase,
     input  wire [              15:0] lock_filt,
     input  wire [               8:0] cn0_count,
-    input  wire [              39:0] cn0_amp,
-    input  wire [              63:0] cn0_pow,
+    input  wire [              39:0] cn0_sum2,
+    input  wire [              63:0] cn0_sum4,
+    input  wire [               5:0] cn0_shift,
     input  wire                      prev_ok,
     input  wire                      pll_lock,
     input  wire                      code_lock,
@@ -145,6 +146,7 @@ module itz_loop_context (
   wire [63:0] code_freq_keep = cmd_mask[`ITZ_FLD_CODE_FREQ] ? cmd_code_freq : code_freq_reg;
 
   assign st_wr_data = {
+    cn0_shift,
     bump_late,
     bump_early,
     acc4,
@@ -173,8 +175,8 @@ module itz_loop_context (
     int_cur_reg,
     period_reg,
     fine_freq_reg,
-    cn0_pow,
-    cn0_amp,
+    cn0_sum4,
+    cn0_sum2,
     cn0_count,
     lock_filt,
     prev_sample_reg,

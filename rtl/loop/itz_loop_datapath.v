@@ -34,7 +34,9 @@ module itz_loop_datapath (
     input  wire [          29:0] coef_fll2,
     input  wire [          29:0] coef_fll3,
     input  wire [          29:0] coef_dll,
-    input  wire [          39:0] amp_window,
+    input  wire [          30:0] cn0_power,
+    input  wire [          30:0] cn0_mean2,
+    input  wire [          63:0] cn0_spread,
     input  wire [          31:0] rate,
     input  wire [          31:0] jerk,
     input  wire [          31:0] span,
@@ -53,7 +55,9 @@ module itz_loop_datapath (
     output wire                  cordic_done,
     output wire [          31:0] cordic_angle,
     output wire                  div_done,
-    output wire [          31:0] div_quot
+    output wire [          31:0] div_quot,
+    output wire                  sqrt_done,
+    output wire [          31:0] sqrt_root
 );
 
   localparam integer AW = `ITZ_ACC_W;
@@ -65,6 +69,8 @@ module itz_loop_datapath (
   localparam [5:0] S_H_MUL2 = `ITZ_LOOP_S_H_MUL2;
   localparam [5:0] S_START = `ITZ_LOOP_S_START;
   localparam [5:0] S_T_CN0B = `ITZ_LOOP_S_T_CN0B;
+  localparam [5:0] S_T_CN0P = `ITZ_LOOP_S_T_CN0P;
+  localparam [5:0] S_T_CN0S = `ITZ_LOOP_S_T_CN0S;
   localparam [5:0] S_T_COEF = `ITZ_LOOP_S_T_COEF;
   localparam [5:0] S_T_DLL = `ITZ_LOOP_S_T_DLL;
   localparam [5:0] S_T_FLL = `ITZ_LOOP_S_T_FLL;
@@ -87,6 +93,7 @@ module itz_loop_datapath (
   reg  [63:0] div_num;
   reg  [31:0] div_den;
   reg  [ 5:0] div_steps;
+  reg         sqrt_start;
   reg  [63:0] res_reg       [0:15];
 
   itz_loop_mul u_mul (
@@ -124,6 +131,15 @@ module itz_loop_datapath (
       .quotient(div_quot)
   );
 
+  itz_loop_sqrt u_sqrt (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (sqrt_start),
+      .in_value(cn0_spread[63] ? 64'd0 : cn0_spread),
+      .done    (sqrt_done),
+      .root    (sqrt_root)
+  );
+
   // Multiplier results
   always @(posedge clk) begin
     if (mul_out_valid) begin
@@ -152,6 +168,7 @@ module itz_loop_datapath (
     div_num      = 64'd0;
     div_den      = 32'd0;
     div_steps    = 6'd16;
+    sqrt_start   = 1'b0;
     case (state)
       S_T_SCALE: begin
         cordic_start = 1'b1;
@@ -260,9 +277,10 @@ module itz_loop_datapath (
             mul_shift = {1'b0, coef_dll[29:24]};
           end
           5'd6: begin
-            mul_a    = {8'd0, amp_window};
-            mul_b    = amp_window[31:0];
-            mul_dest = R_AUX;
+            mul_a     = {17'd0, cn0_power};
+            mul_b     = {1'b0, cn0_power};
+            mul_shift = 7'd8;
+            mul_dest  = R_AUX;
           end
           default: begin
             mul_a    = {{16{jerk[31]}}, jerk};
@@ -276,6 +294,16 @@ module itz_loop_datapath (
         mul_a     = {{16{rate[31]}}, rate};
         mul_b     = span;
         mul_dest  = 4'd7;
+      end
+      S_T_CN0P: begin
+        mul_valid = 1'b1;
+        mul_a     = {17'd0, cn0_mean2};
+        mul_b     = {1'b0, cn0_mean2};
+        mul_shift = 7'd8;
+        mul_dest  = R_AUX;
+      end
+      S_T_CN0S: begin
+        sqrt_start = (sub == 3'd1);
       end
       S_T_CN0B: begin
         mul_valid = 1'b1;

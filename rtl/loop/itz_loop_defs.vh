@@ -12,8 +12,8 @@
 `define ITZ_LOOP_ST_PREV_SAMPLE 216
 `define ITZ_LOOP_ST_LOCK_FILT   264
 `define ITZ_LOOP_ST_CN0_COUNT   280
-`define ITZ_LOOP_ST_CN0_AMP     289
-`define ITZ_LOOP_ST_CN0_POW     329
+`define ITZ_LOOP_ST_CN0_SUM2    289
+`define ITZ_LOOP_ST_CN0_SUM4    329
 `define ITZ_LOOP_ST_FINE_FREQ   393
 `define ITZ_LOOP_ST_PERIOD      457
 `define ITZ_LOOP_ST_INT_CUR     462
@@ -42,7 +42,8 @@
 `define ITZ_LOOP_ST_ACC4        800
 `define ITZ_LOOP_ST_BUMP_EARLY  864
 `define ITZ_LOOP_ST_BUMP_LATE   868
-`define ITZ_LOOP_ST_W           872
+`define ITZ_LOOP_ST_CN0_SHIFT   872
+`define ITZ_LOOP_ST_W           878
 
 // Pending commit word fields (LSB)
 `define ITZ_LOOP_CM_MASK        0
@@ -112,6 +113,9 @@
 `define ITZ_LOOP_S_WRITE      6'd33
 `define ITZ_LOOP_S_WAIT       6'd34
 `define ITZ_LOOP_S_H_EDGE     6'd35
+`define ITZ_LOOP_S_T_CN0P     6'd36
+`define ITZ_LOOP_S_T_CN0S     6'd37
+`define ITZ_LOOP_S_T_CN0L     6'd38
 
 // Engine jobs
 `define ITZ_LOOP_JOB_DUMP       2'd0

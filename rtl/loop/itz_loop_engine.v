@@ -133,6 +133,9 @@ module itz_loop_engine #(
   localparam [5:0] S_T_CN0A = `ITZ_LOOP_S_T_CN0A;
   localparam [5:0] S_T_CN0B = `ITZ_LOOP_S_T_CN0B;
   localparam [5:0] S_T_CN0C = `ITZ_LOOP_S_T_CN0C;
+  localparam [5:0] S_T_CN0P = `ITZ_LOOP_S_T_CN0P;
+  localparam [5:0] S_T_CN0S = `ITZ_LOOP_S_T_CN0S;
+  localparam [5:0] S_T_CN0L = `ITZ_LOOP_S_T_CN0L;
   localparam [5:0] S_T_OUT = `ITZ_LOOP_S_T_OUT;
   localparam [5:0] S_H_EDGE = `ITZ_LOOP_S_H_EDGE;
   localparam [5:0] S_H_MUL0 = `ITZ_LOOP_S_H_MUL0;
@@ -230,6 +233,7 @@ module itz_loop_engine #(
   // Shared unit flags
   wire                            mul_busy;
   wire                            div_done;
+  wire                            sqrt_done;
 
   wire       [           STW-1:0] st_rd_data;
 
@@ -246,8 +250,9 @@ module itz_loop_engine #(
   wire       [              31:0] prev_phase;
   wire       [              15:0] lock_filt;
   wire       [               8:0] cn0_count;
-  wire       [              39:0] cn0_amp;
-  wire       [              63:0] cn0_pow;
+  wire       [              39:0] cn0_sum2;
+  wire       [              63:0] cn0_sum4;
+  wire       [               5:0] cn0_shift;
   wire                            prev_ok;
   wire                            pll_lock;
   wire                            code_lock;
@@ -311,8 +316,9 @@ module itz_loop_engine #(
       .prev_phase       (prev_phase),
       .lock_filt        (lock_filt),
       .cn0_count        (cn0_count),
-      .cn0_amp          (cn0_amp),
-      .cn0_pow          (cn0_pow),
+      .cn0_sum2         (cn0_sum2),
+      .cn0_sum4         (cn0_sum4),
+      .cn0_shift        (cn0_shift),
       .prev_ok          (prev_ok),
       .pll_lock         (pll_lock),
       .code_lock        (code_lock),
@@ -416,8 +422,9 @@ module itz_loop_engine #(
       .prev_phase       (prev_phase),
       .lock_filt        (lock_filt),
       .cn0_count        (cn0_count),
-      .cn0_amp          (cn0_amp),
-      .cn0_pow          (cn0_pow),
+      .cn0_sum2         (cn0_sum2),
+      .cn0_sum4         (cn0_sum4),
+      .cn0_shift        (cn0_shift),
       .prev_ok          (prev_ok),
       .pll_lock         (pll_lock),
       .code_lock        (code_lock),
@@ -426,6 +433,7 @@ module itz_loop_engine #(
       .pll_done         (pll_done),
       .fll_done         (fll_done),
       .div_done         (div_done),
+      .sqrt_done        (sqrt_done),
       .mul_busy         (mul_busy),
       .window_end       (window_end),
       .cm_mask          (cm_mask),
@@ -635,9 +643,33 @@ module itz_loop_engine #(
             end
             default: begin
               sub_reg   <= 3'd0;
-              state_reg <= S_T_CN0B;
+              state_reg <= S_T_CN0P;
             end
           endcase
+        end
+
+        // Square of the window mean, square root of the signal term, then the log ratio
+        S_T_CN0P: begin
+          sub_reg        <= 3'd0;
+          after_wait_reg <= S_T_CN0S;
+          state_reg      <= S_WAIT;
+        end
+
+        S_T_CN0S: begin
+          if (sub_reg != 3'd2) begin
+            sub_reg <= sub_reg + 3'd1;
+          end else if (sqrt_done) begin
+            sub_reg   <= 3'd0;
+            state_reg <= S_T_CN0L;
+          end
+        end
+
+        S_T_CN0L: begin
+          sub_reg <= sub_reg + 3'd1;
+          if (sub_reg == 3'd2) begin
+            sub_reg   <= 3'd0;
+            state_reg <= S_T_CN0B;
+          end
         end
 
         S_T_CN0B: begin

@@ -28,6 +28,8 @@ module itz_loop_filter #(
     input  wire [              31:0] cordic_angle,
     input  wire                      div_done,
     input  wire [              31:0] div_quot,
+    input  wire                      sqrt_done,
+    input  wire [              31:0] sqrt_root,
     input  wire [              31:0] coef_thr,
     input  wire [              15:0] coef_win,
     input  wire [               1:0] cn0_period,
@@ -57,8 +59,9 @@ module itz_loop_filter #(
     output reg  [              31:0] prev_phase,
     output reg  [              15:0] lock_filt,
     output reg  [               8:0] cn0_count,
-    output reg  [              39:0] cn0_amp,
-    output reg  [              63:0] cn0_pow,
+    output reg  [              39:0] cn0_sum2,
+    output reg  [              63:0] cn0_sum4,
+    output reg  [               5:0] cn0_shift,
     output reg                       prev_ok,
     output reg                       pll_lock,
     output reg                       code_lock,
@@ -82,7 +85,9 @@ module itz_loop_filter #(
     output reg  [              31:0] phase_err,
     output reg  [              31:0] freq_err,
     output reg  [              16:0] dll_disc,
-    output wire [              39:0] amp_window,
+    output reg  [              30:0] cn0_power,
+    output reg  [              30:0] cn0_mean2,
+    output reg  [              63:0] cn0_spread,
     output reg  [              11:0] cn0_log,
     // sequencing flags
     output reg                       pll_done,
@@ -91,6 +96,7 @@ module itz_loop_filter #(
 );
 
   localparam integer AW = `ITZ_ACC_W;
+  localparam [5:0] CN0_BITS = 6'd22;
 
   localparam [5:0] S_LOAD = `ITZ_LOOP_S_LOAD;
   localparam [5:0] S_T_SCALE = `ITZ_LOOP_S_T_SCALE;
@@ -107,6 +113,8 @@ module itz_loop_filter #(
   localparam [5:0] S_T_ACC2C = `ITZ_LOOP_S_T_ACC2C;
   localparam [5:0] S_T_CN0A = `ITZ_LOOP_S_T_CN0A;
   localparam [5:0] S_T_CN0C = `ITZ_LOOP_S_T_CN0C;
+  localparam [5:0] S_T_CN0S = `ITZ_LOOP_S_T_CN0S;
+  localparam [5:0] S_T_CN0L = `ITZ_LOOP_S_T_CN0L;
   localparam [5:0] S_T_OUT = `ITZ_LOOP_S_T_OUT;
   localparam [5:0] S_H_SET = `ITZ_LOOP_S_H_SET;
   localparam [5:0] S_MERGE = `ITZ_LOOP_S_MERGE;
@@ -135,12 +143,14 @@ module itz_loop_filter #(
   reg        [28:0] mag_vl_reg;
   reg        [28:0] mag_pr_reg;
   reg signed [63:0] noise_reg;
-  reg        [63:0] pow_window_reg;
+  reg        [ 5:0] first_shift_reg;
+  reg        [63:0] mean4_reg;
+  reg        [31:0] root_reg;
   reg signed [11:0] log_ps_reg;
   reg signed [11:0] log_pn_reg;
   reg               ps_zero_reg;
 
-  wire       [63:0] res_reg        [0:15];
+  wire       [63:0] res_reg         [0:15];
 
   genvar g;
   generate
@@ -193,7 +203,7 @@ module itz_loop_filter #(
       if (len == 6'd0) begin
         log2q = 12'sd0;
       end else begin
-        log2q = $signed({2'b00, len - 6'd1, norm[63:60]});
+        log2q = $signed({2'b00, len - 6'd1, norm[62:59]});
       end
     end
   endfunction
@@ -276,8 +286,10 @@ module itz_loop_filter #(
   // Window, lock and slip views
   wire [3:0] cn0_log2win = (coef_win[3:0] > 4'd8) ? 4'd8 : coef_win[3:0];
   wire [3:0] lock_shift = coef_win[7:4];
-  wire [63:0] pow_window = cn0_pow >> cn0_log2win;
-  assign amp_window = cn0_amp >> cn0_log2win;
+  wire [39:0] mean2_window = cn0_sum2 >> cn0_log2win;
+  wire [63:0] mean4_window = cn0_sum4 >> cn0_log2win;
+  wire [63:0] power_scaled = pow_reg >> cn0_shift;
+  wire [5:0] power_length = bitlen64(pow_reg);
   assign window_end = (cn0_count == (9'd1 << cn0_log2win));
   wire signed [16:0] lock_step = $signed(
       {lock_ratio_reg[16], lock_ratio_reg[15:0]}
@@ -290,11 +302,12 @@ module itz_loop_filter #(
   wire signed [63:0] cn0_scaled = $signed(res_reg[R_AUX]) + 64'sd124928;
   wire signed [63:0] cn0_db = cn0_scaled >>> 12;
 
-  // Register the window power
-  // The shift follows a configuration input, and with the 64-bit noise subtraction behind it the
-  // path missed a cycle. cn0_pow settles in S_T_SUMS, long before S_T_CN0A reads the register.
+  // Scale the prompt power for the C/N0 moments
+  // Both registers follow pow_reg and cn0_shift every cycle. S_T_FLL takes first_shift_reg at least
+  // one cycle after S_T_SUMS has set pow_reg, and S_T_COEF reads cn0_power many cycles later.
   always @(posedge clk) begin
-    pow_window_reg <= pow_window;
+    first_shift_reg <= (power_length > CN0_BITS) ? power_length - CN0_BITS : 6'd0;
+    cn0_power       <= (power_scaled[63:31] != 33'd0) ? 31'h7FFF_FFFF : power_scaled[30:0];
   end
 
   always @(posedge clk) begin
@@ -326,8 +339,9 @@ module itz_loop_filter #(
           prev_phase <= st_rd_data[`ITZ_LOOP_ST_PREV_PHASE+:32];
           lock_filt  <= st_rd_data[`ITZ_LOOP_ST_LOCK_FILT+:16];
           cn0_count  <= st_rd_data[`ITZ_LOOP_ST_CN0_COUNT+:9];
-          cn0_amp    <= st_rd_data[`ITZ_LOOP_ST_CN0_AMP+:40];
-          cn0_pow    <= st_rd_data[`ITZ_LOOP_ST_CN0_POW+:64];
+          cn0_sum2   <= st_rd_data[`ITZ_LOOP_ST_CN0_SUM2+:40];
+          cn0_sum4   <= st_rd_data[`ITZ_LOOP_ST_CN0_SUM4+:64];
+          cn0_shift  <= st_rd_data[`ITZ_LOOP_ST_CN0_SHIFT+:6];
           prev_ok    <= st_rd_data[`ITZ_LOOP_ST_PREV_OK];
           pll_lock   <= st_rd_data[`ITZ_LOOP_ST_PLL_LOCK];
           code_lock  <= st_rd_data[`ITZ_LOOP_ST_CODE_LOCK];
@@ -374,14 +388,16 @@ module itz_loop_filter #(
             // Late minus early, because the late tap leads when the signal code is ahead
             dll_num   <= $signed(dll_num) - $signed(dll_den);
             dll_den   <= dll_num + dll_den;
-            cn0_amp   <= cn0_amp + {12'd0, mag_pi};
-            cn0_pow   <= cn0_pow + pow_reg;
             cn0_count <= cn0_count + 9'd1;
           end
         end
 
         // Start the FLL arctangent, or skip it without a previous prompt
         S_T_FLL: begin
+          // Take the C/N0 scale from the first dump of a window
+          if (cn0_count == 9'd1) begin
+            cn0_shift <= first_shift_reg;
+          end
           if (pll_done) begin
             cordic_fll_reg <= prev_ok;
             if (!prev_ok) begin
@@ -411,6 +427,7 @@ module itz_loop_filter #(
         // Lock and slip tests
         S_T_COEF: begin
           if (issue == 5'd0) begin
+            cn0_sum2   <= cn0_sum2 + {9'd0, cn0_power};
             pll_lock   <= $signed(lock_filt) > $signed(coef_thr[15:0]);
             slip       <= pll_lock && prev_ok && (phase_jump_mag > {coef_thr[31:24], 24'd0});
             prev_phase <= phase_err;
@@ -461,19 +478,42 @@ module itz_loop_filter #(
           acc2 <= acc2 + res_reg[7];
         end
 
-        // C/N0 at the end of a window
+        // Fourth moment of the dump, then the window means
         S_T_CN0A: begin
           case (sub)
             3'd0: begin
-              noise_reg <= $signed(pow_window_reg) - $signed(res_reg[R_AUX]);
+              cn0_sum4 <= cn0_sum4 + res_reg[R_AUX];
+            end
+            default: begin
+              cn0_mean2 <= mean2_window[30:0];
+              mean4_reg <= mean4_window;
+            end
+          endcase
+        end
+
+        // Signal term 2 M2^2 - M4, then its square root
+        S_T_CN0S: begin
+          if (sub == 3'd0) begin
+            cn0_spread <= {res_reg[R_AUX][62:0], 1'b0} - mean4_reg;
+          end
+          if (sqrt_done) begin
+            root_reg <= sqrt_root;
+          end
+        end
+
+        // Noise M2 - Ps, then the log ratio
+        S_T_CN0L: begin
+          case (sub)
+            3'd0: begin
+              noise_reg <= $signed({33'd0, cn0_mean2}) - $signed({28'd0, root_reg, 4'd0});
             end
             3'd1: begin
-              ps_zero_reg <= (res_reg[R_AUX] == 64'd0);
-              log_ps_reg  <= log2q(res_reg[R_AUX]);
+              ps_zero_reg <= (root_reg == 32'd0);
+              log_ps_reg  <= log2q({32'd0, root_reg});
               log_pn_reg  <= log2q((noise_reg[63] || noise_reg == 64'sd0) ? 64'd1 : noise_reg);
             end
             default: begin
-              cn0_log <= log_ps_reg - log_pn_reg - log2q({59'd0, dump_int}) -
+              cn0_log <= log_ps_reg + 12'sd64 - log_pn_reg - log2q({59'd0, dump_int}) -
                   {6'd0, cn0_period, 4'd0};
             end
           endcase
@@ -490,8 +530,8 @@ module itz_loop_filter #(
             cn0 <= cn0_db[7:0];
           end
           cn0_count <= 9'd0;
-          cn0_amp   <= 40'd0;
-          cn0_pow   <= 64'd0;
+          cn0_sum2  <= 40'd0;
+          cn0_sum4  <= 64'd0;
         end
 
         S_T_OUT: begin
@@ -512,8 +552,9 @@ module itz_loop_filter #(
           pll_lock   <= 1'b0;
           code_lock  <= 1'b0;
           cn0_count  <= 9'd0;
-          cn0_amp    <= 40'd0;
-          cn0_pow    <= 64'd0;
+          cn0_sum2   <= 40'd0;
+          cn0_sum4   <= 64'd0;
+          cn0_shift  <= 6'd0;
         end
 
         // Host commit terms replace the integrators
@@ -540,8 +581,9 @@ module itz_loop_filter #(
           prev_phase <= 32'd0;
           lock_filt  <= 16'sd0;
           cn0_count  <= 9'd0;
-          cn0_amp    <= 40'd0;
-          cn0_pow    <= 64'd0;
+          cn0_sum2   <= 40'd0;
+          cn0_sum4   <= 64'd0;
+          cn0_shift  <= 6'd0;
           prev_ok    <= 1'b0;
           pll_lock   <= 1'b0;
           code_lock  <= 1'b0;
@@ -571,10 +613,10 @@ module itz_loop_filter #(
     shift_el_reg <= scale_shift(mag_el);
   end
 
-  // Bits that the arithmetic never reads
-  wire unused_bits = ^{scaled_pi[AW-1:16], scaled_pq[AW-1:16], scaled_vi[AW-1:16], scaled_vq[AW-1:16],
-                       scaled_ei[AW-1:16], scaled_eq[AW-1:16], scaled_li[AW-1:16], scaled_lq[AW-1:16],
-                       lock_step_shift[16], div_quot[31:16]};
+  // Bits that the arithmetic never reads, the window mean of 31-bit powers included
+  wire unused_bits = ^{mean2_window[39:31], scaled_pi[AW-1:16], scaled_pq[AW-1:16],
+                       scaled_vi[AW-1:16], scaled_vq[AW-1:16], scaled_ei[AW-1:16], scaled_eq[AW-1:16],
+                       scaled_li[AW-1:16], scaled_lq[AW-1:16], lock_step_shift[16], div_quot[31:16]};
 
   // The engine owns the other fields of the state word
   wire unused_state = ^st_rd_data;

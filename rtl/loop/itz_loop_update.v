@@ -75,8 +75,9 @@ module itz_loop_update #(
     output wire [31:0] prev_phase,
     output wire [15:0] lock_filt,
     output wire [8:0] cn0_count,
-    output wire [39:0] cn0_amp,
-    output wire [63:0] cn0_pow,
+    output wire [39:0] cn0_sum2,
+    output wire [63:0] cn0_sum4,
+    output wire [5:0] cn0_shift,
     output wire prev_ok,
     output wire pll_lock,
     output wire code_lock,
@@ -86,6 +87,7 @@ module itz_loop_update #(
     output wire pll_done,
     output wire fll_done,
     output wire div_done,
+    output wire sqrt_done,
     output wire mul_busy,
     output wire window_end,
     // merge views
@@ -154,7 +156,10 @@ module itz_loop_update #(
   wire [31:0] phase_err;
   wire [31:0] freq_err;
   wire [16:0] dll_disc;
-  wire [39:0] amp_window;
+  wire [30:0] cn0_power;
+  wire [30:0] cn0_mean2;
+  wire [63:0] cn0_spread;
+  wire [31:0] sqrt_root;
   wire [11:0] cn0_log;
 
   // Commit and handover operands
@@ -191,6 +196,8 @@ module itz_loop_update #(
       .cordic_angle(cordic_angle),
       .div_done(div_done),
       .div_quot(div_quot),
+      .sqrt_done(sqrt_done),
+      .sqrt_root(sqrt_root),
       .coef_thr(coef_thr),
       .coef_win(coef_win[15:0]),
       .cn0_period(coef_fll2[31:30]),
@@ -219,8 +226,9 @@ module itz_loop_update #(
       .prev_phase(prev_phase),
       .lock_filt(lock_filt),
       .cn0_count(cn0_count),
-      .cn0_amp(cn0_amp),
-      .cn0_pow(cn0_pow),
+      .cn0_sum2(cn0_sum2),
+      .cn0_sum4(cn0_sum4),
+      .cn0_shift(cn0_shift),
       .prev_ok(prev_ok),
       .pll_lock(pll_lock),
       .code_lock(code_lock),
@@ -243,7 +251,9 @@ module itz_loop_update #(
       .phase_err(phase_err),
       .freq_err(freq_err),
       .dll_disc(dll_disc),
-      .amp_window(amp_window),
+      .cn0_power(cn0_power),
+      .cn0_mean2(cn0_mean2),
+      .cn0_spread(cn0_spread),
       .cn0_log(cn0_log),
       .pll_done(pll_done),
       .fll_done(fll_done),
@@ -281,7 +291,9 @@ module itz_loop_update #(
       .coef_fll2(coef_fll2[29:0]),
       .coef_fll3(coef_fll3[29:0]),
       .coef_dll(coef_dll[29:0]),
-      .amp_window(amp_window),
+      .cn0_power(cn0_power),
+      .cn0_mean2(cn0_mean2),
+      .cn0_spread(cn0_spread),
       .rate(rate),
       .jerk(jerk),
       .span(span[31:0]),
@@ -300,7 +312,9 @@ module itz_loop_update #(
       .cordic_done(cordic_done),
       .cordic_angle(cordic_angle),
       .div_done(div_done),
-      .div_quot(div_quot)
+      .div_quot(div_quot),
+      .sqrt_done(sqrt_done),
+      .sqrt_root(sqrt_root)
   );
 
   itz_loop_command #(

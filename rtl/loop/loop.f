@@ -3,6 +3,7 @@ rtl/lib/itz_ram_1r1w.v
 rtl/loop/itz_loop_atan_rom.v
 rtl/loop/itz_loop_cordic.v
 rtl/loop/itz_loop_div.v
+rtl/loop/itz_loop_sqrt.v
 rtl/loop/itz_loop_mul.v
 rtl/loop/itz_loop_datapath.v
 rtl/loop/itz_loop_filter.v

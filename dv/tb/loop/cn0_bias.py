@@ -34,16 +34,40 @@ def prompts(rng, cn0, kind, count, locked, freq_hz=7.0, gain=1.0):
     return np.round(value.real).astype(np.int64), np.round(value.imag).astype(np.int64)
 
 
-def inphase_estimate(pi, pq, window, int_len, period):
+def log2q_three_bits(value):
+    """Log2 in 1/16 steps that keeps the leading one and three bits below it, 0 to 1.5 dB high."""
+    if value <= 0:
+        return 0
+    length = value.bit_length()
+    norm = (value << (64 - length)) & ((1 << 64) - 1)
+    return 16 * (length - 1) + (norm >> 60)
+
+
+def inphase_estimate(pi, pq, window, int_len, period, log2q=model.log2q):
     """Estimator with the signal power from the prompt I sum: Ps = (sum |P_I| >> n)^2."""
     amp = sum(abs(int(v)) for v in pi) >> window
     power = sum(int(i) * int(i) + int(q) * int(q) for i, q in zip(pi, pq)) >> window
     signal = amp * amp
     noise = power - signal
-    log_value = model.wrap(model.log2q(signal) - model.log2q(noise if noise > 0 else 1) - model.log2q(int_len)
+    log_value = model.wrap(log2q(signal) - log2q(noise if noise > 0 else 1) - log2q(int_len)
                            - 16 * period, 12)
     db = (model.mul(log_value, 771) + 124928) >> 12
     return 0 if signal == 0 else max(0, min(255, db))
+
+
+def moments_estimate(pi, pq, window, int_len, period):
+    """Moments estimator of loop_model, window scale from the first dump."""
+    sum2 = 0
+    sum4 = 0
+    shift = 0
+    for index, (i, q) in enumerate(zip(pi, pq)):
+        power = int(i) * int(i) + int(q) * int(q)
+        if index == 0:
+            shift = model.cn0_shift(power)
+        scaled = model.cn0_power(power, shift)
+        sum2 += scaled
+        sum4 += model.mul(scaled, scaled, 8)
+    return model.cn0_estimate(sum2, sum4, window, int_len, period)
 
 
 def float_moments(pi, pq, t):
@@ -58,7 +82,11 @@ def float_moments(pi, pq, t):
     return 10.0 * math.log10(signal / (m2 - signal) / t) if m2 > signal else float("inf")
 
 
-ESTIMATORS = {"inphase": inphase_estimate}
+def inphase_three_bits(pi, pq, window, int_len, period):
+    return inphase_estimate(pi, pq, window, int_len, period, log2q_three_bits)
+
+
+ESTIMATORS = {"inphase3": inphase_three_bits, "inphase": inphase_estimate, "moments": moments_estimate}
 
 
 def measure(estimator, kind_name, cn0, window, locked, trials, seed, gain=1.0):
@@ -79,13 +107,16 @@ def main():
     parser.add_argument("--trials", type=int, default=200)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--levels", default="25,30,35,40,45,50")
+    parser.add_argument("--check", action="store_true", help="fail when a moments reading is off its bound")
     args = parser.parse_args()
     levels = [float(v) for v in args.levels.split(",")]
     failures = 0
 
     # Readings of both estimators, locked and turning carrier
     print("cn0_bias: mean error, standard deviation and range of the reading, dB (reading minus true C/N0)")
-    print("  inphase: Ps = (sum |P_I| >> n)^2 of loop_model, the loop engine's estimator")
+    print("  inphase3: Ps = (sum |P_I| >> n)^2 with a log of the leading one and three bits below it")
+    print("  inphase:  the same with the four bits below the leading one")
+    print("  moments:  Ps = sqrt(2 M2^2 - M4) of loop_model, the loop engine's estimator")
     print(f"{'kind':8} {'W':>4} {'carrier':8} {'estimator':9} " + " ".join(f"{c:>17.0f}" for c in levels))
     for kind_name, windows in (("ca_1ms", (4, 5, 7)), ("boc_4ms", (2, 5))):
         for window in windows:
@@ -106,7 +137,8 @@ def main():
     for freq in (10.0, 25.0):
         for t in (1e-3, 4e-3):
             print(f"  carrier {freq:.0f} Hz off over {t * 1e3:.0f} ms: {20 * math.log10(np.sinc(freq * t)):+.2f}")
-    for name, log2q in (("loop_model", model.log2q),):
+    for name, log2q in (("four bits below the leading one", model.log2q), ("leading one and three bits",
+                                                                           log2q_three_bits)):
         error = [log2q(1024 + f) - 160 - 16 * math.log2(1 + f / 1024) for f in range(1024)]
         print(f"  piecewise-linear log, {name}: {10 * math.log10(2) / 16 * min(error):+.2f} to "
               f"{10 * math.log10(2) / 16 * max(error):+.2f} dB per logarithm")
@@ -127,6 +159,15 @@ def main():
             cells.append(f"{good.mean() - cn0:+5.1f} {good.std():4.1f} ({len(values) - len(good):3d} out)")
         print(f"  {kind_name:8} W {1 << window:3}: " + "  ".join(cells), flush=True)
 
+    if args.check:
+        # Bound of the moments estimator: mean within 1 dB over 35 to 50 dB-Hz for W = 32 at 1 ms, locked or not
+        for locked in (True, False):
+            for cn0 in (35.0, 40.0, 45.0, 50.0):
+                mean, std, _, _ = measure("moments", "ca_1ms", cn0, 5, locked, args.trials, args.seed + 100)
+                if abs(mean - cn0) > 1.0:
+                    print(f"cn0_bias: FAIL moments mean {mean:.2f} at {cn0} dB-Hz, {'locked' if locked else 'turning'}")
+                    failures += 1
+        print("cn0_bias: check " + ("FAILED" if failures else "PASSED"))
     return 1 if failures else 0
 
 

@@ -63,7 +63,35 @@ def log2q(value):
         return 0
     length = value.bit_length()
     norm = (value << (64 - length)) & ((1 << 64) - 1)
-    return 16 * (length - 1) + (norm >> 60)
+    return 16 * (length - 1) + ((norm >> 59) & 0xF)
+
+
+CN0_TARGET_BITS = 22
+CN0_POWER_MAX = 2**31 - 1
+
+
+def cn0_shift(power):
+    """Window scale of the C/N0 moments, from the prompt power of the window's first dump."""
+    return max(0, power.bit_length() - CN0_TARGET_BITS)
+
+
+def cn0_power(power, shift):
+    """Prompt power on the window scale, saturated to 31 bits."""
+    return min(power >> shift, CN0_POWER_MAX)
+
+
+def cn0_estimate(sum2, sum4, window, int_len, period):
+    """Moments (M2M4) C/N0 in dB-Hz from the window sums of q and of (q^2 >> 8)."""
+    m2 = sum2 >> window
+    m4 = sum4 >> window
+    spread = wrap(2 * mul(m2, m2, 8) - m4, 64)
+    signal = math.isqrt(spread) if spread > 0 else 0
+    noise = m2 - 16 * signal
+    if signal == 0:
+        return 0
+    log_value = wrap(log2q(signal) + 64 - log2q(noise if noise > 0 else 1) - log2q(int_len) - 16 * period, 12)
+    db = (mul(log_value, 771) + 124928) >> 12
+    return max(0, min(255, db))
 
 
 def coef_parts(word):
@@ -154,8 +182,9 @@ class Channel:
         self.code_lock = False
         self.cn0 = 0
         self.cn0_count = 0
-        self.cn0_amp = 0
-        self.cn0_pow = 0
+        self.cn0_sum2 = 0
+        self.cn0_sum4 = 0
+        self.cn0_scale = 0
         self.rate = 0
         self.jerk = 0
         self.acc4 = 0
@@ -226,8 +255,12 @@ class Channel:
         pl = sli * sli + slq * slq
         dll = ratio(pl - pe, pe + pl)
         narrow = ratio(spi * spi - spq * spq, spi * spi + spq * spq)
-        self.cn0_amp += abs(pi)
-        self.cn0_pow += pi * pi + pq * pq
+        power = pi * pi + pq * pq
+        if self.cn0_count == 0:
+            self.cn0_scale = cn0_shift(power)
+        scaled = cn0_power(power, self.cn0_scale)
+        self.cn0_sum2 += scaled
+        self.cn0_sum4 = wrap(self.cn0_sum4 + mul(scaled, scaled, 8), 64)
         self.cn0_count += 1
         freq_err = cordic(dot, cross) if self.prev_ok else 0
 
@@ -244,8 +277,6 @@ class Channel:
         for j, err in ((0, phase), (1, phase), (2, phase), (3, freq_err), (4, freq_err), (5, dll)):
             mant, shift = coef_parts(k[j])
             terms.append(mul(err, mant << 8, shift))
-        amp = self.cn0_amp >> window
-        power_signal = mul(amp, amp)
 
         # Bump-jumping counters
         threshold = (k[7] >> 8) & 0xF
@@ -287,15 +318,11 @@ class Channel:
 
         # C/N0 window
         if self.cn0_count == (1 << window):
-            noise = wrap((self.cn0_pow >> window) - power_signal, 64)
             period = (k[3] >> 30) & 3
-            log_value = wrap(log2q(power_signal) - log2q(noise if noise > 0 else 1) - log2q(self.int_len)
-                             - 16 * period, 12)
-            db = (mul(log_value, 771) + 124928) >> 12
-            self.cn0 = 0 if power_signal == 0 else max(0, min(255, db))
+            self.cn0 = cn0_estimate(self.cn0_sum2, self.cn0_sum4, window, self.int_len, period)
             self.cn0_count = 0
-            self.cn0_amp = 0
-            self.cn0_pow = 0
+            self.cn0_sum2 = 0
+            self.cn0_sum4 = 0
         self.code_lock = self.cn0 >= cn0_thr
 
         code_freq, code_rate, code_jerk = self.code_terms(freq, self.rate, self.jerk, dll_corr)
