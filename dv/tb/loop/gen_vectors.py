@@ -199,6 +199,68 @@ def write_start_code(out_dir):
     print("gen_vectors: track and hold starts with a host code rate written")
 
 
+# C/N0 runs: coefficient set, dump length in ms, levels in dB-Hz. Each level gets 64 dumps of a carrier
+# turning at 7 Hz (no PLL lock) and then 64 locked dumps, two windows of 32 dumps each.
+CN0_RUNS = ((0, 1, (35, 40, 45, 50)), (3, 4, (30, 35, 40, 45)))
+CN0_AMPLITUDE = 40000.0
+
+
+def cn0_bound(level, period_ms):
+    """Largest error of one 32-dump window, three to four standard deviations of the estimate there."""
+    return 6 if level + 10.0 * math.log10(period_ms * 1e-3) < 10.0 else 5
+
+
+def write_cn0(out_dir, sets, high_dynamic, suffix):
+    """Scripted dumps of known C/N0, with and without carrier lock, and the model's updates."""
+    rng = random.Random(20261221)
+    with open(os.path.join(out_dir, "loop_cn0_dumps.txt"), "w") as dumps, open(
+        os.path.join(out_dir, "loop_cn0_expect{}.txt".format(suffix)), "w"
+    ) as expect:
+        for set_index, period_ms, levels in CN0_RUNS:
+            channel = model.Channel(sets[set_index], NOM_CODE, high_dynamic=high_dynamic)
+            channel.start(int(1500.0 / FS * 2**40) << 24, 0, 0, 1, 2)
+            sample = 3000000
+            phase = rng.random()
+            bit = 1
+            windows = 0
+            for level in levels:
+                sigma = CN0_AMPLITUDE / math.sqrt(2.0 * 10.0 ** (level / 10.0) * period_ms * 1e-3)
+                for index in range(128):
+                    sample += period_ms * SAMPLES_PER_MS + rng.choice((-1, 0, 1))
+                    turning = index < 64
+                    phase = phase + 7.0 * period_ms * 1e-3 if turning else 0.03
+                    if period_ms > 1 or index % 20 == 0:
+                        bit = rng.choice((-1, 1))
+                    signal = bit * CN0_AMPLITUDE * complex(math.cos(2 * math.pi * phase), math.sin(2 * math.pi * phase))
+                    prompt = signal + complex(rng.gauss(0.0, sigma), rng.gauss(0.0, sigma))
+                    # Early, prompt, late, very early, very late
+                    taps = []
+                    for gain in (0.5, 1.0, 0.5, 0.5, 0.5):
+                        value = prompt if gain == 1.0 else gain * signal + complex(rng.gauss(0.0, sigma),
+                                                                                  rng.gauss(0.0, sigma))
+                        taps += [int(round(value.real)), int(round(value.imag))]
+                    inner = tuple(taps[0:6])
+                    outer = tuple(taps[6:10])
+                    result = channel.dump(sample, inner, outer)
+                    window_end = channel.cn0_count == 0
+                    windows += window_end
+                    dumps.write(" ".join([str(set_index), hex_word(sample, 48)] + [hex_word(t, 28) for t in taps] + [
+                        str(level if window_end else 0), str(cn0_bound(level, period_ms)), str(int(turning))]) + "\n")
+                    expect.write(" ".join([
+                        hex_word(result["mask"], 12),
+                        hex_word(result["carr_freq"], 64),
+                        hex_word(result["carr_rate"], 32),
+                        hex_word(result["carr_jerk"], 32),
+                        hex_word(result["code_freq"], 64),
+                        hex_word(result["code_rate"], 32),
+                        hex_word(result["code_jerk"], 32),
+                        hex_word(result["code_step"], 44),
+                        hex_word(result["status"], 16),
+                    ]) + "\n")
+            print("gen_vectors: C/N0 run on set {}, {} ms dumps, levels {} dB-Hz, {} windows, {}".format(
+                set_index, period_ms, levels, windows, "high-dynamic" if high_dynamic else "terrestrial"))
+
+
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
     print("gen_vectors: coefficient sets for fs = 16.368 Msps, T = 1 ms")
@@ -264,6 +326,7 @@ def main():
     write_switch(out_dir, fine_freq, ho_freq, ho_rate, ho_phase, ho_code)
     for high_dynamic, suffix in ((True, ""), (False, "_terr")):
         write_boc_handover(out_dir, sets, high_dynamic, suffix)
+        write_cn0(out_dir, sets, high_dynamic, suffix)
     print("gen_vectors: done")
 
 

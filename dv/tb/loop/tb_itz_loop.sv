@@ -473,6 +473,86 @@ module tb_itz_loop_run #(
     $display("[tb %s] open loop: %0d updates match the model, %0d with a bump-jump step", tag, n, jumps);
   endtask
 
+
+  // Test: C/N0 field against the true C/N0 and against the model, with and without carrier lock
+  task automatic test_cn0();
+    cmd_t c;
+    done_t d;
+    logic [SW-1:0] sample;
+    logic [AW-1:0] t[10];
+    logic [11:0] e_mask;
+    logic [63:0] e_freq, e_cfreq;
+    logic [31:0] e_rate, e_jerk, e_crate, e_cjerk;
+    logic [43:0] e_step;
+    logic [15:0] e_status, status;
+    int set, cur_set, truth, bound, turning, reading, efd;
+    int n = 0;
+    int windows = 0;
+    int misses = 0;
+    int mismatches = 0;
+    logic [5:0] ch = 6'd36;
+    cur_set = -1;
+    fd = $fopen(vec("loop_cn0_dumps.txt"), "r");
+    efd = $fopen(vec({"loop_cn0_expect", SUFFIX, ".txt"}), "r");
+    if (fd == 0 || efd == 0) $fatal(1, "missing C/N0 vectors");
+    while ($fscanf(fd, "%d %h %h %h %h %h %h %h %h %h %h %h %d %d %d", set, sample, t[0], t[1], t[2], t[3], t[4],
+                   t[5], t[6], t[7], t[8], t[9], truth, bound, turning) == 15) begin
+      if ($fscanf(efd, "%h %h %h %h %h %h %h %h %h", e_mask, e_freq, e_rate, e_jerk, e_cfreq, e_crate, e_cjerk,
+                  e_step, e_status) != 9)
+        $fatal(1, "C/N0 expectations end before the dumps");
+
+      // Start a channel on the run's set
+      if (set != cur_set) begin
+        cur_set = set;
+        ch = 6'd36 + 6'(set);
+        $display("[tb %s] cn0: start channel %0d in track mode on set %0d", tag, ch, set);
+        host_start(ch, `ITZ_MODE_TRACK, 2'(set), 64'($rtoi((1500.0 / FS) * 1099511627776.0)) << 24, 32'd0, 32'd0,
+                   3000000);
+        wait_cmd(c);
+        wait_done(d);
+        check(d.ch == ch && !d.cancelled, "C/N0 run start done");
+      end
+      send_dump(ch, 4'd3, `ITZ_MODE_TRACK, sample, pack_taps(
+                $signed(t[0]), $signed(t[1]), $signed(t[2]), $signed(t[3]), $signed(t[4]), $signed(t[5]),
+                $signed(t[6]), $signed(t[7]), $signed(t[8]), $signed(t[9])));
+      wait_cmd(c);
+      repeat (3) @(posedge clk);
+      status = status_of(ch);
+
+      // Every field against the model
+      if (c.mask != e_mask || c.carr_freq != e_freq || c.carr_rate != e_rate || c.carr_jerk != e_jerk ||
+          c.code_freq != e_cfreq || c.code_rate != e_crate || c.code_jerk != e_cjerk || status != e_status) begin
+        if (mismatches < 10)
+          $display("[tb %s] ERROR cn0: dump %0d status %h expected %h, update fields %s", tag, n, status, e_status,
+                   (c.mask == e_mask && c.carr_freq == e_freq && c.code_freq == e_cfreq) ? "equal" : "differ");
+        mismatches++;
+      end
+
+      // Window end against the true C/N0
+      if (truth != 0) begin
+        reading = status[15:8];
+        windows++;
+        $display("[tb %s] cn0: set %0d, %0d dB-Hz, %s carrier, PLL lock %0d: C/N0 %0d dB-Hz (bound %0d dB), code lock %0d",
+                 tag, set, truth, turning ? "turning" : "locked", status[3], reading, bound, status[4]);
+        if (reading > truth + bound || reading < truth - bound) begin
+          $display("[tb %s] ERROR cn0: C/N0 %0d dB-Hz is more than %0d dB from %0d dB-Hz", tag, reading, bound,
+                   truth);
+          misses++;
+        end
+      end
+      n++;
+    end
+    $fclose(fd);
+    $fclose(efd);
+    pulse_stop(6'd36);
+    pulse_stop(6'd39);
+    $display("[tb %s] cn0: %0d dumps, %0d windows, %0d outside the bound, %0d dumps differ from the model", tag, n,
+             windows, misses, mismatches);
+    check(n == 1024 && windows == 32, "all C/N0 dumps and windows compared");
+    check(mismatches == 0, "C/N0 run updates and status equal the model");
+    check(misses == 0, "C/N0 readings within the bound of the true C/N0");
+  endtask
+
   // Test: a dump of a stale generation gets a null update
   task automatic test_stale();
     cmd_t c;
@@ -1332,6 +1412,7 @@ module tb_itz_loop_run #(
       test_closed_loop(6'd35, 60.0, 0.0, 1'b1, -0.125, 1500, 1'b1, 4092);
     end
     if (selected("boc_handover")) test_boc_handover();
+    if (selected("cn0")) test_cn0();
     if (selected("start_code")) test_start_code();
     if (selected("slot")) test_slot();
     if (selected("hold")) test_hold();
