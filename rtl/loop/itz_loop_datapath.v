@@ -11,6 +11,8 @@ module itz_loop_datapath (
     input  wire [           2:0] sub,
     input  wire [`ITZ_ACC_W-1:0] pi,
     input  wire [`ITZ_ACC_W-1:0] pq,
+    input  wire [`ITZ_ACC_W-1:0] prev_i,
+    input  wire [`ITZ_ACC_W-1:0] prev_q,
     input  wire [          15:0] sp_i,
     input  wire [          15:0] sp_q,
     input  wire [          15:0] sv_i,
@@ -34,7 +36,7 @@ module itz_loop_datapath (
     input  wire [          29:0] coef_fll2,
     input  wire [          29:0] coef_fll3,
     input  wire [          29:0] coef_dll,
-    input  wire [          30:0] cn0_power,
+    input  wire [          31:0] cn0_change,
     input  wire [          30:0] cn0_mean2,
     input  wire [          63:0] cn0_spread,
     input  wire [          31:0] rate,
@@ -223,9 +225,17 @@ module itz_loop_datapath (
             mul_a = {{(48 - AW) {pi[AW-1]}}, pi};
             mul_b = {{(32 - AW) {pi[AW-1]}}, pi};
           end
-          default: begin
+          5'd11: begin
             mul_a = {{(48 - AW) {pq[AW-1]}}, pq};
             mul_b = {{(32 - AW) {pq[AW-1]}}, pq};
+          end
+          5'd12: begin
+            mul_a = {{(48 - AW) {prev_i[AW-1]}}, prev_i};
+            mul_b = {{(32 - AW) {prev_i[AW-1]}}, prev_i};
+          end
+          default: begin
+            mul_a = {{(48 - AW) {prev_q[AW-1]}}, prev_q};
+            mul_b = {{(32 - AW) {prev_q[AW-1]}}, prev_q};
           end
         endcase
       end
@@ -277,8 +287,8 @@ module itz_loop_datapath (
             mul_shift = {1'b0, coef_dll[29:24]};
           end
           5'd6: begin
-            mul_a     = {17'd0, cn0_power};
-            mul_b     = {1'b0, cn0_power};
+            mul_a     = {{16{cn0_change[31]}}, cn0_change};
+            mul_b     = cn0_change;
             mul_shift = 7'd8;
             mul_dest  = R_AUX;
           end

@@ -546,7 +546,7 @@ module itz_loop_engine #(
 
         S_T_MUL: begin
           issue_reg <= issue_reg + 5'd1;
-          if (issue_reg == 5'd11) begin
+          if (issue_reg == 5'd13) begin
             sub_reg        <= 3'd0;
             after_wait_reg <= S_T_SUMS;
             state_reg      <= S_WAIT;

@@ -85,7 +85,7 @@ module itz_loop_filter #(
     output reg  [              31:0] phase_err,
     output reg  [              31:0] freq_err,
     output reg  [              16:0] dll_disc,
-    output reg  [              30:0] cn0_power,
+    output reg  [              31:0] cn0_change,
     output reg  [              30:0] cn0_mean2,
     output reg  [              63:0] cn0_spread,
     output reg  [              11:0] cn0_log,
@@ -144,7 +144,10 @@ module itz_loop_filter #(
   reg        [28:0] mag_pr_reg;
   reg signed [63:0] noise_reg;
   reg        [ 5:0] first_shift_reg;
-  reg        [63:0] mean4_reg;
+  reg        [63:0] pow_prev_reg;
+  reg        [30:0] cn0_power;
+  reg        [30:0] cn0_power_prev;
+  reg        [62:0] half4_reg;
   reg        [31:0] root_reg;
   reg signed [11:0] log_ps_reg;
   reg signed [11:0] log_pn_reg;
@@ -289,6 +292,7 @@ module itz_loop_filter #(
   wire [39:0] mean2_window = cn0_sum2 >> cn0_log2win;
   wire [63:0] mean4_window = cn0_sum4 >> cn0_log2win;
   wire [63:0] power_scaled = pow_reg >> cn0_shift;
+  wire [63:0] power_prev_scaled = pow_prev_reg >> cn0_shift;
   wire [5:0] power_length = bitlen64(pow_reg);
   assign window_end = (cn0_count == (9'd1 << cn0_log2win));
   wire signed [16:0] lock_step = $signed(
@@ -302,12 +306,14 @@ module itz_loop_filter #(
   wire signed [63:0] cn0_scaled = $signed(res_reg[R_AUX]) + 64'sd124928;
   wire signed [63:0] cn0_db = cn0_scaled >>> 12;
 
-  // Scale the prompt power for the C/N0 moments
-  // Both registers follow pow_reg and cn0_shift every cycle. S_T_FLL takes first_shift_reg at least
-  // one cycle after S_T_SUMS has set pow_reg, and S_T_COEF reads cn0_power many cycles later.
+  // Scale the prompt powers for the C/N0 moments
+  // These registers follow pow_reg, pow_prev_reg and cn0_shift every cycle. S_T_FLL takes
+  // first_shift_reg at least one cycle after S_T_SUMS has set pow_reg, and S_T_DLL and S_T_COEF read
+  // the scaled powers many cycles later.
   always @(posedge clk) begin
     first_shift_reg <= (power_length > CN0_BITS) ? power_length - CN0_BITS : 6'd0;
-    cn0_power       <= (power_scaled[63:31] != 33'd0) ? 31'h7FFF_FFFF : power_scaled[30:0];
+    cn0_power <= (power_scaled[63:31] != 33'd0) ? 31'h7FFF_FFFF : power_scaled[30:0];
+    cn0_power_prev <= (power_prev_scaled[63:31] != 33'd0) ? 31'h7FFF_FFFF : power_prev_scaled[30:0];
   end
 
   always @(posedge clk) begin
@@ -384,6 +390,7 @@ module itz_loop_filter #(
             nb_num    <= $signed(res_reg[R_NI][32:0]) - $signed(res_reg[R_NQ][32:0]);
             nb_den    <= res_reg[R_NI][32:0] + res_reg[R_NQ][32:0];
             pow_reg   <= res_reg[R_PI] + res_reg[R_PQ];
+            pow_prev_reg <= res_reg[R_AUX] + res_reg[R_JERK];
           end else begin
             // Late minus early, because the late tap leads when the signal code is ahead
             dll_num   <= $signed(dll_num) - $signed(dll_den);
@@ -408,6 +415,8 @@ module itz_loop_filter #(
         end
 
         S_T_DLL: begin
+          // Power change since the previous dump, none for the first dump of a run
+          cn0_change <= prev_ok ? {1'b0, cn0_power} - {1'b0, cn0_power_prev} : 32'd0;
           if (div_done) begin
             dll_disc <= (dll_den == 33'd0) ? 17'sd0 :
                 dll_num[32] ? -$signed({1'b0, div_quot[15:0]}) : $signed({1'b0, div_quot[15:0]});
@@ -486,15 +495,15 @@ module itz_loop_filter #(
             end
             default: begin
               cn0_mean2 <= mean2_window[30:0];
-              mean4_reg <= mean4_window;
+              half4_reg <= mean4_window[63:1];
             end
           endcase
         end
 
-        // Signal term 2 M2^2 - M4, then its square root
+        // Signal term M2^2 - V, then its square root
         S_T_CN0S: begin
           if (sub == 3'd0) begin
-            cn0_spread <= {res_reg[R_AUX][62:0], 1'b0} - mean4_reg;
+            cn0_spread <= res_reg[R_AUX] - {1'b0, half4_reg};
           end
           if (sqrt_done) begin
             root_reg <= sqrt_root;
@@ -614,7 +623,7 @@ module itz_loop_filter #(
   end
 
   // Bits that the arithmetic never reads, the window mean of 31-bit powers included
-  wire unused_bits = ^{mean2_window[39:31], scaled_pi[AW-1:16], scaled_pq[AW-1:16],
+  wire unused_bits = ^{mean2_window[39:31], mean4_window[0], scaled_pi[AW-1:16], scaled_pq[AW-1:16],
                        scaled_vi[AW-1:16], scaled_vq[AW-1:16], scaled_ei[AW-1:16], scaled_eq[AW-1:16],
                        scaled_li[AW-1:16], scaled_lq[AW-1:16], lock_step_shift[16], div_quot[31:16]};
 

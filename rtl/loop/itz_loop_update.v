@@ -156,7 +156,7 @@ module itz_loop_update #(
   wire [31:0] phase_err;
   wire [31:0] freq_err;
   wire [16:0] dll_disc;
-  wire [30:0] cn0_power;
+  wire [31:0] cn0_change;
   wire [30:0] cn0_mean2;
   wire [63:0] cn0_spread;
   wire [31:0] sqrt_root;
@@ -251,7 +251,7 @@ module itz_loop_update #(
       .phase_err(phase_err),
       .freq_err(freq_err),
       .dll_disc(dll_disc),
-      .cn0_power(cn0_power),
+      .cn0_change(cn0_change),
       .cn0_mean2(cn0_mean2),
       .cn0_spread(cn0_spread),
       .cn0_log(cn0_log),
@@ -268,6 +268,8 @@ module itz_loop_update #(
       .sub(sub),
       .pi(pi),
       .pq(pq),
+      .prev_i(prev_i),
+      .prev_q(prev_q),
       .sp_i(sp_i),
       .sp_q(sp_q),
       .sv_i(sv_i),
@@ -291,7 +293,7 @@ module itz_loop_update #(
       .coef_fll2(coef_fll2[29:0]),
       .coef_fll3(coef_fll3[29:0]),
       .coef_dll(coef_dll[29:0]),
-      .cn0_power(cn0_power),
+      .cn0_change(cn0_change),
       .cn0_mean2(cn0_mean2),
       .cn0_spread(cn0_spread),
       .rate(rate),

@@ -18,8 +18,10 @@ KINDS = {
 }
 
 
-def prompts(rng, cn0, kind, count, locked, freq_hz=7.0, gain=1.0):
-    """Prompt sums of count dumps. Unlocked prompts turn at freq_hz from a random phase."""
+def prompts(rng, cn0, kind, count, locked, freq_hz=7.0, gain=1.0, swing=False):
+    """Prompt sums of count dumps. Unlocked prompts turn at freq_hz from a random phase. A swinging
+    amplitude moves between 0.625 and 1 over 13 dumps, as a BOC(1,1) correlation does when the sample grid
+    slides along the chips."""
     t = kind["t"]
     sigma = AMPLITUDE / math.sqrt(2.0 * 10.0 ** (cn0 / 10.0) * t)
     bits = rng.choice((-1.0, 1.0), size=count // kind["bit_dumps"] + 2)
@@ -28,6 +30,8 @@ def prompts(rng, cn0, kind, count, locked, freq_hz=7.0, gain=1.0):
         phase = np.full(count, 0.02)
     else:
         phase = 2.0 * np.pi * (rng.uniform() + freq_hz * t * np.arange(count))
+    if swing:
+        gain = gain * (0.8125 + 0.1875 * np.cos(2.0 * np.pi * (np.arange(count) / 13.0 + rng.uniform())))
     signal = gain * AMPLITUDE * data * np.exp(1j * phase)
     noise = sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
     value = signal + noise
@@ -45,6 +49,7 @@ def log2q_three_bits(value):
 
 def inphase_estimate(pi, pq, window, int_len, period, log2q=model.log2q):
     """Estimator with the signal power from the prompt I sum: Ps = (sum |P_I| >> n)^2."""
+    pi, pq = pi[1:], pq[1:]
     amp = sum(abs(int(v)) for v in pi) >> window
     power = sum(int(i) * int(i) + int(q) * int(q) for i, q in zip(pi, pq)) >> window
     signal = amp * amp
@@ -56,26 +61,54 @@ def inphase_estimate(pi, pq, window, int_len, period, log2q=model.log2q):
 
 
 def moments_estimate(pi, pq, window, int_len, period):
-    """Moments estimator of loop_model, window scale from the first dump."""
+    """Moments estimator of loop_model, window scale from the first dump. The prompts hold one dump
+    ahead of the window, the previous dump of the first power difference."""
     sum2 = 0
     sum4 = 0
     shift = 0
-    for index, (i, q) in enumerate(zip(pi, pq)):
+    previous = int(pi[0]) ** 2 + int(pq[0]) ** 2
+    for index, (i, q) in enumerate(zip(pi[1:], pq[1:])):
+        power = int(i) * int(i) + int(q) * int(q)
+        if index == 0:
+            shift = model.cn0_shift(power)
+        scaled = model.cn0_power(power, shift)
+        change = scaled - model.cn0_power(previous, shift)
+        previous = power
+        sum2 += scaled
+        sum4 += model.mul(change, change, 8)
+    return model.cn0_estimate(sum2, sum4, window, int_len, period)
+
+
+def fourth_moment_estimate(pi, pq, window, int_len, period):
+    """The same arithmetic with V = M4 - M2^2 from the fourth moment of the window, D = 2 M2^2 - M4."""
+    sum2 = 0
+    sum4 = 0
+    shift = 0
+    for index, (i, q) in enumerate(zip(pi[1:], pq[1:])):
         power = int(i) * int(i) + int(q) * int(q)
         if index == 0:
             shift = model.cn0_shift(power)
         scaled = model.cn0_power(power, shift)
         sum2 += scaled
         sum4 += model.mul(scaled, scaled, 8)
-    return model.cn0_estimate(sum2, sum4, window, int_len, period)
+    m2 = sum2 >> window
+    spread = 2 * model.mul(m2, m2, 8) - (sum4 >> window)
+    signal = math.isqrt(spread) if spread > 0 else 0
+    noise = m2 - 16 * signal
+    if signal == 0:
+        return 0
+    log_value = model.wrap(model.log2q(signal) + 64 - model.log2q(noise if noise > 0 else 1) - model.log2q(int_len)
+                           - 16 * period, 12)
+    return max(0, min(255, (model.mul(log_value, 771) + 124928) >> 12))
 
 
 def float_moments(pi, pq, t):
-    """Double-precision moments estimator of one window, dB-Hz, NaN when the signal term is not positive."""
+    """Double-precision moments estimator of one window after a leading dump, dB-Hz, NaN when the signal
+    term is not positive."""
     power = pi.astype(float) ** 2 + pq.astype(float) ** 2
-    m2 = power.mean()
-    m4 = (power**2).mean()
-    spread = 2.0 * m2 * m2 - m4
+    m2 = power[1:].mean()
+    variance = 0.5 * (np.diff(power) ** 2).mean()
+    spread = m2 * m2 - variance
     if spread <= 0.0:
         return float("nan")
     signal = math.sqrt(spread)
@@ -86,17 +119,21 @@ def inphase_three_bits(pi, pq, window, int_len, period):
     return inphase_estimate(pi, pq, window, int_len, period, log2q_three_bits)
 
 
-ESTIMATORS = {"inphase3": inphase_three_bits, "inphase": inphase_estimate, "moments": moments_estimate}
+# Mean power of the swinging amplitude, dB
+SWING_DB = 10.0 * math.log10(0.8125**2 + 0.1875**2 / 2.0)
+
+ESTIMATORS = {"inphase3": inphase_three_bits, "inphase": inphase_estimate, "m2m4": fourth_moment_estimate,
+              "moments": moments_estimate}
 
 
-def measure(estimator, kind_name, cn0, window, locked, trials, seed, gain=1.0):
+def measure(estimator, kind_name, cn0, window, locked, trials, seed, swing=False):
     """Mean, standard deviation, lowest and highest reading over trials windows, in dB-Hz."""
     kind = KINDS[kind_name]
     rng = np.random.default_rng(seed)
     count = 1 << window
     readings = []
     for _ in range(trials):
-        pi, pq = prompts(rng, cn0, kind, count, locked, gain=gain)
+        pi, pq = prompts(rng, cn0, kind, count + 1, locked, swing=swing)
         readings.append(ESTIMATORS[estimator](pi, pq, window, 1, kind["period"]))
     values = np.array(readings, dtype=float)
     return values.mean(), values.std(), values.min(), values.max()
@@ -116,18 +153,21 @@ def main():
     print("cn0_bias: mean error, standard deviation and range of the reading, dB (reading minus true C/N0)")
     print("  inphase3: Ps = (sum |P_I| >> n)^2 with a log of the leading one and three bits below it")
     print("  inphase:  the same with the four bits below the leading one")
-    print("  moments:  Ps = sqrt(2 M2^2 - M4) of loop_model, the loop engine's estimator")
+    print("  m2m4:     Ps = sqrt(2 M2^2 - M4), the fixed-point arithmetic of moments otherwise")
+    print("  moments:  Ps = sqrt(M2^2 - V), V from successive power differences, of loop_model, the loop")
+    print("            engine's estimator")
     print(f"{'kind':8} {'W':>4} {'carrier':8} {'estimator':9} " + " ".join(f"{c:>17.0f}" for c in levels))
-    for kind_name, windows in (("ca_1ms", (4, 5, 7)), ("boc_4ms", (2, 5))):
+    for kind_name, windows in (("ca_1ms", (4, 5, 7)), ("boc_4ms", (2, 4, 5))):
         for window in windows:
-            for locked in (True, False):
+            for carrier in ("locked", "turning", "swinging"):
                 for estimator in ESTIMATORS:
                     cells = []
                     for cn0 in levels:
-                        mean, std, low, high = measure(estimator, kind_name, cn0, window, locked, args.trials,
-                                                       args.seed + int(cn0))
-                        cells.append(f"{mean - cn0:+5.1f} {std:4.1f} {low - cn0:+3.0f}/{high - cn0:+3.0f}")
-                    print(f"{kind_name:8} {1 << window:4} {'locked' if locked else 'turning':8} {estimator:9} "
+                        mean, std, low, high = measure(estimator, kind_name, cn0, window, carrier == "locked",
+                                                       args.trials, args.seed + int(cn0), carrier == "swinging")
+                        truth = cn0 + (SWING_DB if carrier == "swinging" else 0.0)
+                        cells.append(f"{mean - truth:+5.1f} {std:4.1f} {low - truth:+3.0f}/{high - truth:+3.0f}")
+                    print(f"{kind_name:8} {1 << window:4} {carrier:8} {estimator:9} "
                           + " ".join(f"{c:>17}" for c in cells), flush=True)
 
     # Losses that any estimator sees in the correlator output
@@ -152,7 +192,7 @@ def main():
         for cn0 in levels:
             values = []
             for _ in range(args.trials):
-                pi, pq = prompts(rng, cn0, kind, 1 << window, True)
+                pi, pq = prompts(rng, cn0, kind, (1 << window) + 1, True)
                 values.append(float_moments(pi, pq, kind["t"]))
             values = np.array(values)
             good = values[np.isfinite(values)]

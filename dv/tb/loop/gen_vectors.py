@@ -206,8 +206,10 @@ CN0_AMPLITUDE = 40000.0
 
 
 def cn0_bound(level, period_ms):
-    """Largest error of one 32-dump window, three to four standard deviations of the estimate there."""
-    return 6 if level + 10.0 * math.log10(period_ms * 1e-3) < 10.0 else 5
+    """Largest error of one 32-dump window, four standard deviations of the estimate (2.3 dB below a dump
+    SNR of 10 dB, 1.7 dB from there, python3 cn0_bias.py). The mean of a level's four windows must lie
+    within half of it."""
+    return 9 if level + 10.0 * math.log10(period_ms * 1e-3) < 10.0 else 7
 
 
 def write_cn0(out_dir, sets, high_dynamic, suffix):

@@ -81,10 +81,10 @@ def cn0_power(power, shift):
 
 
 def cn0_estimate(sum2, sum4, window, int_len, period):
-    """Moments (M2M4) C/N0 in dB-Hz from the window sums of q and of (q^2 >> 8)."""
+    """Moments C/N0 in dB-Hz from the window sums of q and of ((q - q_prev)^2 >> 8)."""
     m2 = sum2 >> window
     m4 = sum4 >> window
-    spread = wrap(2 * mul(m2, m2, 8) - m4, 64)
+    spread = wrap(mul(m2, m2, 8) - (m4 >> 1), 64)
     signal = math.isqrt(spread) if spread > 0 else 0
     noise = m2 - 16 * signal
     if signal == 0:
@@ -259,8 +259,9 @@ class Channel:
         if self.cn0_count == 0:
             self.cn0_scale = cn0_shift(power)
         scaled = cn0_power(power, self.cn0_scale)
+        change = scaled - cn0_power(self.prev_i ** 2 + self.prev_q ** 2, self.cn0_scale) if self.prev_ok else 0
         self.cn0_sum2 += scaled
-        self.cn0_sum4 = wrap(self.cn0_sum4 + mul(scaled, scaled, 8), 64)
+        self.cn0_sum4 = wrap(self.cn0_sum4 + mul(change, change, 8), 64)
         self.cn0_count += 1
         freq_err = cordic(dot, cross) if self.prev_ok else 0
 

@@ -474,6 +474,8 @@ module tb_itz_loop_run #(
   endtask
 
 
+  int cur_level_set = -1;
+
   // Test: C/N0 field against the true C/N0 and against the model, with and without carrier lock
   task automatic test_cn0();
     cmd_t c;
@@ -490,6 +492,11 @@ module tb_itz_loop_run #(
     int windows = 0;
     int misses = 0;
     int mismatches = 0;
+    int level = 0;
+    int level_sum = 0;
+    int level_windows = 0;
+    int level_bound = 0;
+    int level_misses = 0;
     logic [5:0] ch = 6'd36;
     cur_set = -1;
     fd = $fopen(vec("loop_cn0_dumps.txt"), "r");
@@ -528,10 +535,20 @@ module tb_itz_loop_run #(
         mismatches++;
       end
 
-      // Window end against the true C/N0
+      // Window end against the true C/N0, then the mean of a level's windows
       if (truth != 0) begin
         reading = status[15:8];
         windows++;
+        if (truth != level || set != cur_level_set) begin
+          if (level_windows > 0 && !cn0_mean_ok(level_sum, level_windows, level, level_bound)) level_misses++;
+          level = truth;
+          cur_level_set = set;
+          level_sum = 0;
+          level_windows = 0;
+        end
+        level_sum += reading;
+        level_windows++;
+        level_bound = bound;
         $display("[tb %s] cn0: set %0d, %0d dB-Hz, %s carrier, PLL lock %0d: C/N0 %0d dB-Hz (bound %0d dB), code lock %0d",
                  tag, set, truth, turning ? "turning" : "locked", status[3], reading, bound, status[4]);
         if (reading > truth + bound || reading < truth - bound) begin
@@ -542,16 +559,26 @@ module tb_itz_loop_run #(
       end
       n++;
     end
+    if (level_windows > 0 && !cn0_mean_ok(level_sum, level_windows, level, level_bound)) level_misses++;
     $fclose(fd);
     $fclose(efd);
     pulse_stop(6'd36);
     pulse_stop(6'd39);
-    $display("[tb %s] cn0: %0d dumps, %0d windows, %0d outside the bound, %0d dumps differ from the model", tag, n,
-             windows, misses, mismatches);
+    $display("[tb %s] cn0: %0d dumps, %0d windows, %0d outside the bound, %0d level means outside half of it, %0d dumps differ from the model",
+             tag, n, windows, misses, level_misses, mismatches);
     check(n == 1024 && windows == 32, "all C/N0 dumps and windows compared");
     check(mismatches == 0, "C/N0 run updates and status equal the model");
     check(misses == 0, "C/N0 readings within the bound of the true C/N0");
+    check(level_misses == 0, "C/N0 level means within half the bound of the true C/N0");
   endtask
+
+  // Mean reading of one level's windows against half the bound
+  function automatic bit cn0_mean_ok(input int sum, input int count, input int truth, input int bound);
+    real mean = real'(sum) / count;
+    $display("[tb %s] cn0: %0d dB-Hz on set %0d, mean of %0d windows %0.2f dB-Hz (bound %0.1f dB)", tag, truth,
+             cur_level_set, count, mean, bound / 2.0);
+    return mean - truth <= bound / 2.0 && truth - mean <= bound / 2.0;
+  endfunction
 
   // Test: a dump of a stale generation gets a null update
   task automatic test_stale();
