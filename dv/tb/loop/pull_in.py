@@ -88,7 +88,8 @@ def summary(args):
     unlocked = [n for n, entry in enumerate(history) if not entry[1]]
     held_from = unlocked[-1] + 1 if unlocked else 0
     tail = np.array([entry[0] for entry in history[-60:]])
-    return held_from, float(np.sqrt(np.mean(tail**2))), history[-1][2]
+    first = next((entry[2] for entry in history if entry[2] > 0), 0)
+    return held_from, float(np.sqrt(np.mean(tail**2))), history[-1][2], first
 
 
 def main():
@@ -106,7 +107,8 @@ def main():
         print("pull_in: give as many FLL as PLL bandwidths")
         return 1
     print(f"pull_in: {args.fs / 1e6:.3f} Msps, {args.cn0} dB-Hz, {args.dumps} dumps, {args.seeds} seeds per case")
-    print("pull_in: lock held from dump (worst, median), Doppler rms over the last 60 dumps, last C/N0")
+    print("pull_in: lock held from dump (worst, median), Doppler rms over the last 60 dumps, C/N0 of the first "
+          "window and last C/N0")
     with ProcessPoolExecutor(args.jobs) as pool:
         for pll, fll in zip(args.pll, args.fll):
             coefs = model.loop_coefficients(args.fs, 1e-3, pll_bw=pll, fll_bw=fll, dll_bw=args.dll)
@@ -116,9 +118,10 @@ def main():
                 held = sorted(result[0] for result in results)
                 rms = math.sqrt(sum(result[1] ** 2 for result in results) / len(results))
                 cn0 = sorted(result[2] for result in results)
+                first = sorted(result[3] for result in results)
                 print(f"pull_in: PLL {pll:g} Hz FLL {fll:g} Hz {scenario:16s} lock from {held[-1]:4d} "
-                      f"({held[len(held) // 2]:3d}), Doppler rms {rms:5.2f} Hz, C/N0 {cn0[0]} to {cn0[-1]} dB-Hz",
-                      flush=True)
+                      f"({held[len(held) // 2]:3d}), Doppler rms {rms:5.2f} Hz, C/N0 {first[0]} to {first[-1]} "
+                      f"then {cn0[0]} to {cn0[-1]} dB-Hz", flush=True)
     return 0
 
 
