@@ -193,12 +193,12 @@ expected at this stage.
      - -16
      - ``cmd_ch`` input through the lane select to ``cmd_ready``
    * - ``itz_loop``
-     - 63,226
-     - 16,481
-     - 148
-     - 678
+     - 65,108
+     - 16,692
+     - 304
+     - 675
      - -52
-     - ``commit_ch`` input to the cancel flags
+     - lock filter shift of ``cfg_loop_coef`` to the lock filter
    * - ``itz_sync``
      - 28,885
      - 10,873
@@ -309,13 +309,13 @@ Earlier, the C/N0 window power and the 64-bit sum of ``cfg_nom_code_freq``
 with the code aiding product were moved behind a register, because the
 window shift with the 64-bit noise subtraction had -73 ps.
 
-The moments estimate of C/N0 added 2,068 cells and 278 um2 to ``itz_loop``.
-Its own paths keep at least 575 ps at the slow corner (the square root 575
-ps, the window sums 588 ps, everything else above 740 ps, from
+The moments estimate of C/N0 added 3,950 cells and 489 um2 to ``itz_loop``.
+Its own paths keep at least 627 ps at the slow corner (the window sums 627
+ps, the previous prompt power 654 ps, everything else above 680 ps, from
 ``find_timing_paths`` on the netlist of ``make synth-unit U=loop``). The
-worst path, from the ``commit_ch`` input to the cancel flags in
-``itz_loop.v``, which the change did not touch, came out at 148 ps in the
-new netlist against 327 ps before.
+worst path now runs from the lock filter shift in ``cfg_loop_coef`` to the
+lock filter, which the change did not touch, and the ``commit_ch`` path to
+the cancel flags follows at 409 ps.
 
 Before its change ``itz_cacq`` had 130,317 cells, 98,939 um2 and 866 ps of
 BC setup slack, and its worst path ran from the ``fft_job_log2n`` flops
