@@ -193,12 +193,12 @@ expected at this stage.
      - -16
      - ``cmd_ch`` input through the lane select to ``cmd_ready``
    * - ``itz_loop``
-     - 61,158
-     - 16,203
-     - 327
-     - 666
+     - 65,108
+     - 16,692
+     - 304
+     - 675
      - -52
-     - ``commit_ch`` input to the cancel flags
+     - lock filter shift of ``cfg_loop_coef`` to the lock filter
    * - ``itz_sync``
      - 28,885
      - 10,873
@@ -308,6 +308,14 @@ operands that are loaded in ``S_IDLE`` and ``S_LOAD`` and stay put through
 Earlier, the C/N0 window power and the 64-bit sum of ``cfg_nom_code_freq``
 with the code aiding product were moved behind a register, because the
 window shift with the 64-bit noise subtraction had -73 ps.
+
+The moments estimate of C/N0 added 3,950 cells and 489 um2 to ``itz_loop``.
+Its own paths keep at least 627 ps at the slow corner (the window sums 627
+ps, the previous prompt power 654 ps, everything else above 680 ps, from
+``find_timing_paths`` on the netlist of ``make synth-unit U=loop``). The
+worst path now runs from the lock filter shift in ``cfg_loop_coef`` to the
+lock filter, which the change did not touch, and the ``commit_ch`` path to
+the cancel flags follows at 409 ps.
 
 Before its change ``itz_cacq`` had 130,317 cells, 98,939 um2 and 866 ps of
 BC setup slack, and its worst path ran from the ``fft_job_log2n`` flops
