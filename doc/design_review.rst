@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C22. Each row gives
+of the landed RTL and of its known issues added cases C1 to C23. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -256,3 +256,8 @@ open, and stands in the known issues of the README.
      - major
      - Each dump sign is decided against a decaying sum (factor 1 - 2^-2) of the earlier decided dumps after rate and Doppler wipe-off, as written in the ``itz_facq`` document.
      - ``facq`` unit test (``boc_4092``, 98 of 100 with ``+boc_trials=100``), which fails on the old design (6 of 8 correct against a floor of 7, and 9 records or handovers differ from the model), and ``boc_4092_abort``.
+   * - C23
+     - The C/N0 estimate took its signal power from the prompt I sum, so it read 4 to 28 dB low until carrier lock and code lock waited for the carrier. Its logarithm also kept the leading one, which put the estimate 1.4 to 1.7 dB low when locked.
+     - major
+     - Moments estimate with the signal power ``sqrt(M2^2 - V)``, where ``V`` comes from the change of prompt power between successive dumps, in the log domain with a square root unit at the end of each window, and the logarithm fixed, as written in the ``itz_loop`` document.
+     - ``loop`` unit test (``cn0`` group, 1 ms and 4 ms dumps at 30 to 50 dB-Hz with turning and locked carrier), which fails on the old design (19 of 32 windows outside the bound, 898 status words differ from the model).

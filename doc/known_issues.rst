@@ -87,16 +87,17 @@ Targets and tests not met
 - The BOC end-to-end cases track after their fine handover with loop
   settings chosen from the loop model's lock prediction, and the
   terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after
-  the collection, where the model predicted 56 ms, code lock not yet set and
-  C/N0 reading 25 dB-Hz at its epochs (``make ci``).
+  the collection, where the model predicted 56 ms, with code lock not yet
+  set at its epochs in the last CI run before the C/N0 estimate changed.
 - ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
   1/8-chip code error, not from a fine handover. The fine handover of a
   4,092-chip code is run end to end by ``top:boc_mem_r8``.
 - ``top:late`` and ``top:repeat`` use working fine thresholds (0x400). The
   end-to-end tests use the chi-square thresholds at Pfa 1e-3.
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
-  records is not checked and reads 2 to 9 dB below the correlator C/N0 of
-  the generated signal.
+  records is checked in the ``loop`` unit test only (``cn0`` group). At the
+  top level it is printed: ``top:track_boc_lock`` reads 37 and then 43 dB-Hz
+  for 48 dB-Hz, and ``top:track_lock_r8`` 46 to 51 dB-Hz for 47 to 50 dB-Hz.
 - ``top:track_cn0_35`` sets PLL lock threshold 0.3 and lock filter shift 3,
   because at 35 dB-Hz the 0.5 threshold of the other cases drops lock, and
   its seed is one whose lock holds at both epochs in the loop model (the 0.3
@@ -153,10 +154,13 @@ Weaknesses found by reasoning or probes
   from a 1/8-chip start at a Doppler of 1,700 Hz, the code error stays at
   0.043 chip from 52 to 116 ms, above the code bound after 100 ms.
   ``top:track_boc_lock`` runs at 2,900 Hz, where it settles.
-- The C/N0 estimate takes signal power from the prompt I sum, so it reads
-  20 to 30 dB-Hz at any signal level until PLL lock. For a BOC channel
-  started 1/8 chip off it reads 32 and then 35 dB-Hz for a 48 dB-Hz signal
-  over the first two windows (``top:track_boc_lock``).
+- The C/N0 estimate needs a dump SNR above about 0 dB. At 25 to 30 dB-Hz
+  with 1 ms dumps a 32-dump window often reads 0 and the mean falls 3 to 5
+  dB low. A 4-dump window reads 1 to 2 dB high with a 4 dB spread, and a
+  signal power that swings within the window reads 1 to 4 dB low at 45 to
+  50 dB-Hz with 4 ms dumps (``python3 dv/tb/loop/cn0_bias.py``). Smoothing
+  the window sums across windows would reach 1 dB at 25 to 30 dB-Hz and is
+  not built.
 - A 15 Hz PLL with a 10 Hz FLL needs about 200 ms to pull in after a
   handover from a 20 ms record, whose rate may be up to 500 Hz/s off
   (``python3 dv/tb/loop/pull_in.py``). The end-to-end cases program a 30 Hz
