@@ -21,7 +21,7 @@ TESTS ?= $(TOP_TESTS) $(UNITS)
 # Units whose mutants run in CI
 MUTANT_UNITS ?= fe rsmp code fft cacq facq trk loop sync meas host
 
-.PHONY: coverage all ci lint elab test unit models models-full formal mutants mutants-draw synth pnr clean
+.PHONY: coverage all ci lint elab test unit models models-full formal mutants mutants-draw synth pnr gls gls-rtl clean
 
 all: lint elab test
 
@@ -78,6 +78,15 @@ synth:
 # Synthesize one unit: make synth-unit U=fft
 synth-unit:
 	@scripts/synth.sh itz_$(U) rtl/$(U)/$(U).f "" itz_$(U)
+
+# Gate-level simulation of the synthesized top in Icarus: make gls [GLS_NICKNAME=itz_gnss_terr] [GLS_NETLIST=file]
+GLS_NICKNAME ?= itz_gnss_hd
+gls:
+	@scripts/gls.sh netlist $(GLS_NICKNAME) $(GLS_NETLIST)
+
+# The same testbench on the RTL, with the behavioral RAMs and with the macro models behind syn/ram_map
+gls-rtl:
+	@scripts/gls.sh rtl 1 && scripts/gls.sh rtl 0 && scripts/gls.sh map 1
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,33 @@
+// ASAP7 fakeregfile_32x46 model
+
+`timescale 1ns / 10ps
+
+module fakeregfile_32x46 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    output wire [45:0] rdata_out,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in
+);
+
+  itz_gls_ram_rf #(
+      .WIDTH (46),
+      .DEPTH (32),
+      .ADDR_W(5)
+  ) u_ram (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule

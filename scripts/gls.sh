@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# Gate-level simulation of itz_gnss in Icarus (netlist, rtl or map)
+#   scripts/gls.sh netlist [nickname] [netlist file]   synthesized top, ASAP7 cells, macro models
+#   scripts/gls.sh rtl [HIGH_DYNAMIC]                   RTL with the behavioral RAMs of rtl/lib
+#   scripts/gls.sh map [HIGH_DYNAMIC]                   RTL with syn/ram_map and the macro models
+set -u
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+mode=${1:-netlist}
+build=${BUILD:-build}
+macros=(dv/gls/macros/itz_gls_ram_sp.v dv/gls/macros/itz_gls_ram_rf.v dv/gls/macros/fake*.v)
+bench=(dv/gls/itz_gls_axi_sink.v dv/gls/tb_itz_gnss_gls.v)
+defines=()
+reset_cycles=${GLS_RESET_CYCLES:-10}
+
+case "$mode" in
+  netlist)
+    nickname=${2:-itz_gnss_hd}
+    netlist=${3:-}
+    if [ -z "$netlist" ]; then
+      base=$build/syn/$nickname/results/asap7/$nickname/base
+      netlist=$(ls "$base/1_synth.v" "$base/1_2_yosys.v" 2>/dev/null | head -1)
+    fi
+    if [ -z "$netlist" ] || [ ! -f "$netlist" ]; then
+      echo "FAIL gls $nickname: no netlist (${netlist:-none in $build/syn/$nickname}), run make synth first"
+      exit 1
+    fi
+    case "$nickname" in
+      *terr*) high_dynamic=0 ;;
+      *) high_dynamic=1 ;;
+    esac
+    cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
+    libs=("$cells"/asap7sc7p5t_AO_RVT_TT_201020.v "$cells"/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+          "$cells"/asap7sc7p5t_OA_RVT_TT_201020.v "$cells"/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+          "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v)
+    for lib in "${libs[@]}"; do
+      if [ ! -f "$lib" ]; then
+        echo "FAIL gls $nickname: cell model $lib not found (FLOW_HOME=${FLOW_HOME:-unset})"
+        exit 1
+      fi
+    done
+    sources=("${bench[@]}" "${macros[@]}" "${libs[@]}" "$netlist")
+    defines=(-DITZ_GLS_NETLIST)
+    ;;
+  rtl | map)
+    high_dynamic=${2:-1}
+    nickname=${mode}_hd$high_dynamic
+    rtl=$(scripts/filelist.sh rtl/itz_gnss.f)
+    if [ "$mode" = map ]; then
+      rtl=$(echo "$rtl" | grep -v '^rtl/lib/itz_ram_')
+      sources=("${bench[@]}" "${macros[@]}" syn/ram_map/itz_ram_1rw.v syn/ram_map/itz_ram_1r1w.v $rtl)
+    else
+      sources=("${bench[@]}" $rtl)
+    fi
+    ;;
+  *)
+    echo "FAIL gls: unknown mode $mode (netlist, rtl or map)"
+    exit 1
+    ;;
+esac
+
+work=$build/gls/$nickname
+mkdir -p "$work"
+log=$work/sim.log
+
+# Compile
+echo "== gls $mode $nickname: compiling ${sources[-1]}"
+start=$(date +%s)
+if ! /usr/bin/time -f "%M" -o "$work/compile.mem" iverilog -g2012 -Irtl "${defines[@]}" \
+    -P tb_itz_gnss_gls.HIGH_DYNAMIC="$high_dynamic" -P tb_itz_gnss_gls.RESET_CYCLES="$reset_cycles" \
+    -s tb_itz_gnss_gls -o "$work/sim.vvp" "${sources[@]}" > "$work/compile.log" 2>&1; then
+  echo "FAIL gls $nickname: compile (see $work/compile.log)"
+  tail -20 "$work/compile.log"
+  exit 1
+fi
+compiled=$(date +%s)
+echo "MEASURE gls_${nickname}_compile_s $((compiled - start))"
+echo "MEASURE gls_${nickname}_compile_mb $(($(cat "$work/compile.mem") / 1024))"
+
+# Run, with progress from the testbench
+echo "== gls $mode $nickname: running"
+/usr/bin/time -f "%M" -o "$work/sim.mem" vvp -n "$work/sim.vvp" 2>&1 | tee "$log"
+status=${PIPESTATUS[0]}
+finished=$(date +%s)
+cycles=$(awk '/^MEASURE gls_cycles/ {print $3}' "$log")
+echo "MEASURE gls_${nickname}_run_s $((finished - compiled))"
+echo "MEASURE gls_${nickname}_run_mb $(($(cat "$work/sim.mem" 2>/dev/null || echo 0) / 1024))"
+if [ -n "$cycles" ] && [ $((finished - compiled)) -gt 0 ]; then
+  echo "MEASURE gls_${nickname}_cycles_per_s $((cycles / (finished - compiled)))"
+fi
+if [ "$status" -ne 0 ] || ! grep -q '^TEST PASSED' "$log" || grep -q 'ERROR' "$log"; then
+  echo "FAIL gls $nickname (see $log)"
+  exit 1
+fi
+echo "PASS gls $nickname"
