@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Gate-level simulation of itz_gnss in Icarus (netlist, rtl or map)
-#   scripts/gls.sh netlist [nickname] [netlist file]   synthesized top, ASAP7 cells, macro models
-#   scripts/gls.sh rtl [HIGH_DYNAMIC]                   RTL with the behavioral RAMs of rtl/lib
-#   scripts/gls.sh map [HIGH_DYNAMIC]                   RTL with syn/ram_map and the macro models
+# Gate-level simulation of itz_gnss and its RTL reference runs
+#   scripts/gls.sh netlist [nickname] [netlist file]   synthesized top in Icarus, ASAP7 cells, macro models
+#   scripts/gls.sh rtl [HIGH_DYNAMIC]                   RTL in Verilator, behavioral RAMs of rtl/lib
+#   scripts/gls.sh rtl-icarus [HIGH_DYNAMIC]            RTL in Icarus, started from X
+#   scripts/gls.sh map [HIGH_DYNAMIC]                   RTL in Icarus with syn/ram_map and the macro models
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -42,7 +43,7 @@ case "$mode" in
     sources=("${bench[@]}" "${macros[@]}" "${libs[@]}" "$netlist")
     defines=(-DITZ_GLS_NETLIST)
     ;;
-  rtl | map)
+  rtl | rtl-icarus | map)
     high_dynamic=${2:-1}
     nickname=${mode}_hd$high_dynamic
     rtl=$(scripts/filelist.sh rtl/itz_gnss.f)
@@ -54,7 +55,7 @@ case "$mode" in
     fi
     ;;
   *)
-    echo "FAIL gls: unknown mode $mode (netlist, rtl or map)"
+    echo "FAIL gls: unknown mode $mode (netlist, rtl, rtl-icarus or map)"
     exit 1
     ;;
 esac
@@ -63,15 +64,36 @@ work=$build/gls/$nickname
 mkdir -p "$work"
 log=$work/sim.log
 
+# Model vectors of the search phase
+echo "== gls $mode $nickname: search vectors from the model"
+if ! ${PYTHON:-python3} dv/gls/gen_gls_vectors.py "$work/vectors" > "$work/vectors.log" 2>&1; then
+  echo "FAIL gls $nickname: vector generation (see $work/vectors.log)"
+  tail -20 "$work/vectors.log"
+  exit 1
+fi
+
 # Compile
 echo "== gls $mode $nickname: compiling ${sources[-1]}"
 start=$(date +%s)
-if ! /usr/bin/time -f "%M" -o "$work/compile.mem" iverilog -g2012 -Irtl "${defines[@]}" \
+if [ "$mode" = rtl ]; then
+  # Random initial values, as in every other RTL simulation of the project
+  if ! /usr/bin/time -f "%M" -o "$work/compile.mem" verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style \
+      -Irtl -O2 --x-assign unique --x-initial unique -GHIGH_DYNAMIC="$high_dynamic" \
+      -GRESET_CYCLES="$reset_cycles" --top-module tb_itz_gnss_gls -Mdir "$work/obj" -j "${VERILATOR_JOBS:-2}" \
+      "${sources[@]}" > "$work/compile.log" 2>&1; then
+    echo "FAIL gls $nickname: compile (see $work/compile.log)"
+    grep -m 20 "%Error" "$work/compile.log"
+    exit 1
+  fi
+  simulator=("$work/obj/Vtb_itz_gnss_gls" +verilator+rand+reset+2)
+elif ! /usr/bin/time -f "%M" -o "$work/compile.mem" iverilog -g2012 -Irtl "${defines[@]}" \
     -P tb_itz_gnss_gls.HIGH_DYNAMIC="$high_dynamic" -P tb_itz_gnss_gls.RESET_CYCLES="$reset_cycles" \
     -s tb_itz_gnss_gls -o "$work/sim.vvp" "${sources[@]}" > "$work/compile.log" 2>&1; then
   echo "FAIL gls $nickname: compile (see $work/compile.log)"
-  tail -20 "$work/compile.log"
+  grep -v "Timing checks are not supported\|ifnone with an edge" "$work/compile.log" | tail -20
   exit 1
+else
+  simulator=(vvp -n "$work/sim.vvp")
 fi
 compiled=$(date +%s)
 echo "MEASURE gls_${nickname}_compile_s $((compiled - start))"
@@ -79,7 +101,7 @@ echo "MEASURE gls_${nickname}_compile_mb $(($(cat "$work/compile.mem") / 1024))"
 
 # Run, with progress from the testbench
 echo "== gls $mode $nickname: running"
-/usr/bin/time -f "%M" -o "$work/sim.mem" vvp -n "$work/sim.vvp" 2>&1 | tee "$log"
+/usr/bin/time -f "%M" -o "$work/sim.mem" "${simulator[@]}" +vectors="$work/vectors" 2>&1 | tee "$log"
 status=${PIPESTATUS[0]}
 finished=$(date +%s)
 cycles=$(awk '/^MEASURE gls_cycles/ {print $3}' "$log")

@@ -10,6 +10,8 @@ module tb_itz_gnss_gls;
   localparam integer AXI_ADDR_W = 40;
   localparam integer PERIOD = 10;
   localparam [39:0] RING_BASE = 40'h00_0001_0000;
+  localparam [39:0] ACQ_RING_BASE = 40'h00_0001_0400;
+  localparam integer MAX_SAMPLES = 4096;
   localparam integer APB_WAIT_MAX = 16;
   localparam integer APB_WAIT_CODE = 1030;
 
@@ -27,10 +29,14 @@ module tb_itz_gnss_gls;
   localparam [15:0] REG_RS_SB_FREQ = 16'h0034;
   localparam [15:0] REG_RS_RATE = 16'h0038;
   localparam [15:0] REG_SNAP_STATUS = 16'h0044;
+  localparam [15:0] REG_SNAP_TAG_SAMPLE_LO = 16'h004C;
+  localparam [15:0] REG_SNAP_TAG_SAMPLE_HI = 16'h0050;
+  localparam [15:0] REG_SNAP_TAG_PHASE = 16'h0054;
   localparam [15:0] REG_SRCH_DOP_START = 16'h0064;
   localparam [15:0] REG_SRCH_DOP_STEP = 16'h0068;
   localparam [15:0] REG_SRCH_CODE_INC = 16'h0074;
   localparam [15:0] REG_SRCH_STATUS = 16'h0098;
+  localparam [15:0] REG_SRCH_CYCLES = 16'h009C;
   localparam [15:0] REG_SRCH_DOP_START_HZ = 16'h00A0;
   localparam [15:0] REG_SRCH_DOP_STEP_HZ = 16'h00A4;
   localparam [15:0] REG_HZ_TO_NCO_LO = 16'h00BC;
@@ -90,6 +96,9 @@ module tb_itz_gnss_gls;
   // Interrupt sources
   localparam integer IRQ_MARK = 1;
   localparam integer IRQ_FE_ERROR = 14;
+  localparam integer IRQ_SNAP_DONE = 3;
+  localparam integer IRQ_SEARCH_DONE = 5;
+  localparam integer IRQ_ACQ_RECORD = 6;
   localparam integer IRQ_AGC = 16;
 
   reg clk = 1'b0;
@@ -786,6 +795,179 @@ module tb_itz_gnss_gls;
     end
   endtask
 
+  // Vectors of the model search
+  reg [8*256-1:0] vectors;
+  reg [3:0] sample_i[0:MAX_SAMPLES-1];
+  reg [3:0] sample_q[0:MAX_SAMPLES-1];
+  integer sample_count;
+  reg [63:0] expect_tag_sample;
+  reg [63:0] expect_tag_phase;
+  integer expect_candidates;
+
+  task open_vector;
+    input [8*32-1:0] name;
+    output integer fd;
+    reg [8*300-1:0] path;
+    begin
+      $sformat(path, "%0s/%0s", vectors, name);
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        $display("[%0t] ERROR cannot open %0s/%0s", $time, vectors, name);
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+  endtask
+
+  // Replay a file of "address data" APB writes
+  task apb_script;
+    input [8*32-1:0] name;
+    integer fd;
+    integer code;
+    reg [31:0] addr;
+    reg [31:0] data;
+    begin
+      open_vector(name, fd);
+      code = $fscanf(fd, "%h %h\n", addr, data);
+      while (code == 2) begin
+        apb_write(addr[15:0], data);
+        code = $fscanf(fd, "%h %h\n", addr, data);
+      end
+      $fclose(fd);
+    end
+  endtask
+
+  task load_vectors;
+    integer fd;
+    integer code;
+    reg [31:0] value_i;
+    reg [31:0] value_q;
+    reg [8*32-1:0] key;
+    reg [63:0] value;
+    begin
+      open_vector("samples.hex", fd);
+      sample_count = 0;
+      code = $fscanf(fd, "%h %h\n", value_i, value_q);
+      while (code == 2 && sample_count < MAX_SAMPLES) begin
+        sample_i[sample_count] = value_i[3:0];
+        sample_q[sample_count] = value_q[3:0];
+        sample_count = sample_count + 1;
+        code = $fscanf(fd, "%h %h\n", value_i, value_q);
+      end
+      $fclose(fd);
+      expect_candidates = -1;
+      expect_tag_sample = {64{1'bx}};
+      expect_tag_phase = {64{1'bx}};
+      open_vector("expect.txt", fd);
+      code = $fscanf(fd, "%s %d\n", key, value);
+      while (code == 2) begin
+        if (key == "tag_sample") expect_tag_sample = value;
+        if (key == "tag_phase") expect_tag_phase = value;
+        if (key == "candidates") expect_candidates = value;
+        code = $fscanf(fd, "%s %d\n", key, value);
+      end
+      $fclose(fd);
+      if (sample_count == 0 || expect_candidates < 1 || ^expect_tag_sample === 1'bx || ^expect_tag_phase === 1'bx) begin
+        $display("[%0t] ERROR vectors in %0s incomplete", $time, vectors);
+        $display("TEST FAILED");
+        $finish;
+      end
+      $display("[%0t] %0d samples and %0d candidates from %0s", $time, sample_count, expect_candidates, vectors);
+    end
+  endtask
+
+  // Snapshot, coarse search and coarse-only records against the model
+  task check_search;
+    reg [31:0] data;
+    reg [255:0] want;
+    reg [255:0] seen;
+    integer fd;
+    integer code;
+    integer k;
+    integer word;
+    integer records;
+    integer polls;
+    begin
+      load_vectors;
+      apb_write(REG_CTRL, 32'd0);
+      apb_write(REG_IRQ_ENABLE, 32'd0);
+      apb_write(REG_IRQ_RAW, 32'h0003_FFFF);
+      apb_script("setup.apb");
+
+      // Capture go between the first and the second sample, as the model assumes
+      fork
+        for (k = 0; k < sample_count; k = k + 1) begin
+          strobe(sample_i[k], sample_q[k]);
+          idle(11);
+        end
+        apb_script("capture.apb");
+      join
+      apb_read(REG_SNAP_STATUS, data);
+      if (data[1:0] !== 2'b10) begin
+        errors = errors + 1;
+        $display("[%0t] ERROR SNAP_STATUS %h after the samples, expected valid and not busy", $time, data);
+      end
+      apb_check(REG_SNAP_TAG_SAMPLE_LO, expect_tag_sample[31:0], 32'hFFFF_FFFF);
+      apb_check(REG_SNAP_TAG_SAMPLE_HI, {16'd0, expect_tag_sample[47:32]}, 32'h0000_FFFF);
+      apb_check(REG_SNAP_TAG_PHASE, expect_tag_phase[31:0], 32'hFFFF_FFFF);
+
+      // Search and wait for done
+      apb_script("search.apb");
+      polls = 0;
+      apb_read(REG_SRCH_STATUS, data);
+      while (data[0] === 1'b1 && polls < 400) begin
+        idle(100);
+        polls = polls + 1;
+        apb_read(REG_SRCH_STATUS, data);
+      end
+      if (data[3:0] !== 4'b0010 || data[15:8] !== expect_candidates || data[31:16] !== 16'd1) begin
+        errors = errors + 1;
+        $display("[%0t] ERROR SRCH_STATUS %h, expected done, %0d candidates, search id 1", $time, data,
+                 expect_candidates);
+      end
+      apb_read(REG_SRCH_CYCLES, data);
+      $display("[%0t] search done, SRCH_CYCLES %0d", $time, data);
+
+      // Coarse-only records in the acquisition ring
+      polls = 0;
+      apb_read(REG_RING0 + 16'h40 + RING_WR, data);
+      while (data[16:0] < expect_candidates && polls < 100) begin
+        idle(100);
+        polls = polls + 1;
+        apb_read(REG_RING0 + 16'h40 + RING_WR, data);
+      end
+      if (data[16:0] !== expect_candidates) begin
+        errors = errors + 1;
+        $display("[%0t] ERROR acquisition ring write index %0d, expected %0d", $time, data[16:0], expect_candidates);
+      end
+      records = 0;
+      open_vector("acq_records.hex", fd);
+      code = $fscanf(fd, "%h\n", want);
+      while (code == 1) begin
+        for (word = 0; word < 4; word = word + 1)
+          seen[64*word+:64] = u_mem.mem[(ACQ_RING_BASE - RING_BASE) / 8 + 4 * records + word];
+        if (seen !== want) begin
+          errors = errors + 1;
+          $display("[%0t] ERROR acquisition record %0d: %h, model %h", $time, records, seen, want);
+        end else begin
+          $display("[%0t] acquisition record %0d matches the model", $time, records);
+        end
+        records = records + 1;
+        code = $fscanf(fd, "%h\n", want);
+      end
+      $fclose(fd);
+      if (records != expect_candidates) fail("record count of the model differs from its candidate count");
+      apb_read(REG_IRQ_RAW, data);
+      if (data[IRQ_SNAP_DONE] !== 1'b1 || data[IRQ_SEARCH_DONE] !== 1'b1 || data[IRQ_ACQ_RECORD] !== 1'b1
+          || data[IRQ_FE_ERROR] !== 1'b0) begin
+        errors = errors + 1;
+        $display("[%0t] ERROR IRQ_RAW %h, expected capture done, search done and record, no error", $time, data);
+      end
+      if (u_mem.errors != 0) fail("AXI protocol errors in the search phase");
+      $display("[%0t] snapshot, search and acquisition records checked", $time);
+    end
+  endtask
+
   // Report progress on long gate-level runs
   always @(posedge clk) begin
     if (cycle % 1000 == 0 && cycle > 0) begin
@@ -797,6 +979,11 @@ module tb_itz_gnss_gls;
   integer start_time;
 
   initial begin
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $display("[%0t] ERROR no +vectors=<directory> of the model search", $time);
+      $display("TEST FAILED");
+      $finish;
+    end
     $display("[%0t] gate-level test of itz_gnss, HIGH_DYNAMIC=%0d, reset %0d cycles", $time, HIGH_DYNAMIC,
              RESET_CYCLES);
     check_reset;
@@ -805,6 +992,7 @@ module tb_itz_gnss_gls;
     check_channels;
     check_code;
     check_samples;
+    check_search;
     idle(4);
     $display("MEASURE gls_cycles %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
