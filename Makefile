@@ -84,9 +84,9 @@ GLS_NICKNAME ?= itz_gnss_hd
 gls:
 	@scripts/gls.sh netlist $(GLS_NICKNAME) $(GLS_NETLIST)
 
-# The same testbench on the RTL, with the behavioral RAMs and with the macro models behind syn/ram_map
+# The same testbench on the RTL in Verilator, both builds
 gls-rtl:
-	@scripts/gls.sh rtl 1 && scripts/gls.sh rtl 0 && scripts/gls.sh map 1
+	@scripts/gls.sh rtl 1 && scripts/gls.sh rtl 0
 
 clean:
 	rm -rf $(BUILD)

@@ -709,6 +709,91 @@ the unit tests named:
 - A mark rising in the first cycle out of reset (``meas``), which depends on
   the cycle in which an asynchronous input is sampled.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs the testbench ``tb_itz_gnss_gls`` (``dv/gls``) on the
+synthesized netlist of the high-dynamic build in Icarus. It takes
+``1_synth.v`` or ``1_2_yosys.v`` from ``build/syn/itz_gnss_hd`` (written by
+``make synth``) and fails when neither is there. You can name another
+netlist with ``GLS_NETLIST=<file>`` and the terrestrial build with
+``GLS_NICKNAME=itz_gnss_terr``. The standard cells are the ASAP7 Verilog
+models of the PDK in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, used in
+place. Icarus ignores their timing checks and connects the delayed clock and
+data nets of the flip-flops to the pins, so the flip-flop models work with
+zero delay. The PDK's macro models cannot be used (two of them are empty
+black boxes, the others do not compile in Icarus and return X while idle),
+so ``dv/gls/macros`` holds models of the eight macros with the behaviour that
+``syn/ram_map`` assumes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macros
+     - Behaviour of the model
+   * - ``fakeram7_*`` (single port)
+     - A read (``ce_in`` high, ``we_in`` low) loads ``rd_out`` at the clock
+       edge. A write or an idle cycle keeps ``rd_out``.
+   * - ``fakeregfile_*`` (one read, one write port)
+     - A write stores the bits selected by ``wmask_in``. A read returns the
+       old word when both ports hit one address, and ``rdata_out`` is kept
+       while ``ren_in`` is low.
+   * - both
+     - Contents start at X. An X on an enable or address spoils the read
+       data and every word that the write could reach.
+
+Icarus starts every net at X. The testbench drives every input to a known
+value from time zero, holds ``rst_n`` low for 10 cycles
+(``GLS_RESET_CYCLES``) and then checks in every cycle until the end of the
+test that no control output is X or Z: ``s_apb_pready``, ``s_apb_pslverr``,
+``irq``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``,
+``m_axi_bready``, the AW burst fields (``awid``, ``awlen``, ``awsize``,
+``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``), ``agc_valid``
+and both AGC histograms. ``m_axi_awaddr`` is checked while ``AWVALID`` is
+high, ``m_axi_wdata`` and ``m_axi_wstrb`` while ``WVALID`` is high, and
+``s_apb_prdata`` and ``s_apb_pslverr`` when an access completes. At the end
+of reset ``pready``, ``awvalid``, ``wvalid`` and ``irq`` must be low and the
+AGC ports zero. The interface specification names no minimum reset length,
+so the testbench prints the number of reset cycles after which every
+control output was known (``gls_reset_cycles_to_known``).
+
+The test then runs through the ports, with expected values from the
+interface specification and, for the search, from the bit-accurate model.
+The AXI slave accepts every beat at once and checks that each record is one
+INCR burst of four 8-byte beats with full strobes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Checks
+   * - reset values
+     - ``ID`` in the first access after reset, ``BUILD``, reset values of
+       the global, ring, owner, code and AGC registers
+   * - registers
+     - 20 full-width registers with two patterns written before any is
+       read, narrow fields, byte strobes, refused accesses (unmapped
+       address, ``ID`` write, ``AGC_CFG`` out of range)
+   * - channels
+     - ``OWN_CLAIM`` of channels 0, 5 and 47, every shadow of channel 5,
+       ``CH_CARR_JERK`` reading zero in the terrestrial build, a refused
+       write to a free channel
+   * - code loading
+     - ``CODE_SLOT``, ``CODE_LEN`` and a refused length, ``CODE_SEC_LEN``,
+       16 ``CODE_DATA`` words, ``CODE_GEN`` of PRN 1 finishing in time
+   * - samples
+     - 256 four-bit samples in an AGC window of 2^8: ``agc_valid`` once,
+       both histogram ports, the sixteen count registers, ``AGC_STATUS``,
+       ``SAMPLE_LO``. A time mark five cycles after sample 100 writes one
+       time mark record (type, mark number, sample index and cycle count
+       checked). ``irq`` follows the enabled events, and two strobes five
+       cycles apart count one front-end error.
+   * - search
+     - Vectors from ``dv/gls/gen_gls_vectors.py``: code loading by
+       ``CODE_DATA``, a snapshot capture with its tags, a 64-point search of
+       two blocks and four hypotheses, ``SRCH_STATUS``, and the coarse-only
+       record in the acquisition ring compared with the model
+
 Known issues
 ------------
 
