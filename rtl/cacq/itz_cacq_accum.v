@@ -208,7 +208,8 @@ module itz_cacq_accum (
       c_cell_reg[lane]  <= b_tag_reg[14] ? {CELL_W{1'b0}} : read_cell[lane];
       c_power_reg[lane] <= power_sum[lane][POWER_SHIFT+:POWER_W];
     end
-    c_cell_shift_reg  <= new_exp - old_exp;
+    // A first job reads the exponent of a plane not written yet, so its zero cell gets no shift
+    c_cell_shift_reg  <= b_tag_reg[14] ? {EXP_W{1'b0}} : new_exp - old_exp;
     c_power_shift_reg <= new_exp - b_exp_reg;
     c_exp_reg         <= new_exp;
     c_bank_reg        <= b_bank_reg;
