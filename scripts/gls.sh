@@ -4,6 +4,7 @@
 #   scripts/gls.sh rtl [HIGH_DYNAMIC]                   RTL in Verilator, behavioral RAMs of rtl/lib
 #   scripts/gls.sh rtl-icarus [HIGH_DYNAMIC]            RTL in Icarus, started from X
 #   scripts/gls.sh map [HIGH_DYNAMIC]                   RTL in Icarus with syn/ram_map and the macro models
+#   scripts/gls.sh units <unit>...                      RTL in Icarus with the netlists of make synth-unit
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -13,6 +14,19 @@ macros=(dv/gls/macros/itz_gls_ram_sp.v dv/gls/macros/itz_gls_ram_rf.v dv/gls/mac
 bench=(dv/gls/itz_gls_axi_sink.v dv/gls/tb_itz_gnss_gls.v)
 defines=()
 reset_cycles=${GLS_RESET_CYCLES:-10}
+
+cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
+cell_models=("$cells"/asap7sc7p5t_AO_RVT_TT_201020.v "$cells"/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+             "$cells"/asap7sc7p5t_OA_RVT_TT_201020.v "$cells"/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+             "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v)
+if [ "$mode" = netlist ] || [ "$mode" = units ]; then
+  for model in "${cell_models[@]}"; do
+    if [ ! -f "$model" ]; then
+      echo "FAIL gls $mode: cell model $model not found (FLOW_HOME=${FLOW_HOME:-unset})"
+      exit 1
+    fi
+  done
+fi
 
 case "$mode" in
   netlist)
@@ -30,18 +44,31 @@ case "$mode" in
       *terr*) high_dynamic=0 ;;
       *) high_dynamic=1 ;;
     esac
-    cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
-    libs=("$cells"/asap7sc7p5t_AO_RVT_TT_201020.v "$cells"/asap7sc7p5t_INVBUF_RVT_TT_201020.v
-          "$cells"/asap7sc7p5t_OA_RVT_TT_201020.v "$cells"/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-          "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v)
-    for lib in "${libs[@]}"; do
-      if [ ! -f "$lib" ]; then
-        echo "FAIL gls $nickname: cell model $lib not found (FLOW_HOME=${FLOW_HOME:-unset})"
+    sources=("${bench[@]}" "${macros[@]}" "${cell_models[@]}" "$netlist")
+    defines=(-DITZ_GLS_NETLIST)
+    ;;
+  units)
+    shift
+    if [ $# -eq 0 ]; then
+      echo "FAIL gls units: no unit named"
+      exit 1
+    fi
+    nickname=units_$(IFS=_; echo "$*")
+    high_dynamic=1
+    rtl=$(scripts/filelist.sh rtl/itz_gnss.f | grep -v '^rtl/lib/itz_ram_')
+    netlists=()
+    for unit in "$@"; do
+      base=$build/syn/itz_$unit/results/asap7/itz_$unit/base
+      unit_netlist=$(ls "$base/1_synth.v" "$base/1_2_yosys.v" 2>/dev/null | head -1)
+      if [ -z "$unit_netlist" ]; then
+        echo "FAIL gls $nickname: no netlist of itz_$unit in $base, run make synth-unit U=$unit first"
         exit 1
       fi
+      netlists+=("$unit_netlist")
+      rtl=$(echo "$rtl" | grep -v "^rtl/$unit/itz_$unit.v$")
     done
-    sources=("${bench[@]}" "${macros[@]}" "${libs[@]}" "$netlist")
-    defines=(-DITZ_GLS_NETLIST)
+    sources=("${bench[@]}" "${macros[@]}" "${cell_models[@]}" syn/ram_map/itz_ram_1rw.v syn/ram_map/itz_ram_1r1w.v
+             $rtl "${netlists[@]}")
     ;;
   rtl | rtl-icarus | map)
     high_dynamic=${2:-1}
@@ -55,7 +82,7 @@ case "$mode" in
     fi
     ;;
   *)
-    echo "FAIL gls: unknown mode $mode (netlist, rtl, rtl-icarus or map)"
+    echo "FAIL gls: unknown mode $mode (netlist, units, rtl, rtl-icarus or map)"
     exit 1
     ;;
 esac
