@@ -794,6 +794,48 @@ INCR burst of four 8-byte beats with full strobes.
        two blocks and four hypotheses, ``SRCH_STATUS``, and the coarse-only
        record in the acquisition ring compared with the model
 
+``make gls-rtl`` runs the same testbench on the RTL in Verilator for both
+builds, with the behavioral RAMs and random initial values, so that a
+failure of the netlist can be told from a failure of the RTL. Three more
+modes of ``scripts/gls.sh`` run in Icarus from X: ``rtl-icarus`` (the RTL),
+``map`` (the RTL with ``syn/ram_map`` and the macro models) and ``units``
+(the RTL with the netlists of the named units from ``make synth-unit``, for
+example ``scripts/gls.sh units fe cacq``). Every mode prints its compile
+time and memory and its simulated cycles per second.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+   * - ``make gls-rtl``
+     - PASS, both builds (15,779 cycles each, Verilator builds of about 5
+       to 11 minutes)
+   * - ``scripts/gls.sh rtl-icarus 1``, ``scripts/gls.sh rtl-icarus 0``,
+       ``scripts/gls.sh map 1``
+     - PASS. Before the change to ``itz_cacq_accum`` that gives the zero
+       cell of a first accumulation job no shift, the first job of the first
+       search after reset shifted that cell by the difference to a plane
+       exponent not yet written (``plane_exp_reg``). Its plane cells were X
+       and the acquisition record named hypothesis 1 instead of 0.
+   * - ``scripts/gls.sh units fe cacq``
+     - FAIL, with netlists synthesized from the RTL before the change to
+       ``itz_cacq_accum``. Every control output was known after the first
+       reset cycle and stayed known, and every phase up to the search
+       passed. After the search ``SRCH_STATUS`` (busy bit and candidate
+       count) and ``SRCH_CYCLES`` read X. The netlist of the changed RTL has
+       not been simulated. The ``itz_cacq`` netlist has 130,764 cells, and
+       Icarus took 86 s and 1.5 GB to compile the run.
+   * - ``make gls``
+     - Not run on a full-size netlist yet.
+
+The test does not show whether the design depends on the read-data hold of
+the macros. With a copy of the macro models that returns X while idle and
+the old word on a write, ``map`` still passes.
+
 Known issues
 ------------
 
