@@ -826,9 +826,11 @@ Results
        ``itz_cacq_accum``. Every control output was known after the first
        reset cycle and stayed known, and every phase up to the search
        passed. After the search ``SRCH_STATUS`` (busy bit and candidate
-       count) and ``SRCH_CYCLES`` read X. The netlist of the changed RTL has
-       not been simulated. The ``itz_cacq`` netlist has 130,764 cells, and
-       Icarus took 86 s and 1.5 GB to compile the run.
+       count), ``SRCH_CYCLES`` and ``IRQ_RAW`` bits 4 to 7 read X, and no
+       acquisition record was written. The netlist of the changed RTL has
+       not been simulated. The ``itz_cacq`` netlist has 130,764 cells.
+       Icarus took 86 s and 1.5 GB to compile, and ran 24,328 cycles in
+       1,388 s (17 cycles per second, 544 MB) on a loaded machine.
    * - ``make gls``
      - Not run on a full-size netlist yet.
 
