@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C23. Each row gives
+of the landed RTL and of its known issues added cases C1 to C24. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -261,3 +261,8 @@ open, and stands in the known issues of the README.
      - major
      - Moments estimate with the signal power ``sqrt(M2^2 - V)``, where ``V`` comes from the change of prompt power between successive dumps, in the log domain with a square root unit at the end of each window, and the logarithm fixed, as written in the ``itz_loop`` document.
      - ``loop`` unit test (``cn0`` group, 1 ms and 4 ms dumps at 30 to 50 dB-Hz with turning and locked carrier), which fails on the old design (19 of 32 windows outside the bound, 898 status words differ from the model).
+   * - C24
+     - The first accumulation job of a coarse plane shifted its zero cell by an amount taken from the plane exponent, which is not reset and not yet written, so a simulation from X (Icarus, gate level) made the whole first plane X.
+     - minor
+     - A first job gives its zero cell no shift.
+     - ``scripts/gls.sh rtl-icarus 1``, which fails on the old design (hypothesis 0 staged as X, the record names hypothesis 1 against the model's hypothesis 0, ``SRCH_CYCLES`` 1,538 against 1,532), and the ``cacq`` unit test.

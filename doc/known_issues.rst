@@ -207,9 +207,22 @@ Weaknesses found by reasoning or probes
   pass boundaries of a 64-point job. The epoch latch and update atomicity
   proof is bounded at depth 15 with reduced data widths. The measurement
   proof is bounded at depth 24.
-- The stock ASAP7 macro models cannot be used for a gate-level simulation
-  (they return X while idle), so that check needs models of its own and was
-  not run.
+- The ASAP7 macro models of the PDK cannot be used in Icarus (two are empty
+  black boxes, and the others do not compile and return X while idle), so
+  ``dv/gls/macros`` holds models of its own. With copies of those models
+  that return X while idle, ``scripts/gls.sh map 1`` still passes, so the
+  gate-level test does not show whether any read depends on the read-data
+  hold that ``syn/ram_map`` assumes.
+- The gate-level check (``make gls``) has not been run on a full-size
+  netlist. With the ``itz_fe`` and ``itz_cacq`` netlists synthesized before
+  the accumulator change of design-review row C24, ``scripts/gls.sh units fe
+  cacq`` leaves reset with every control output known and passes every
+  phase up to the search, but ``SRCH_STATUS``, ``SRCH_CYCLES`` and
+  ``IRQ_RAW`` bits 4 to 7 read X after the search and no acquisition record
+  is written. No netlist of the changed RTL has been simulated.
+- The interface specification names no minimum reset length. The gate-level
+  test holds reset for 10 cycles, and one was enough in Icarus on the RTL
+  and on the unit netlists.
 - The unit tests of ``trk`` (about 6 minutes) and ``facq`` (about 3 minutes)
   and the top-level tracking and end-to-end tests (4 to 14 minutes each)
   run longer than the other tests.
