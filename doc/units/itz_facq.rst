@@ -721,6 +721,15 @@ the simulation command to run all 200 trials, for example
 ``build/facq/obj/Vtb_itz_facq +vec_dir=build/facq +trials=200`` after ``make
 unit U=facq``.
 
+The sequential multiplier that the dispatch and the result conversion share
+(``itz_facq_mul``) has a testbench of its own (``dv/tb/facq_mul``), which you
+run with ``scripts/run_tests.sh facq_mul``. It multiplies every pair of 35
+corner operands (zero, one, minus one, the largest magnitudes and powers of
+two of both signs), 20,000 pairs of mixed widths from a fixed random
+sequence and 100 more pairs with each start in the cycle of the previous
+``done``. Every product is compared with the signed product of the
+simulator, and every product must take the same number of cycles.
+
 Model comparison. The generator runs the bit-accurate model
 (``dv/model/itz_model/facq.py``) on the 12 trials above, on every processed
 corner-case candidate and on every trial of the 4,092-chip cases (with ``P =

@@ -257,9 +257,9 @@ the margin was left unchanged, and its one run gives both columns.
      - WC setup slack after (ps)
      - Change
    * - ``itz_facq``
-     - 410
-     - 410
-     - none
+     - 215
+     - 413
+     - low product word negated as it shifts in
    * - ``itz_trk``
      - 316
      - 316
@@ -325,6 +325,24 @@ issues a read, so ``snap_rd_addr`` leaves the unit from a flop with the same
 cycle timing as before. The unit test still takes 1,476,604 cycles for its
 search.
 
+After the dump-sign pass was added, ``make synth-unit U=facq`` gave
+``itz_facq`` 200,318 cells, 50,825 um2, 215 ps of WC and 1,168 ps of BC setup
+slack. Nine of its ten worst endpoints were in the sequential multiplier of
+the dispatch (``u_dispatch.u_mul``) and the tenth in the result conversion's
+instance of the same module (421 ps). The logic had not changed, and an earlier
+run had given 410 ps. The finish of the multiplier negated the low 65 bits of
+a negative product in one cycle, and the increment of that negation was
+mapped as a ripple chain of 32 OR gates (about 1,900 ps) from ``low_reg[1]``
+to ``product[64]``.
+The multiplier now negates each low product bit as it shifts in, flipping
+it when a lower bit was set, so the finish only negates the high word in
+two 33-bit halves. A product still takes 132 cycles, so no cycle count of
+the unit moved. The new run (``scripts/synth.sh itz_facq rtl/facq/facq.f
+"" itz_facq_after``) gave 200,195 cells, 50,805 um2, 413 ps of WC and 1,188
+ps of BC setup slack. The worst multiplier path keeps 535 ps (the
+accumulator add of the conversion multiplier, from ``report_checks
+-path_delay max -format end`` on that netlist).
+
 ``itz_facq_dispatch`` and ``itz_facq_buffer`` were synthesized on their own,
 each from a file list that holds the module and the modules it instantiates
 (``rtl/facq/itz_facq_mul.v`` and ``rtl/lib/itz_ram_1r1w.v``). The dispatch
@@ -353,13 +371,15 @@ Tracking and fine-acquisition units
 ripple carry chains of about 42 ps a bit at the slow corner, so a 48-bit add
 or the final add of a 24 x 24 product fills most of a cycle. In ``itz_facq``
 the rate threshold product, the 60-bit cell statistic, its compares and the
-operand negation of the sequential multiplier are therefore split into halves
-over two stages, and no carry chain of the processing engine is longer than
-40 bits. The sample count of the ``smp_count`` input is registered before
+operand and product negation of the sequential multiplier are therefore split
+into halves over two stages, and no carry chain of the processing engine is
+longer than 40 bits. The sample count of the ``smp_count`` input is registered before
 its 48-bit compare with the fine start, because that path had moved between
 -58 and +251 ps in three runs with the same intake logic. The input now keeps
-1,555 ps. The worst path of the unit runs from the chosen bit edge of the
-rate transform (``best_edge``) to ``time_rate_reg`` of the result conversion.
+1,555 ps. The worst path of the unit runs from the difference register
+``dp_d_q_reg`` of the rate transform to its square ``dp_square_q_reg``, and
+the operand register ``mul_a_reg`` of the result conversion follows at 440
+ps.
 
 .. list-table::
    :header-rows: 1
@@ -370,7 +390,7 @@ rate transform (``best_edge``) to ``time_rate_reg`` of the result conversion.
      - BC setup slack (ps)
      - BC hold slack (ps)
    * - ``itz_facq``
-     - 47,641
-     - 410
-     - 1,171
+     - 50,805
+     - 413
+     - 1,188
      - -40
