@@ -77,9 +77,9 @@ module itz_host_dma #(
 
   always @(posedge clk) begin
     if (reg_wr) begin
-      ring_sel_reg <= reg_sel;
+      ring_sel_reg   <= reg_sel;
       ring_wdata_reg <= reg_wdata;
-      ring_strb_reg <= reg_strb;
+      ring_strb_reg  <= reg_strb;
     end
   end
 

@@ -4,14 +4,14 @@ module itz_fifo #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH_LOG2 = 2
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    output wire             in_ready,
-    input  wire [WIDTH-1:0] in_data,
-    output wire             out_valid,
-    input  wire             out_ready,
-    output wire [WIDTH-1:0] out_data,
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                in_valid,
+    output wire                in_ready,
+    input  wire [   WIDTH-1:0] in_data,
+    output wire                out_valid,
+    input  wire                out_ready,
+    output wire [   WIDTH-1:0] out_data,
     output wire [DEPTH_LOG2:0] level
 );
 

@@ -1,8 +1,8 @@
 // Two-port register file wrapper
 
 module itz_ram_1r1w #(
-    parameter integer WIDTH = 64,
-    parameter integer DEPTH = 128,
+    parameter integer WIDTH  = 64,
+    parameter integer DEPTH  = 128,
     parameter integer ADDR_W = 7
 ) (
     input  wire              clk,

@@ -1,8 +1,8 @@
 // Single-port RAM wrapper
 
 module itz_ram_1rw #(
-    parameter integer WIDTH = 64,
-    parameter integer DEPTH = 256,
+    parameter integer WIDTH  = 64,
+    parameter integer DEPTH  = 256,
     parameter integer ADDR_W = 8
 ) (
     input  wire              clk,
