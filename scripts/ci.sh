@@ -9,16 +9,11 @@ rm -rf "$logs"
 mkdir -p "$logs"
 start=$(date +%s)
 
-echo "== ci: lint"
-scripts/lint.sh > "$logs/lint.log" 2>&1
-lint_rc=$?
-tail -3 "$logs/lint.log"
-echo "== ci: elab"
-scripts/elab.sh > "$logs/elab.log" 2>&1
-elab_rc=$?
-tail -3 "$logs/elab.log"
-
-echo "== ci: tests with coverage, formal, models and mutants side by side"
+echo "== ci: lint, elab, tests with coverage, formal, models and mutants side by side"
+scripts/lint.sh > "$logs/lint.log" 2>&1 &
+lint_pid=$!
+scripts/elab.sh > "$logs/elab.log" 2>&1 &
+elab_pid=$!
 BUILD_JOBS=${BUILD_JOBS:-5} TEST_JOBS=${TEST_JOBS:-8} BUILD=$build/ci_test scripts/coverage_parallel.sh $TESTS > "$logs/test.log" 2>&1 &
 test_pid=$!
 BUILD=$build/ci_formal scripts/formal.sh > "$logs/formal.log" 2>&1 &
@@ -28,7 +23,14 @@ models_pid=$!
 MUTANT_JOBS=2 MUTANT_UNITS="$MUTANT_UNITS" BUILD=$build/ci_mutants scripts/mutants.sh > "$logs/mutants.log" 2>&1 &
 mutants_pid=$!
 
+wait $lint_pid; lint_rc=$?
+echo "---- lint ($(( $(date +%s) - start )) s)"
+tail -3 "$logs/lint.log"
+wait $elab_pid; elab_rc=$?
+echo "---- elab ($(( $(date +%s) - start )) s)"
+tail -3 "$logs/elab.log"
 wait $test_pid; test_rc=$?
+echo "---- tests done ($(( $(date +%s) - start )) s)"
 wait $formal_pid; formal_rc=$?
 wait $models_pid; models_rc=$?
 wait $mutants_pid; mutants_rc=$?
