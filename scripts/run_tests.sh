@@ -35,10 +35,14 @@ for test in "$@"; do
     fi
     cov_flags=""
     [ "${COVERAGE:-0}" = 1 ] && cov_flags="--coverage-line --coverage-user dv/coverage.vlt"
+    # Split the top-level model into small files and functions so that they compile side by side.
+    # One grouped file held a 12,000-line function that took over 20 minutes at -Os.
+    split_flags=""
+    [ "$top" = tb_itz_gnss ] && split_flags="--output-groups 0 --output-split 5000 --output-split-cfuncs 2000"
     if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
         -I"$rtl_root" -I"$dir" -Idv/sva -I"$gen_dir" -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
-        -Mdir "$out/obj" -j "${VERILATOR_JOBS:-4}" -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \
+        -Mdir "$out/obj" -j "${VERILATOR_JOBS:-4}" $split_flags -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \
         > "$out/build.log" 2>&1; then
       echo "FAIL $label: build (see $out/build.log)"
       grep -m 20 "%Error" "$out/build.log"
