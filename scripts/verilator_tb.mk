@@ -15,3 +15,9 @@ ifneq ($(SEQUENCE_OBJS),)
 $(SEQUENCE_OBJS): private OPT_FAST = -O0
 $(SEQUENCE_OBJS): private VK_PCH_I_FAST = $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)
 endif
+
+# Compile the design of the top-level testbench at -O2. Split into small functions, it runs
+# about 14 % faster than at -Os and still compiles in a few minutes.
+ifeq ($(VM_PREFIX),Vtb_itz_gnss)
+OPT_FAST := -O2
+endif
