@@ -79,5 +79,11 @@ synth:
 synth-unit:
 	@scripts/synth.sh itz_$(U) rtl/$(U)/$(U).f "" itz_$(U)
 
+# Lay out the units below 40,000 cells one at a time: make pnr, or make pnr U=meas
+PNR_UNITS := meas rsmp fe code sync
+
+pnr:
+	@scripts/pnr.sh $(if $(U),$(U),$(PNR_UNITS))
+
 clean:
 	rm -rf $(BUILD)

@@ -35,3 +35,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Pins on the horizontal and vertical pin layers of the platform, two tracks apart
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+
+# Hold repair at both corners, no margin beyond the 50 ps clock uncertainty
+export HOLD_SLACK_MARGIN ?= 0
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT ?= 100
