@@ -68,7 +68,7 @@ check_unit() {
   fi
 
   # Read the violation count of the last router iteration
-  local drc=$(grep -E 'Number of violations = [0-9]+' "$work/logs/asap7/$design/base/5_2_route.log" \
+  local drc=$(grep -oE 'Number of violations = [0-9]+' "$work/logs/asap7/$design/base/5_2_route.log" \
                 | tail -1 | grep -oE '[0-9]+$')
   echo "MEASURE ${design}_drc ${drc:-none}"
   if [ -z "$drc" ]; then
@@ -86,8 +86,8 @@ check_unit() {
     log=$work/sta_$corner.log
     CHECK=time LIB_FILES="$libs" ODB=$results/5_route.odb SDC=$results/5_route.sdc SPEF=$spef \
       openroad -no_init -no_splash -exit syn/pnr_check.tcl > "$log" 2>&1
-    setup=$(awk '/^setup_wns / {printf "%.0f", $2 * 1e12}' "$log")
-    hold=$(awk '/^hold_wns / {printf "%.0f", $2 * 1e12}' "$log")
+    setup=$(awk '/^setup_wns / {printf "%.1f", $2 * 1e12}' "$log")
+    hold=$(awk '/^hold_wns / {printf "%.1f", $2 * 1e12}' "$log")
     echo "MEASURE ${design}_${corner}_setup_slack_ps ${setup:-none}"
     echo "MEASURE ${design}_${corner}_hold_slack_ps ${hold:-none}"
     if [ -z "$libs" ] || [ -z "$setup" ] || [ -z "$hold" ]; then
@@ -95,7 +95,7 @@ check_unit() {
       fail=1
       continue
     fi
-    if [ "$setup" -lt 0 ] || [ "$hold" -lt 0 ]; then
+    if awk -v s="$setup" -v h="$hold" 'BEGIN {exit !(s < 0 || h < 0 || s ~ /^-/ || h ~ /^-/)}'; then
       echo "FAIL pnr $design $corner: negative slack (paths in $log)"
       grep -m 10 'VIOLATED' "$log" | sed 's/^/   /'
       fail=1

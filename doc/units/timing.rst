@@ -366,3 +366,150 @@ rate transform (``best_edge``) to ``time_rate_reg`` of the result conversion.
      - 410
      - 1,171
      - -40
+
+Layout
+------
+
+The units are laid out one at a time with the stock OpenROAD flow, from the
+same ``syn/config.mk`` and ``syn/constraint.sdc`` that synthesis uses. You lay
+out one unit with::
+
+   make pnr U=meas
+
+and every unit below 40,000 cells (``meas``, ``rsmp``, ``fe``, ``code`` and
+``sync``, smallest first) with ``make pnr``. The script ``scripts/pnr.sh``
+runs synthesis, floorplan, placement, clock tree synthesis and detailed
+routing in ``build/pnr/itz_<unit>/``. It then loads the routed database
+in OpenROAD, counts the signal nets that have no wire, checks that every data
+port carries a minimum and a maximum delay, extracts parasitics with the RC
+rules of the platform and times the unit at the slow (WC) and fast (BC)
+corner with propagated clocks. Each figure is printed as a ``MEASURE`` line.
+A unit fails on an unrouted net, a router DRC violation, a port without both
+delays, negative setup or hold slack at either corner, or a report that is
+missing or cannot be read. Wall time and peak memory come from
+``/usr/bin/time -v`` around the flow (the peak is that of its largest
+process).
+
+The layout settings in ``syn/config.mk`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Core utilization
+     - 40 %, square die
+   * - Placement density
+     - 0.55
+   * - Macro placement
+     - automatic, 2 um halo around each RAM macro
+   * - Pins
+     - M4 and M5, at least two tracks apart
+   * - Hold repair
+     - both corners, no margin beyond the clock uncertainty
+
+Port delays are given against the ideal clock at the ``clk`` port, while the
+flops inside the unit see the propagated clock about 110 ps later at the slow
+corner. The 5 % minimum input delay is therefore short of the hold
+requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
+clock tree synthesis), and hold repair puts delay buffers on them. This is
+pessimistic, because the neighbouring unit that drives the input is clocked
+from the same tree. The constraint is kept as it is.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Every figure in the table comes from ``make pnr U=<unit>`` in the row, after
+detailed routing, with parasitics extracted from the routed wires. Cells are
+counted without fill and tap cells, and include the buffers added in the
+layout. Wall time and peak memory are those of the flow run, on an 8-core
+machine that was also running synthesis and simulation jobs with a load
+average of about 25.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Core area (um2)
+     - Routed
+     - DRC
+     - WC setup / hold slack (ps)
+     - BC setup / hold slack (ps)
+     - Wall time, peak memory
+     - Command
+   * - ``itz_meas``
+     - 8,899
+     - 2,668
+     - yes, 0 unrouted nets
+     - 0
+     - 1,013.6 / 16.9
+     - 1,306.6 / -0.2
+     - 86 min, 4.9 GB
+     - ``make pnr U=meas``
+   * - ``itz_rsmp``
+     - not run to the end
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr U=rsmp``
+   * - ``itz_fe``, ``itz_code``, ``itz_sync``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr U=<unit>``
+
+``itz_meas`` fails on hold at the fast corner by 0.2 ps, from
+``mark_settle_reg[1]`` through one AND gate to ``mark_low_reg`` of the time
+mark edge detector. Hold repair after clock tree synthesis and after global
+routing works on estimated parasitics and, with no margin, left this path at
+zero. The extracted wires of the routed unit take the last fraction of a
+picosecond. A hold margin of 20 ps made clock tree synthesis stop at its
+buffer limit (1,755 buffers and -11 ps left on the ``slip_seen_reg`` inputs),
+so the next run needs a margin of a few picoseconds. The unit has 1,428 ports,
+and hold repair put 703 delay buffers mostly on input-to-flop paths.
+
+The layout of ``itz_meas`` took 86 minutes at this load, most of it in the
+pin access of global and detailed routing and in the first two iterations
+of the router. There was no time left to lay out ``itz_fe``, ``itz_code`` and
+``itz_sync``, and the ``itz_rsmp`` run was stopped before routing.
+
+Units past 40,000 cells
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``itz_host``, ``itz_loop``, ``itz_fft``, ``itz_cacq``, ``itz_trk`` and
+``itz_facq`` were not laid out. A unit of about 60,000 cells takes some 18 GB
+in the flow, more than the build machine can give one run. Their size is set
+by the macros of ``rtl/itz_defs.vh``, not by module parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size set by
+   * - ``itz_host``, ``itz_loop``
+     - ``ITZ_NUM_CH`` (48 channels) with ``ITZ_CH_W``
+   * - ``itz_trk``
+     - ``ITZ_NUM_LANES`` (8 correlator lanes) with ``ITZ_LANE_W``, and
+       ``ITZ_NUM_CH`` for the channel state of the scheduler
+   * - ``itz_facq``
+     - ``ITZ_FA_SLOTS`` (8 slots)
+   * - ``itz_fft``, ``itz_cacq``
+     - the beat of four complex samples (``ITZ_FFT_BEAT_W`` and the 144-bit
+       ``BEAT_W`` of ``itz_cacq``), which also fixes the banking of their
+       RAMs
+
+A reduced layout would read a copy of ``rtl/itz_defs.vh`` with fewer
+channels, lanes or slots from the build folder, ahead of ``rtl`` on the
+include path, so that the RTL itself is not changed. The RTL has not been
+simulated at such sizes, so a reduced layout shows only that the structure
+places and routes at the clock. ``itz_fft`` and ``itz_cacq`` cannot be reduced
+this way without changing their RAM banking, and would be laid out by
+submodule instead.
