@@ -448,13 +448,13 @@ average of about 25.
      - 86 min, 4.9 GB
      - ``make pnr U=meas``
    * - ``itz_rsmp``
-     - not run to the end
+     - stopped in detailed routing
+     - 69,357
+     - no
      -
      -
      -
-     -
-     -
-     -
+     - 28 min, 9.6 GB
      - ``make pnr U=rsmp``
    * - ``itz_fe``, ``itz_code``, ``itz_sync``
      - not run
@@ -478,8 +478,11 @@ and hold repair put 703 delay buffers mostly on input-to-flop paths.
 
 The layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
-of the router. There was no time left to lay out ``itz_fe``, ``itz_code`` and
-``itz_sync``, and the ``itz_rsmp`` run was stopped before routing.
+of the router. In ``itz_rsmp`` the eight snapshot macros were placed, hold
+repair added 1,721 buffers and global routing finished, but the detailed
+router was stopped by the out-of-memory killer of the machine at 9.8 GB
+in its first iteration. There was no time left to lay out ``itz_fe``,
+``itz_code`` and ``itz_sync``.
 
 Units past 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
