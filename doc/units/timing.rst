@@ -445,7 +445,7 @@ average of about 25.
      - 0
      - 1,013.6 / 16.9
      - 1,306.6 / -0.2
-     - 86 min, 4.9 GB
+     - 86 min, 4,922 MB
      - ``make pnr U=meas``
    * - ``itz_rsmp``
      - stopped in detailed routing
@@ -454,7 +454,7 @@ average of about 25.
      -
      -
      -
-     - 28 min, 9.6 GB
+     - 28 min, 9,558 MB
      - ``make pnr U=rsmp``
    * - ``itz_fe``, ``itz_code``, ``itz_sync``
      - not run
@@ -480,7 +480,7 @@ The layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
 of the router. In ``itz_rsmp`` the eight snapshot macros were placed, hold
 repair added 1,721 buffers and global routing finished, but the detailed
-router was stopped by the out-of-memory killer of the machine at 9.8 GB
+router was stopped by the out-of-memory killer of the machine at 9,558 MB
 in its first iteration. There was no time left to lay out ``itz_fe``,
 ``itz_code`` and ``itz_sync``.
 
