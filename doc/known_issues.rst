@@ -50,10 +50,27 @@ Targets and tests not met
   fine-acquisition engine and residual stage, the FFT datapath and the
   coarse-search units) mapped one by one. The flow builds adders as ripple
   chains, which makes the multiplier-heavy units the slowest to map.
-- Layout (``make pnr``) was not run. Timing is post-synthesis only, with
-  ideal clocks and no wire load (``doc/units/timing.rst``). The
-  ``smp_count`` input of ``itz_facq`` now ends at a register of its own
-  (1,555 ps of slack in the last unit run).
+- Layout passes for no unit yet. ``make pnr U=meas`` routes ``itz_meas``
+  (8,899 cells) with no unrouted net and no router DRC violation and meets
+  setup at both corners, but misses hold at the fast corner (BC) by 0.2 ps
+  on the path from ``mark_settle_reg[1]`` to ``mark_low_reg``, because hold
+  repair works on estimated parasitics with no margin. A 20 ps hold margin
+  stopped clock tree synthesis at its buffer limit. ``make pnr U=rsmp`` was
+  stopped by the out-of-memory killer in detailed routing at 9,558 MB, on a
+  machine shared with other runs. ``itz_fe``, ``itz_code`` and ``itz_sync``
+  have not been laid out. Timing of the other units is post-synthesis only,
+  with ideal clocks and no wire load (``doc/units/timing.rst``).
+- The units past 40,000 cells (``itz_host``, ``itz_loop``, ``itz_fft``,
+  ``itz_cacq``, ``itz_trk`` and ``itz_facq``) have not been laid out, and no
+  reduced-size configuration of them exists. Their size is set by
+  ``ITZ_NUM_CH``, ``ITZ_NUM_LANES`` and ``ITZ_FA_SLOTS`` in
+  ``rtl/itz_defs.vh`` and, for ``itz_fft`` and ``itz_cacq``, by the beat
+  width.
+- The port delays of ``syn/constraint.sdc`` refer to the ideal clock, while
+  the flip-flops see the propagated clock about 110 ps later at WC, so hold
+  repair adds hundreds of buffers at the ports (703 in ``itz_meas``). The
+  ``time_mark`` false path names a port that only ``itz_meas`` and the top
+  have, and the other units warn that it is not found.
 - The stale-stop, failed-return and 4.096 Msps handover cases are tested in
   the ``facq`` unit test only. At the top level, ``top:obs_fine_abort``
   releases a claimed fine channel before its fine start and during fine mode
