@@ -90,5 +90,11 @@ gls:
 gls-rtl:
 	@scripts/gls.sh rtl 1 && scripts/gls.sh rtl 0
 
+# Lay out the units below 40,000 cells one at a time: make pnr, or make pnr U=meas
+PNR_UNITS := meas rsmp fe code sync
+
+pnr:
+	@scripts/pnr.sh $(if $(U),$(U),$(PNR_UNITS))
+
 clean:
 	rm -rf $(BUILD)
