@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C24. Each row gives
+of the landed RTL and of its known issues added cases C1 to C25. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -266,3 +266,8 @@ open, and stands in the known issues of the README.
      - minor
      - A first job gives its zero cell no shift.
      - ``scripts/gls.sh rtl-icarus 1``, which fails on the old design (hypothesis 0 staged as X, the record names hypothesis 1 against the model's hypothesis 0, ``SRCH_CYCLES`` 1,538 against 1,532), and the ``cacq`` unit test.
+   * - C25
+     - The finish step of the fine-acquisition multiplier negated the low 65 bits of a negative product in one cycle, a carry chain of about 1,900 ps that left ``itz_facq`` 215 ps of slack at WC, under the 235 ps kept for layout.
+     - minor
+     - Each low product bit is negated as it shifts in, flipped when a lower bit was set, and the finish negates only the high word in two 33-bit halves. A product still takes 132 cycles.
+     - ``facq_mul`` testbench (every product against a signed multiply, constant latency) and the ``facq`` unit test, both cycle-exact; ``scripts/synth.sh itz_facq rtl/facq/facq.f "" itz_facq_after`` gives 413 ps.

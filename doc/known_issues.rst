@@ -37,13 +37,15 @@ Targets and tests not met
   full size, so no full-size slack of it is known. Two earlier attempts
   gave -299 ps (flat) and -133 ps (hierarchical), with other worst paths
   that were pipelined since.
-- The worst unit paths of ``itz_trk`` (316 ps), ``itz_loop`` (327 ps),
+- The worst unit paths of ``itz_trk`` (316 ps), ``itz_loop`` (304 ps),
   ``itz_sync`` (582 ps) and ``itz_meas`` (1,057 ps) start or end at a port
   and are timed against an assumed external delay, so their slack in the
   whole design is known only from ``make synth``. The slack of the same
   logic varies by up to about 300 ps between synthesis runs (the
   ``itz_facq`` intake path moved between -58 and +251 ps), so a unit figure
-  is not a bound.
+  is not a bound. Two runs of the same ``itz_facq`` RTL gave the same 215
+  ps, so the spread comes from changes elsewhere in the unit rather than
+  from repeated runs.
 - A full-size run spends most of its time in ABC mapping: 56 of the 71
   minutes of the flat run went into one ABC call over the whole design, and
   the hierarchical run took 80 minutes with its largest modules (the
