@@ -52,16 +52,14 @@ Targets and tests not met
   fine-acquisition engine and residual stage, the FFT datapath and the
   coarse-search units) mapped one by one. The flow builds adders as ripple
   chains, which makes the multiplier-heavy units the slowest to map.
-- Layout passes for no unit yet. ``make pnr U=meas`` routes ``itz_meas``
-  (8,899 cells) with no unrouted net and no router DRC violation and meets
-  setup at both corners, but misses hold at the fast corner (BC) by 0.2 ps
-  on the path from ``mark_settle_reg[1]`` to ``mark_low_reg``, because hold
-  repair works on estimated parasitics with no margin. A 20 ps hold margin
-  stopped clock tree synthesis at its buffer limit. ``make pnr U=rsmp`` was
-  stopped by the out-of-memory killer in detailed routing at 9,558 MB, on a
-  machine shared with other runs. ``itz_fe``, ``itz_code`` and ``itz_sync``
-  have not been laid out. Timing of the other units is post-synthesis only,
-  with ideal clocks and no wire load (``doc/units/timing.rst``).
+- Of the units below 40,000 cells only ``itz_meas`` has been laid out
+  (``make pnr U=meas``: every net routed, no router DRC violation, setup and
+  hold slack positive at both corners, 4.7 ps of hold slack at BC). ``make
+  pnr U=rsmp`` was stopped by the out-of-memory killer in detailed routing
+  at 9,558 MB, on a machine shared with other runs, and was not run again.
+  ``itz_fe``, ``itz_code`` and ``itz_sync`` have not been laid out. Timing of
+  the other units is post-synthesis only, with ideal clocks and no wire load
+  (``doc/units/timing.rst``).
 - The units past 40,000 cells (``itz_host``, ``itz_loop``, ``itz_fft``,
   ``itz_cacq``, ``itz_trk`` and ``itz_facq``) have not been laid out, and no
   reduced-size configuration of them exists. Their size is set by

@@ -434,7 +434,7 @@ The layout settings in ``syn/config.mk`` are these.
    * - Pins
      - M4 and M5, at least two tracks apart
    * - Hold repair
-     - both corners, no margin beyond the clock uncertainty
+     - both corners, 5 ps margin beyond the clock uncertainty
 
 Port delays are given against the ideal clock at the ``clk`` port, while the
 flops inside the unit see the propagated clock about 110 ps later at the slow
@@ -467,13 +467,13 @@ average of about 25.
      - Wall time, peak memory
      - Command
    * - ``itz_meas``
-     - 8,899
+     - 9,688
      - 2,668
      - yes, 0 unrouted nets
      - 0
-     - 1,013.6 / 16.9
-     - 1,306.6 / -0.2
-     - 86 min, 4,922 MB
+     - 1,015.9 / 24.9
+     - 1,308.0 / 4.7
+     - 56 min, 7,228 MB
      - ``make pnr U=meas``
    * - ``itz_rsmp``
      - stopped in detailed routing
@@ -494,17 +494,17 @@ average of about 25.
      -
      - ``make pnr U=<unit>``
 
-``itz_meas`` fails on hold at the fast corner by 0.2 ps, from
-``mark_settle_reg[1]`` through one AND gate to ``mark_low_reg`` of the time
-mark edge detector. Hold repair after clock tree synthesis and after global
-routing works on estimated parasitics and, with no margin, left this path at
-zero. The extracted wires of the routed unit take the last fraction of a
-picosecond. A hold margin of 20 ps made clock tree synthesis stop at its
-buffer limit (1,755 buffers and -11 ps left on the ``slip_seen_reg`` inputs),
-so the next run needs a margin of a few picoseconds. The unit has 1,428 ports,
-and hold repair put 703 delay buffers mostly on input-to-flop paths.
+``itz_meas`` passes every check. With no hold margin, a first run missed
+hold at the fast corner by 0.2 ps, from ``mark_settle_reg[1]`` through one
+AND gate to ``mark_low_reg`` of the time mark edge detector, because hold
+repair works on estimated parasitics and the extracted wires of the routed
+unit took the last fraction of a picosecond. A margin of 20 ps made clock
+tree synthesis stop at its buffer limit (1,755 buffers and -11 ps left on the
+``slip_seen_reg`` inputs), and the 5 ps margin of the table run leaves 4.7
+ps. The unit has 1,430 ports, and hold repair puts its delay buffers mostly
+on input-to-flop paths.
 
-The layout of ``itz_meas`` took 86 minutes at this load, most of it in the
+The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
 of the router. In ``itz_rsmp`` the eight snapshot macros were placed, hold
 repair added 1,721 buffers and global routing finished, but the detailed
