@@ -77,6 +77,7 @@ module itz_sync (
   localparam [2:0] S_DECIDE = 3'd4;
   localparam [2:0] S_WRITE = 3'd5;
   localparam [2:0] S_FLUSH = 3'd6;
+  localparam [2:0] S_WIPE = 3'd7;
 
   // Mask fetch states
   localparam M_IDLE = 1'b0;
@@ -318,8 +319,11 @@ module itz_sync (
   wire sec_chip = sec_mask_reg[index_step1];
 
   // Soft symbol of a completed bit
+  // The secondary-code wipe is registered in S_WIPE, because the chip index arithmetic in front of
+  // the sum, shift and saturation did not fit one cycle of the full design.
   wire signed [AW-1:0] wiped_i = (sec_mode && sec_chip) ? -ev_i : ev_i;
-  wire signed [33:0] sum_next = (st_accum ? st_sum : 34'sd0) + {{(34 - AW) {wiped_i[AW-1]}}, wiped_i};
+  reg signed [AW-1:0] wiped_i_reg;
+  wire signed [33:0] sum_next = (st_accum ? st_sum : 34'sd0) + {{(34 - AW) {wiped_i_reg[AW-1]}}, wiped_i_reg};
   wire signed [33:0] sum_shift = sum_next >>> cfg_shift;
   wire [15:0] symbol_value = (sum_shift > 34'sd32767) ? 16'h7FFF :
       (sum_shift < -34'sd32768) ? 16'h8000 : sum_shift[15:0];
@@ -405,7 +409,12 @@ module itz_sync (
           sec_mask_reg <= sec_valid_reg ? mask_rd_data[SEC-1:0] : {SEC{1'b0}};
           sec_len_reg  <= !sec_valid_reg ? 7'd0 :
               (mask_rd_data[SEC+:7] > 7'd100) ? 7'd100 : mask_rd_data[SEC+:7];
-          state_reg <= stop_job_reg ? S_FLUSH : S_SYMBOL;
+          state_reg <= stop_job_reg ? S_FLUSH : S_WIPE;
+        end
+
+        S_WIPE: begin
+          wiped_i_reg <= wiped_i;
+          state_reg   <= S_SYMBOL;
         end
 
         // Advance sync state and accumulate the bit
