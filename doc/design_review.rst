@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C25. Each row gives
+of the landed RTL and of its known issues added cases C1 to C26. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -271,3 +271,8 @@ open, and stands in the known issues of the README.
      - minor
      - Each low product bit is negated as it shifts in, flipped when a lower bit was set, and the finish negates only the high word in two 33-bit halves. A product still takes 132 cycles.
      - ``facq_mul`` testbench (every product against a signed multiply, constant latency) and the ``facq`` unit test, both cycle-exact; ``scripts/synth.sh itz_facq rtl/facq/facq.f "" itz_facq_after`` gives 413 ps.
+   * - C26
+     - In the full-size synthesis the symbol path of ``itz_sync`` (secondary chip index, chip select, wipe, 34-bit sum, shift and saturation in one cycle) arrived at ``push_value_reg`` after 2,377 ps, -93 ps of slack at WC in the terrestrial build.
+     - major
+     - The sequencer registers the wiped prompt in a state of its own before the sum, one more cycle per prompt.
+     - ``sync`` unit test, which passes on the new design and fails with the wipe left out of the new register (channel 6 symbol -2974 against 18447); ``scripts/synth.sh itz_sync rtl/sync/sync.f "" itz_sync_wipe`` gives 924 ps on that endpoint. The full design has not been synthesized again.

@@ -25,20 +25,18 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- Full-size synthesis misses timing at the slow corner (``make synth``).
-  Both builds were synthesized flat from the RTL as it stood before the
-  merges of this release, with the ring descriptor writes already
-  registered: -264 ps (high-dynamic) and -295 ps (terrestrial), with every
-  worst path from the ``s_apb_paddr`` input (30 % of the period as input
-  delay) through the access decode to the owner tags of ``itz_host_own``.
-  The decode now works from the address held since the APB setup cycle, so
-  those paths start at a register (``itz_host`` alone: 615 ps at WC with
-  ``make synth-unit U=host``). The final RTL has not been synthesized at
-  full size, so no full-size slack of it is known. Two earlier attempts
-  gave -299 ps (flat) and -133 ps (hierarchical), with other worst paths
-  that were pipelined since.
-- The worst unit paths of ``itz_trk`` (316 ps), ``itz_loop`` (304 ps),
-  ``itz_sync`` (582 ps) and ``itz_meas`` (1,057 ps) start or end at a port
+- The final RTL has not been synthesized at full size, so no full-size
+  slack of it is known. The last full-size run (``make synth``), of the RTL
+  before the dump-sign pass, the C/N0 estimate, the accumulator shift, the
+  multiplier finish and the registered secondary-code wipe, met setup at the
+  slow corner in the high-dynamic build by 8 ps and missed it by 93 ps in
+  the terrestrial build, both on the path inside ``itz_sync`` from the sync
+  state to ``push_value_reg``. That path now starts at the registered wipe
+  and keeps 924 ps in the unit run. Earlier full-size attempts gave -264 and
+  -295 ps (APB address decode, since registered), -299 ps (flat) and -133
+  ps (hierarchical).
+- The worst unit paths of ``itz_trk`` (316 ps), ``itz_loop`` (304 ps) and
+  ``itz_meas`` (1,057 ps) start or end at a port
   and are timed against an assumed external delay, so their slack in the
   whole design is known only from ``make synth``. The slack of the same
   logic varies by up to about 300 ps between synthesis runs (the
@@ -51,7 +49,9 @@ Targets and tests not met
   the hierarchical run took 80 minutes with its largest modules (the
   fine-acquisition engine and residual stage, the FFT datapath and the
   coarse-search units) mapped one by one. The flow builds adders as ripple
-  chains, which makes the multiplier-heavy units the slowest to map.
+  chains, which makes the multiplier-heavy units the slowest to map. The
+  last full-size runs took about 3.6 hours each on a machine shared with
+  other jobs.
 - Of the units below 40,000 cells only ``itz_meas`` has been laid out
   (``make pnr U=meas``: every net routed, no router DRC violation, setup and
   hold slack positive at both corners, 4.7 ps of hold slack at BC). ``make

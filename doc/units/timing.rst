@@ -200,12 +200,12 @@ expected at this stage.
      - -52
      - lock filter shift of ``cfg_loop_coef`` to the lock filter
    * - ``itz_sync``
-     - 28,885
-     - 10,873
-     - 582
-     - 1,106
+     - 28,971
+     - 10,883
+     - 538
+     - 1,224
      - -49
-     - ``cfg_sync`` secondary-code enable to ``push_value_reg``
+     - into the write slot register of the navigation FIFO
    * - ``itz_meas``
      - 7,577
      - 1,072
@@ -278,8 +278,8 @@ the margin was left unchanged, and its one run gives both columns.
      - none
    * - ``itz_sync``
      - 582
-     - 582
-     - none
+     - 538
+     - secondary-code wipe registered a cycle before the symbol sum
    * - ``itz_meas``
      - 1,057
      - 1,057
@@ -350,9 +350,19 @@ has 737 ps of WC setup slack (``revoke_ch`` input to ``start_revoked``) and
 the buffer 561 ps (``rd_slot`` input to ``rd_data``). Both are paths from
 port to port, whose true slack depends on the neighbouring unit.
 
-The worst paths of ``itz_trk``, ``itz_loop``, ``itz_sync`` and ``itz_meas``
-start or end at a port and run against the 706 ps external delay. Their
-margin in the whole design is known only from the top-level synthesis.
+The worst paths of ``itz_trk``, ``itz_loop`` and ``itz_meas`` start or end
+at a port and run against the 706 ps external delay. Their margin in the
+whole design is known only from the top-level synthesis.
+
+The full-size synthesis of the RTL before the latest unit changes (``make
+synth``) had its worst path inside ``itz_sync``, from the sync state to
+``push_value_reg``: the secondary chip index, the chip select, the wipe, the
+34-bit symbol sum, the shift and the saturation in one cycle, 2,377 ps of
+arrival (-93 ps in the terrestrial build, +8 ps in the high-dynamic one).
+The sequencer of ``itz_sync`` now registers the wiped prompt in a state of
+its own before the sum (one more cycle per prompt), and in the unit run
+(``scripts/synth.sh itz_sync rtl/sync/sync.f "" itz_sync_wipe``) the same endpoint keeps 924 ps and the
+wipe register 1,010 ps.
 
 Paths between units
 -------------------
