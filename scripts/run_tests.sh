@@ -69,7 +69,7 @@ for test in "$@"; do
   args=$(sed -n 's/^\/\/ *args: *//p' "$dir/tb.f" | head -1)
   [ -n "$case_name" ] && args="$args +test=$case_name"
   obj=$(cd "$out/obj" && pwd)
-  if ! (cd "$run_dir" && timeout 7200 "$obj/V$top" +vec_dir="$PWD" +verilator+rand+reset+2 $args > run.log 2>&1); then
+  if ! (cd "$run_dir" && timeout "${RUN_TIMEOUT:-7200}" "$obj/V$top" +vec_dir="$PWD" +verilator+rand+reset+2 $args > run.log 2>&1); then
     echo "FAIL $label: run (see $run_dir/run.log)"
     tail -20 "$run_dir/run.log"
     fail=1
