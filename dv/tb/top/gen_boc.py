@@ -42,19 +42,19 @@ LOOPS = {
 
 # Cases: input rate, code, search settings, C/N0, seed, epochs after the last collected dump (ms). The
 # epochs follow the latest PLL lock that the loop model predicts for the case's handover, with at least
-# LOCK_MARGIN_MS to spare, and stay within about 16 million cycles.
+# LOCK_MARGIN_MS to spare. A case may give the terrestrial build later epochs (terr_epochs_ms).
 CASES = {
     "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(64.0, 68.0)),
-    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(64.0, 68.0), lock_builds=("hd",)),
+    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(64.0, 68.0),
+                        terr_epochs_ms=(112.0, 116.0)),
     "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
     "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(88.0, 92.0)),
 }
 LOCK_MARGIN_MS = 8.0
 
-# The terrestrial build takes this case's 194 Hz/s as zero at the handover, and in the loop model its PLL
-# loses and regains lock until about 84 ms after the collection, with Doppler errors up to 4.8 Hz against
-# the 4.15 Hz bound at later epochs. The case is run in the high-dynamic build only, so its epochs follow
-# that build's lock (lock_builds).
+# The terrestrial build takes the 194 Hz/s of boc_mem_r32 as zero at the handover. In the loop model its
+# PLL loses and regains lock until 84 ms after the collection, and the Doppler error reaches 4.8 Hz at
+# 76 to 80 ms against the 4.15 Hz bound, so that build's epochs come later than the high-dynamic ones.
 
 # Loop model runs per build: noise seeds, and code periods from the last collected dump to the switch
 # (the handover waits for the next fine dump and switches at the boundary after it)
@@ -221,7 +221,7 @@ def make_signal(case, rng):
     return signal
 
 
-def build(out_dir, name, case):
+def build(out_dir, name, case, target):
     rate = case["rate"]
     kind = case["code"]
     search = SEARCH[kind]
@@ -244,7 +244,9 @@ def build(out_dir, name, case):
                                                    period)
     depth = t_record + 2 * nb_record - 1
     collect_end_estimate = fine_start + (depth + 1) * period_samples
-    ticks = [int(collect_end_estimate + (ms * 1e-3 + 0.37e-3) * rate) for ms in case["epochs_ms"]]
+    build_ticks = {suffix: [int(collect_end_estimate + (ms * 1e-3 + 0.37e-3) * rate)
+                            for ms in case.get(f"{suffix}_epochs_ms", case["epochs_ms"])] for suffix in ("hd", "terr")}
+    ticks = build_ticks[target]
     count = int(ticks[-1] + 2e-3 * rate)
 
     # front-end and resampler settings
@@ -399,14 +401,12 @@ def build(out_dir, name, case):
           f"plus the start error, Doppler {bound['doppler_hz']:.3f} Hz")
     expect["ticks"] = len(ticks)
     carrier0 = signal.carrier_cycles(ticks[0] / rate)
-    code_bounds = []
     for index, tick in enumerate(ticks):
         t = tick / rate
 
         # The track loop starts at the switch after the collection, and the code NCO runs open in fine mode
         elapsed = (tick - expect.get("collect_end_hd", fine_start)) / rate
         code_tol = track.code_bound(bound["code_chips"], loops["start_error"], loops["dll_bw"], elapsed)
-        code_bounds.append(code_tol)
         expect[f"tick{index}"] = tick
         expect[f"tick{index}_code"] = track.code_units(float(signal.chips_at(np.array([t]))[0]), length)
         expect[f"tick{index}_code_tol"] = int(code_tol * 2 ** 32)
@@ -426,17 +426,19 @@ def build(out_dir, name, case):
     # lock and errors at the epochs that the loop model predicts from each build's handover
     for suffix, handover in handovers.items():
         epoch_dumps = {periods: [int((tick - handover["collect_end"]) // period_samples) - periods - 1
-                                 for tick in ticks] for periods in SWITCH_PERIODS}
+                                 for tick in build_ticks[suffix]] for periods in SWITCH_PERIODS}
         latest, doppler_worst, code_worst = predict_case(coefficients, rate, kind, signal.cn0_dbhz, handover, signal,
                                              suffix == "hd", epoch_dumps)
         lock_ms = latest * period
-        first_epoch_ms = (ticks[0] - handover["collect_end"]) / rate * 1e3
+        first_epoch_ms = (build_ticks[suffix][0] - handover["collect_end"]) / rate * 1e3
+        code_tol = track.code_bound(bound["code_chips"], loops["start_error"], loops["dll_bw"],
+                                    (build_ticks[suffix][-1] - expect.get("collect_end_hd", fine_start)) / rate)
         print(f"gen_boc: {suffix} loop model from the handover (code error {handover['code_error']:.3f} chip, "
               f"{PREDICT_SEEDS} seeds, switch {SWITCH_PERIODS} periods after the collection): PLL lock held from "
               f"{lock_ms:.0f} ms after the collection at the latest, at the epochs Doppler error up to {doppler_worst:.2f} "
-              f"Hz (bound {bound['doppler_hz']:.2f}), code error up to {code_worst:.4f} chip (bound {min(code_bounds):.4f})")
+              f"Hz (bound {bound['doppler_hz']:.2f}), code error up to {code_worst:.4f} chip (bound {code_tol:.4f})")
         expect[f"lock_predicted_ms_{suffix}"] = int(round(lock_ms))
-        if lock_ms + LOCK_MARGIN_MS > first_epoch_ms and suffix in case.get("lock_builds", (suffix,)):
+        if lock_ms + LOCK_MARGIN_MS > first_epoch_ms:
             print(f"gen_boc: the first epoch ({first_epoch_ms:.1f} ms) comes less than {LOCK_MARGIN_MS:g} ms after "
                   f"the predicted lock in the {suffix} build, move the epochs")
             status = 1
@@ -462,7 +464,7 @@ def build(out_dir, name, case):
     write_lines(os.path.join(out_dir, "samples.hex"), [f"{int(i) & 15:x} {int(q) & 15:x}" for i, q in zip(fe_i, fe_q)])
     write_lines(os.path.join(out_dir, "e2e_expect.txt"), [f"{key} {int(value)}" for key, value in expect.items()])
     write_lines(os.path.join(out_dir, "boc_known.txt"), [f"{check} {reason}" for check, reason in known.items()])
-    print(f"gen_boc: true code offset {true_offset:.2f} samples, {len(candidates)} candidates, epochs at {ticks}, "
+    print(f"gen_boc: true code offset {true_offset:.2f} samples, {len(candidates)} candidates, {target} epochs at {ticks}, "
           f"about {count * STROBE_CYCLES / 1e6:.1f} M cycles, expectations in {out_dir}")
     return status
 
@@ -474,12 +476,12 @@ def grid_around(doppler_hz, step_hz, count, bin_hz):
                 dop_count=count, dop_start_hz=round(start_hz * 256), dop_step_hz=round(step_hz * 256))
 
 
-def main(out_dir, name):
+def main(out_dir, name, target="hd"):
     if name not in CASES:
         print(f"gen_boc: unknown test {name}")
         return 1
-    return build(out_dir, name, CASES[name])
+    return build(out_dir, name, CASES[name], target)
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1], sys.argv[2]))
+    sys.exit(main(sys.argv[1], sys.argv[2], "terr" if "--terrestrial" in sys.argv[3:] else "hd"))

@@ -36,16 +36,22 @@ SETTINGS = {
 
 
 def main():
-    if len(sys.argv) < 2:
-        print("usage: gen_vectors.py <out_dir> [test]")
+    terrestrial = "--terrestrial" in sys.argv
+    arguments = [argument for argument in sys.argv[1:] if argument != "--terrestrial"]
+    if not arguments:
+        print("usage: gen_vectors.py <out_dir> [test] [--terrestrial]")
         return 2
-    out_dir = sys.argv[1]
-    name = sys.argv[2] if len(sys.argv) > 2 else "regs"
+    out_dir = arguments[0]
+    name = arguments[1] if len(arguments) > 1 else "regs"
     os.makedirs(out_dir, exist_ok=True)
     for prefix in ("track", "e2e", "obs", "boc"):
         if name.startswith(prefix + "_"):
             sys.path.insert(0, HERE)
             group = __import__("gen_" + prefix)
+
+            # Only the BOC cases have epochs that differ between the builds
+            if prefix == "boc":
+                return group.main(out_dir, name, "terr" if terrestrial else "hd")
             return group.main(out_dir, name)
     if name not in SCENARIOS:
         print(f"gen_vectors: test {name} needs no vectors")
