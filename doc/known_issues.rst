@@ -101,6 +101,20 @@ Targets and tests not met
   of the model once lay 1.08 samples from the true code phase, more than the
   half sample that fine acquisition assumes, and the test moved the code
   epoch rather than follow it up.
+- The terrestrial ``boc_mem_r32`` takes the 194 Hz/s of its signal as zero at
+  the handover, which is outside the 2 Hz/s that the measurement bounds
+  assume. Its epochs are therefore placed later than in the high-dynamic
+  build, 115.7 and 119.7 ms after the last collected dump, where the loop
+  model of the generator holds PLL lock in every seed (from 84 ms at the
+  latest) and gives errors up to 2.76 Hz and 0.036 chip against 4.15 Hz and
+  0.068 chip (``python3 dv/tb/top_terr/gen_vectors.py <dir> boc_mem_r32``).
+  At the high-dynamic epochs the same model holds lock only from 68 ms, and
+  at 75.7 and 79.7 ms it gives Doppler errors up to 4.70 Hz. Lock and the
+  bounds are checked in both builds. The terrestrial case drives about 79
+  million cycles and needs a longer run limit than the 7,200 s default
+  (``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``). Its
+  first run with these epochs had not ended when this was written, so the
+  result is pending.
 - The BOC end-to-end cases track after their fine handover with loop
   settings chosen from the loop model's lock prediction, and the
   terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after

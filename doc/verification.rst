@@ -375,6 +375,21 @@ free channel a claim is granted.
      - acquisition passes. Tracking prints ``KNOWN`` (15.5 million cycles):
        the early fine tap wins and the handover steps the code the wrong way
        (known issues), so the code is 0.60 and 0.58 chip off at the epochs
+   * - ``boc_mem_r32``
+     - the ``boc_mem_r8`` flow at 32.736 Msps with seed 42, -1,393.4 Hz and
+       193.9 Hz/s. The high-dynamic epochs are 67.7 and 71.7 ms after the
+       last collected dump (predicted lock 40 ms). The terrestrial handover
+       carries no rate, so that build's epochs are 115.7 and 119.7 ms, after
+       the predicted lock at 84 ms, where the loop model of every seed is
+       inside the bounds (2.76 Hz and 0.036 chip at most, against 4.15 Hz and
+       0.068 chip). Both builds check PLL lock and the bounds. The
+       terrestrial case drives about 79 million cycles, so you run it with
+       ``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``
+     - BOC(1,1) through search, fine acquisition, handover and tracking at
+       the highest input rate, in both builds
+     - not in CI. The high-dynamic build was last run before the handover
+       step fix (known issues). The terrestrial run with these epochs is
+       pending
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against

@@ -52,9 +52,11 @@ CASES = {
 }
 LOCK_MARGIN_MS = 8.0
 
-# The terrestrial build takes the 194 Hz/s of boc_mem_r32 as zero at the handover. In the loop model its
-# PLL loses and regains lock until 84 ms after the collection, and the Doppler error reaches 4.8 Hz at
-# 76 to 80 ms against the 4.15 Hz bound, so that build's epochs come later than the high-dynamic ones.
+# The terrestrial build takes the 194 Hz/s of boc_mem_r32 as zero at the handover, outside the 2 Hz/s that
+# the bounds assume. In the loop model its PLL loses and regains lock until 84 ms after the collection and
+# the Doppler error reaches 4.8 Hz near 80 ms, so that build gets later epochs. Every seed holds lock and
+# stays inside the bounds from the pair at 92 and 96 ms on (3.8 Hz at most), and 112 and 116 ms leave
+# more margin (2.8 Hz against 4.15 Hz). Both builds check lock and the bounds.
 
 # Loop model runs per build: noise seeds, and code periods from the last collected dump to the switch
 # (the handover waits for the next fine dump and switches at the boundary after it)
