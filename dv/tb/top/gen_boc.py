@@ -466,8 +466,8 @@ def build(out_dir, name, case, target):
     write_lines(os.path.join(out_dir, "samples.hex"), [f"{int(i) & 15:x} {int(q) & 15:x}" for i, q in zip(fe_i, fe_q)])
     write_lines(os.path.join(out_dir, "e2e_expect.txt"), [f"{key} {int(value)}" for key, value in expect.items()])
     write_lines(os.path.join(out_dir, "boc_known.txt"), [f"{check} {reason}" for check, reason in known.items()])
-    print(f"gen_boc: true code offset {true_offset:.2f} samples, {len(candidates)} candidates, {target} epochs at {ticks}, "
-          f"about {count * STROBE_CYCLES / 1e6:.1f} M cycles, expectations in {out_dir}")
+    print(f"gen_boc: true code offset {true_offset:.2f} samples, {len(candidates)} candidates, "
+          f"{target} epochs at {ticks}, about {count * STROBE_CYCLES / 1e6:.1f} M cycles, expectations in {out_dir}")
     return status
 
 
