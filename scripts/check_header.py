@@ -143,7 +143,7 @@ OTHER_TABLES = [("Parameter", "Default", "Meaning"), ("Port", "Dir", "Width", "D
                 ("Field", "Standard deviation", "Bound"), ("Ring", "When full")]
 
 # Header macros that are no part of the register map
-HELPERS = {"ITZ_GNSS_REGS_H", "ITZ_REG"}
+HELPERS = {"ITZ_REG"}
 
 # Failures listed in doc/known_issues.rst, by key
 OWNER_ENCODING = "the specification gives no encoding of the owner states of CH_STATUS [1:0]"
@@ -224,7 +224,6 @@ def read_list_table(lines, number, section, tables, failures):
     """One list-table from its directive line, returning the line after it."""
     start = number + 1
     rows = []
-    cell = None
     number += 1
     while number < len(lines):
         line = lines[number]
@@ -238,10 +237,9 @@ def read_list_table(lines, number, section, tables, failures):
         more = re.fullmatch(r"       (\S.*)", line)
         if row:
             rows.append([row.group(1)])
-            cell = rows[-1]
         elif item and rows:
             rows[-1].append(item.group(1))
-        elif more and cell is not None:
+        elif more and rows:
             rows[-1][-1] += " " + more.group(1)
         else:
             failures.fail(f"interface.rst:{number + 1}: cannot parse list-table line {line.strip()!r}")
@@ -361,9 +359,16 @@ class Spec:
         self.required = {}
         self.optional = {}
         self.calls = {}
-        self.fields = {}
         self.mask_bits = {}
         self.constants = {}
+        self.addresses = {}
+        self.enums = set()
+
+    def place(self, address, name, origin):
+        """Record the address of one register, failing when two registers share it."""
+        if address in self.addresses:
+            self.failures.fail(f"{origin}: {name} at {address:#x} overlaps {self.addresses[address]}")
+        self.addresses[address] = name
 
     def expect(self, name, value, origin, optional=False):
         """Record one expected value, failing on two different values for one name."""
@@ -449,8 +454,6 @@ def register_tables(spec, tables, text):
             failures.fail(f"interface.rst: {channel.group(2)} channel registers do not fill a stride of "
                           f"{channel_stride:#x}")
         spec.expect("ITZ_NUM_CH", channel_count, "interface.rst channel registers (0 to %d)" % (channel_count - 1))
-        for index in range(channel_count):
-            spec.expect_call("ITZ_CH", (index, 0), channel_base + channel_stride * index, "channel stride")
     shadows = read_prose(text, r"Registers \+0x([0-9A-F]+) to \+0x([0-9A-F]+) are shadows", "the shadow range",
                          failures)
     used_names = set()
@@ -475,20 +478,29 @@ def register_tables(spec, tables, text):
                                   f"+0x{shadows.group(1)} to +0x{shadows.group(2)}", f"shadow {name}")
                 if section == "Record rings" and ring:
                     for number in range(ring_count):
-                        spec.expect_call("ITZ_" + name, (number,), ring_base + ring_stride * number + offset, origin)
+                        address = ring_base + ring_stride * number + offset
+                        spec.expect_call("ITZ_" + name, (number,), address, origin)
+                        spec.place(address, f"{name}({number})", origin)
                 elif section == "Channel registers" and channel:
                     spec.expect("ITZ_" + name, offset, origin)
-                    spec.expect_call("ITZ_CH", (channel_count - 1, offset),
-                                     channel_base + channel_stride * (channel_count - 1) + offset, origin)
+                    for number in range(channel_count):
+                        address = channel_base + channel_stride * number + offset
+                        spec.expect_call("ITZ_CH", (number, offset), address, origin)
+                        spec.place(address, f"{name} of channel {number}", origin)
                 elif index is not None:
                     spec.expect_call("ITZ_" + name, (index,), offset, origin)
+                    spec.place(offset, f"{name}{index}", origin)
                 else:
                     spec.expect("ITZ_" + name, offset, origin)
+                    spec.place(offset, name, origin)
             register_fields(spec, section, names, row, used_names)
     for register, entries in FIELD_NAMES.items():
         for keyword, _ in entries:
             if (register, keyword) not in used_names:
                 failures.fail(f"name table: no field of {register} starts with {keyword!r}")
+    for register, keyword, prefix, _ in ENUMS:
+        if prefix not in spec.enums:
+            failures.fail(f"name table: no enumeration in {register} {keyword!r}")
 
 
 def register_fields(spec, section, names, row, used_names):
@@ -511,7 +523,12 @@ def register_fields(spec, section, names, row, used_names):
             for bit in re.findall(r"\((\d+)\)", piece):
                 for name, _, _ in names:
                     spec.mask_bits.setdefault((name, description), []).append((int(bit), origin))
+    taken = 0
     for low, width, description in fields or []:
+        bits = ((1 << width) - 1) << low
+        if bits & taken or low + width > 32:
+            failures.fail(f"{origin} {bit_text(low, width)} overlaps another field or leaves the register")
+        taken |= bits
         entries = [(keyword, header) for keyword, header in FIELD_NAMES.get(register, [])
                    if description.startswith(keyword)]
         if len(entries) != 1:
@@ -533,6 +550,7 @@ def register_fields(spec, section, names, row, used_names):
         spec.add_field(base, low, width, 32, f"{origin} {bit_text(low, width)} {description}")
         for enum_register, keyword_enum, prefix, meanings in ENUMS:
             if enum_register == register and keyword_enum == keyword:
+                spec.enums.add(prefix)
                 enum_values(spec, description, prefix, meanings, width, origin)
 
 
@@ -662,8 +680,9 @@ def loop_coefficients(spec, text):
         base, stride, step = int(layout.group(3), 16), int(layout.group(4), 16), int(layout.group(5))
         for number in range(sets):
             for index in range(registers):
-                spec.expect_call("ITZ_LOOP_COEF", (number, index), base + stride * number + step * index,
-                                 "interface.rst Loop coefficient sets")
+                address = base + stride * number + step * index
+                spec.expect_call("ITZ_LOOP_COEF", (number, index), address, "interface.rst Loop coefficient sets")
+                spec.place(address, f"loop coefficient {index} of set {number}", "interface.rst Loop coefficient sets")
     if select:
         low, width = parse_bits(select.group(1))
         spec.add_field("ITZ_LOOP_COEF_SEL", low, width, 32, "interface.rst loop set selection")
@@ -729,15 +748,17 @@ def check_form(path, macros, failures):
     lines = [line.strip() for line in open(path)]
     directives = [line for line in lines if line.startswith("#")]
     guard = re.fullmatch(r"#ifndef (\w+)", directives[0]) if directives else None
-    if not guard or directives[1] != f"#define {guard.group(1)}" or directives[-1] != "#endif":
+    if not guard or len(directives) < 3 or directives[1] != f"#define {guard.group(1)}" or \
+            directives[-1] != "#endif":
         failures.fail("itz_gnss_regs.h: no include guard around the whole file")
     else:
         body = [line for line in lines[:lines.index(directives[0])] if line and not line.startswith("/*")]
         body += [line for line in lines[len(lines) - lines[::-1].index("#endif"):] if line]
         if body:
             failures.fail(f"itz_gnss_regs.h: text outside the include guard: {body}")
+    guard = guard.group(1) if guard else None
     for name, (parameters, body, number) in macros.items():
-        if name == (guard.group(1) if guard else None):
+        if name == guard:
             continue
         if not re.fullmatch(r"(0x[0-9A-Fa-f]+|\d+)[uUlL]*|[A-Za-z_]\w*", body) and not enclosed(body):
             failures.fail(f"itz_gnss_regs.h:{number}: {name} expands to {body!r}, not in parentheses")
@@ -749,6 +770,7 @@ def check_form(path, macros, failures):
             digits, suffix = literal
             if int(digits, 0) >= 1 << 31 and "u" not in suffix.lower():
                 failures.fail(f"itz_gnss_regs.h:{number}: {name} uses the signed literal {digits}")
+    return guard
 
 
 def run(command, failures, what):
@@ -764,13 +786,14 @@ def run(command, failures, what):
 
 def dump_program(header, macros, spec, guard):
     """C source that prints the value, signedness and size of every macro."""
-    lines = ["#include <stdio.h>", f'#include "{header}"', f'#include "{header}"', f"#ifndef {guard}",
-             "#error include guard not defined", "#endif",
-             "#define SHOW(text, value) printf(\"%s %llu %d %d\\n\", text, (unsigned long long)(value), "
-             "(value) * 0 - 1 > (value) * 0, (int)sizeof(value))",
-             "int main(void)", "{", "  static uint32_t words[4];",
-             "  ITZ_REG(words, 8) = 0x5A5Au;",
-             "  printf(\"ITZ_REG %d\\n\", words[2] == 0x5A5Au && ITZ_REG(words, 8) == 0x5A5Au);"]
+    lines = [f'#include "{header}"', f'#include "{header}"', "#include <stdio.h>"]
+    if guard:
+        lines += [f"#ifndef {guard}", "#error include guard not defined", "#endif"]
+    lines += ["#define SHOW(text, value) printf(\"%s %llu %d %d\\n\", text, (unsigned long long)(value), "
+              "(value) * 0 - 1 > (value) * 0, (int)sizeof(value))",
+              "int main(void)", "{", "  static uint32_t words[4];",
+              "  ITZ_REG(words, 8) = 0x5A5Au;",
+              "  printf(\"ITZ_REG %d\\n\", words[2] == 0x5A5Au && ITZ_REG(words, 8) == 0x5A5Au);"]
     for name, (parameters, _, _) in sorted(macros.items()):
         if name in HELPERS or name == guard:
             continue
@@ -815,6 +838,8 @@ def compare(spec, macros, values, failures):
             failures.fail(f"{name} = {value:#x} is not unsigned")
         if value >= 1 << 32 and size < 8:
             failures.fail(f"{name} = {value:#x} has a type of {size} bytes")
+        if value >= 1 << 32 and re.search(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]?[lL](?![lL])", macros[name][1]):
+            failures.fail(f"{name} = {value:#x} uses a long literal, which has 32 bits on ILP32 targets")
         if expected is None:
             failures.fail(f"{name} = {value:#x} is in the header, not in the specification", name)
         elif expected[0] != value:
@@ -865,8 +890,7 @@ def main():
     # Read the header
     print(f"== header: reading {os.path.relpath(args.header, ROOT)}")
     macros = header_macros(args.header, failures)
-    check_form(args.header, macros, failures)
-    guard = next((name for name in macros if name.endswith("_H")), "ITZ_GNSS_REGS_H")
+    guard = check_form(args.header, macros, failures)
 
     # Compile and run the value dump in C and C++
     values = None

@@ -141,7 +141,9 @@
 #define ITZ_FA_CFG_NF_LOG2_SHIFT    22u
 #define ITZ_FA_CFG_NF_LOG2_MASK     (0xFu << 22)
 #define ITZ_FA_RATE_THR             0x0B4u
+#define ITZ_FA_RATE_THR_MASK        0xFFFFu
 #define ITZ_FA_RES_THR              0x0B8u
+#define ITZ_FA_RES_THR_MASK         0xFFFFu
 #define ITZ_HZ_TO_NCO_LO            0x0BCu
 #define ITZ_HZ_TO_NCO_HI            0x0C0u
 #define ITZ_NOM_CODE_FREQ_LO        0x0C4u
@@ -167,6 +169,8 @@
 #define ITZ_LOOP_COEF_BOC_SET_K     5u
 #define ITZ_LOOP_COEF_SEL_SHIFT     30u
 #define ITZ_LOOP_COEF_SEL_MASK      (0x3u << 30)
+#define ITZ_LOOP_COEF_PERIOD_SHIFT  30u
+#define ITZ_LOOP_COEF_PERIOD_MASK   (0x3u << 30)
 
 /* Record rings, r = ITZ_RING_MEAS, ITZ_RING_NAV or ITZ_RING_ACQ */
 #define ITZ_RING_MEAS               0u
@@ -231,6 +235,7 @@
 /* Channel registers */
 #define ITZ_CH(c, off)              (0x1000u + 0x40u * (c) + (off))
 #define ITZ_CH_CTRL                 0x00u
+#define ITZ_CH_CTRL_CMD_MASK        0x3u
 #define ITZ_CH_CTRL_START           1u
 #define ITZ_CH_CTRL_COMMIT          2u
 #define ITZ_CH_CTRL_STOP            3u
@@ -303,6 +308,7 @@
 #define ITZ_FLD_CODE_FREQ           (1u << 11)
 
 /* Record types, bits [7:0] of word 0 */
+#define ITZ_REC_TYPE_MASK           0xFFull
 #define ITZ_REC_EPOCH               0x01u
 #define ITZ_REC_CHAN_MEAS           0x02u
 #define ITZ_REC_TIME_MARK           0x03u
@@ -312,6 +318,11 @@
 /* Epoch record, word 0 */
 #define ITZ_EPOCH_W0_TICK_DROPPED   (1ull << 8)
 #define ITZ_EPOCH_W0_NUMBER_SHIFT   32u
+
+/* Epoch record, words 1 to 3 */
+#define ITZ_EPOCH_W1_SAMPLE_MASK    0xFFFFFFFFFFFFull
+#define ITZ_EPOCH_W2_LATCHED_MASK   0xFFFFFFFFFFFFull
+#define ITZ_EPOCH_W3_ACTIVE_MASK    0xFFFFFFFFFFFFull
 
 /* Channel measurement record, word 0 */
 #define ITZ_MEAS_W0_CH_SHIFT        8u
@@ -326,9 +337,22 @@
 #define ITZ_MEAS_W0_CN0_MASK        (0xFFull << 24)
 #define ITZ_MEAS_W0_EPOCH_SHIFT     32u
 
+/* Channel measurement record, words 1 and 2 */
+#define ITZ_MEAS_W1_CODE_FRAC_MASK  0xFFFFFFFFull
+#define ITZ_MEAS_W1_CODE_CHIP_SHIFT 32u
+#define ITZ_MEAS_W1_CODE_CHIP_MASK  (0xFFFull << 32)
+#define ITZ_MEAS_W1_SEC_SHIFT       48u
+#define ITZ_MEAS_W1_SEC_MASK        (0x7Full << 48)
+#define ITZ_MEAS_W2_CARR_FRAC_MASK  0xFFFFFFFFull
+#define ITZ_MEAS_W2_CARR_CYCLES_SHIFT 32u
+
 /* Time mark record, word 0 */
 #define ITZ_MARK_W0_LOST            (1ull << 8)
 #define ITZ_MARK_W0_NUMBER_SHIFT    32u
+
+/* Time mark record, words 1 and 2 */
+#define ITZ_MARK_W1_SAMPLE_MASK     0xFFFFFFFFFFFFull
+#define ITZ_MARK_W2_CYCLES_MASK     0xFFFFull
 
 /* Navigation record, word 0 */
 #define ITZ_NAV_W0_CH_SHIFT         8u
@@ -337,6 +361,9 @@
 #define ITZ_NAV_W0_COUNT_MASK       (0xFull << 16)
 #define ITZ_NAV_W0_FINE_EDGE        (1ull << 20)
 #define ITZ_NAV_W0_SYMBOL_SHIFT     32u
+
+/* Navigation record, word 1 */
+#define ITZ_NAV_W1_SAMPLE_MASK      0xFFFFFFFFFFFFull
 
 /* Handover record, word 0 */
 #define ITZ_HO_W0_STATUS_SHIFT      8u
@@ -359,5 +386,17 @@
 #define ITZ_HO_W0_HYP_MASK          (0x7Full << 48)
 #define ITZ_HO_W0_SEQ_SHIFT         56u
 #define ITZ_HO_W0_SEQ_MASK          (0xFFull << 56)
+
+/* Handover record, words 1 to 3 */
+#define ITZ_HO_W1_REF_SAMPLE_MASK   0xFFFFFFFFFFFFull
+#define ITZ_HO_W1_RATE_STAT_SHIFT   48u
+#define ITZ_HO_W1_RATE_STAT_MASK    (0xFFFFull << 48)
+#define ITZ_HO_W2_CODE_FRAC_MASK    0xFFFFFFFFull
+#define ITZ_HO_W2_CODE_CHIP_SHIFT   32u
+#define ITZ_HO_W2_CODE_CHIP_MASK    (0xFFFull << 32)
+#define ITZ_HO_W2_RES_STAT_SHIFT    48u
+#define ITZ_HO_W2_RES_STAT_MASK     (0xFFFFull << 48)
+#define ITZ_HO_W3_DOPPLER_MASK      0xFFFFFFFFull
+#define ITZ_HO_W3_RATE_SHIFT        32u
 
 #endif
