@@ -9,11 +9,13 @@ rm -rf "$logs"
 mkdir -p "$logs"
 start=$(date +%s)
 
-echo "== ci: lint, elab, tests with coverage, formal, models and mutants side by side"
+echo "== ci: lint, elab, header, tests with coverage, formal, models and mutants side by side"
 scripts/lint.sh > "$logs/lint.log" 2>&1 &
 lint_pid=$!
 scripts/elab.sh > "$logs/elab.log" 2>&1 &
 elab_pid=$!
+python3 scripts/check_header.py --build "$build/ci_header" > "$logs/header.log" 2>&1 &
+header_pid=$!
 BUILD_JOBS=${BUILD_JOBS:-5} TEST_JOBS=${TEST_JOBS:-8} BUILD=$build/ci_test scripts/coverage_parallel.sh $TESTS > "$logs/test.log" 2>&1 &
 test_pid=$!
 BUILD=$build/ci_formal scripts/formal.sh > "$logs/formal.log" 2>&1 &
@@ -29,6 +31,10 @@ tail -3 "$logs/lint.log"
 wait $elab_pid; elab_rc=$?
 echo "---- elab ($(( $(date +%s) - start )) s)"
 tail -3 "$logs/elab.log"
+wait $header_pid; header_rc=$?
+echo "---- header ($(( $(date +%s) - start )) s)"
+grep -E "^(PASS|FAIL|KNOWN)" "$logs/header.log" | tail -60
+[ $header_rc -eq 0 ] || grep -q "^FAIL" "$logs/header.log" || tail -5 "$logs/header.log"
 wait $test_pid; test_rc=$?
 echo "---- tests done ($(( $(date +%s) - start )) s)"
 wait $formal_pid; formal_rc=$?
@@ -40,7 +46,7 @@ for part in test formal models mutants; do
   grep -E "^(PASS|FAIL|MEASURE|KNOWN|MISS|NOT RUN)|SURVIVED|killed" "$logs/$part.log" | tail -200
 done
 echo "---- summary"
-echo "lint rc=$lint_rc elab rc=$elab_rc test rc=$test_rc formal rc=$formal_rc models rc=$models_rc mutants rc=$mutants_rc"
+echo "lint rc=$lint_rc elab rc=$elab_rc header rc=$header_rc test rc=$test_rc formal rc=$formal_rc models rc=$models_rc mutants rc=$mutants_rc"
 echo "ci wall time $(( $(date +%s) - start )) s"
-[ $lint_rc -eq 0 ] && [ $elab_rc -eq 0 ] && [ $test_rc -eq 0 ] && [ $formal_rc -eq 0 ] \
+[ $lint_rc -eq 0 ] && [ $elab_rc -eq 0 ] && [ $header_rc -eq 0 ] && [ $test_rc -eq 0 ] && [ $formal_rc -eq 0 ] \
   && [ $models_rc -eq 0 ] && [ $mutants_rc -eq 0 ]
