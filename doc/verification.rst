@@ -956,6 +956,17 @@ The test does not show whether the design depends on the read-data hold of
 the macros. With a copy of the macro models that returns X while idle and
 the old word on a write, ``map`` still passes.
 
+Register header
+---------------
+
+``make header`` (``scripts/check_header.py``) reads the register, interrupt
+and record tables of ``doc/interface.rst`` and compares every offset, field,
+record type, interrupt bit and enumerated value with the macros of
+``sw/itz_gnss_regs.h``, which it prints from a program built with ``cc
+-std=c99`` and ``c++ -std=c++11``. A missing, extra or different value, a
+table line it cannot parse or a missing compiler fails the check, which runs
+in ``make ci``.
+
 Known issues
 ------------
 
