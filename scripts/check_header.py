@@ -709,9 +709,10 @@ def bit_references(spec, text):
     text = re.sub(r"\s+", " ", text)
     references = re.findall(r"``([A-Z_]+)\[(\d+)\]``", text) + re.findall(r"``([A-Z_]+)`` bit (\d+)", text)
     for register, bit in references:
-        prefix = "ITZ_IRQ_" if register == "IRQ_RAW" else f"ITZ_{register}_"
+        sources = {"ITZ_IRQ_" + name for _, names in IRQ_NAMES for name in names}
         masks = [value for name, (value, _) in list(spec.required.items()) + list(spec.optional.items())
-                 if name.startswith(prefix) and not name.endswith("_SHIFT")]
+                 if (name in sources if register in ("IRQ_RAW", "IRQ_STATUS", "IRQ_ENABLE")
+                     else name.startswith(f"ITZ_{register}_") and not name.endswith("_SHIFT"))]
         if not any(value >> int(bit) & 1 for value in masks):
             spec.failures.fail(f"interface.rst: {register}[{bit}] is named in the text but is no field bit")
     print(f"== header: {len(references)} bit references in the text")
@@ -726,6 +727,8 @@ def header_macros(path, failures):
             continue
         if match.group(1) in macros:
             failures.fail(f"itz_gnss_regs.h:{number}: {match.group(1)} defined twice")
+        if line.rstrip().endswith("\\"):
+            failures.fail(f"itz_gnss_regs.h:{number}: {match.group(1)} continues on the next line")
         parameters = [p.strip() for p in match.group(3).split(",")] if match.group(2) else None
         macros[match.group(1)] = (parameters, match.group(4).split("/*")[0].strip(), number)
     return macros
