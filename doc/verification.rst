@@ -964,8 +964,9 @@ and record tables of ``doc/interface.rst`` and compares every offset, field,
 record type, interrupt bit and enumerated value with the macros of
 ``sw/itz_gnss_regs.h``, which it prints from a program built with ``cc
 -std=c99`` and ``c++ -std=c++11``. A missing, extra or different value, a
-table line it cannot parse or a missing compiler fails the check, which runs
-in ``make ci``.
+header without its include guard, a macro without parentheses, a signed or
+``long`` literal in a wide mask, a table line it cannot parse or a missing
+compiler fails the check, which runs in ``make ci``.
 
 Known issues
 ------------
