@@ -548,8 +548,9 @@ error.
 Channel ownership
 ^^^^^^^^^^^^^^^^^
 
-Each channel has an owner state: free, fine (claimed by fine acquisition) or
-host.
+Each channel has an owner state: free (0), fine (1, claimed by fine
+acquisition) or host (2). ``CH_STATUS[1:0]`` reads this code, and 3 is never
+read.
 
 .. list-table::
    :header-rows: 1
@@ -594,7 +595,7 @@ Channel registers
 ^^^^^^^^^^^^^^^^^
 
 Channel ``c`` (0 to 47) has sixteen registers at ``0x1000 + 0x40*c``.
-Registers +0x04 to +0x38 are shadows. A write sets the shadow and marks its
+Registers +0x04 to +0x34 are shadows. A write sets the shadow and marks its
 fields in the channel's pending field mask. A command in ``CH_CTRL`` sends
 the shadow fields named by the mask to the loop engine and clears the mask.
 

@@ -149,18 +149,7 @@ Targets and tests not met
 Interface specification
 -----------------------
 
-These points of ``doc/interface.rst`` were found by the register header
-check (``make header``), which prints each one as ``KNOWN`` and passes.
-
-- The specification gives no encoding of the owner states of
-  ``CH_STATUS[1:0]``. The header defines free as 0, fine as 1 and host as 2
-  (``ITZ_OWN_FREE``, ``ITZ_OWN_FINE``, ``ITZ_OWN_HOST``), and the check
-  cannot confirm these values.
-- The channel register section says that registers +0x04 to +0x38 are
-  shadows, but +0x38 is the read-only ``CH_STATUS``. The table is taken as
-  right, so the shadows are +0x04 to +0x34.
-
-The check does not cover these points:
+The register header check (``make header``) does not cover these points:
 
 - The number of code slots (64) is not stated in the specification. The
   check takes it from the 6-bit slot field of ``CODE_SLOT``.

@@ -146,13 +146,7 @@ OTHER_TABLES = [("Parameter", "Default", "Meaning"), ("Port", "Dir", "Width", "D
 HELPERS = {"ITZ_REG"}
 
 # Failures listed in doc/known_issues.rst, by key
-OWNER_ENCODING = "the specification gives no encoding of the owner states of CH_STATUS [1:0]"
-KNOWN = {
-    "ITZ_OWN_FREE": OWNER_ENCODING,
-    "ITZ_OWN_FINE": OWNER_ENCODING,
-    "ITZ_OWN_HOST": OWNER_ENCODING,
-    "shadow CH_STATUS": "the shadow range +0x04 to +0x38 takes in the read-only CH_STATUS",
-}
+KNOWN = {}
 
 WORDS = {"one": 1, "two": 2, "three": 3, "four": 4, "five": 5, "six": 6, "seven": 7, "eight": 8, "sixteen": 16}
 
@@ -454,6 +448,11 @@ def register_tables(spec, tables, text):
             failures.fail(f"interface.rst: {channel.group(2)} channel registers do not fill a stride of "
                           f"{channel_stride:#x}")
         spec.expect("ITZ_NUM_CH", channel_count, "interface.rst channel registers (0 to %d)" % (channel_count - 1))
+    owner = read_prose(text, r"owner state: free \((\d)\), fine \((\d), claimed by fine acquisition\) or host "
+                             r"\((\d)\)", "the owner encoding", failures)
+    if owner:
+        for index, name in enumerate(("FREE", "FINE", "HOST")):
+            spec.expect("ITZ_OWN_" + name, int(owner.group(index + 1)), "owner states")
     shadows = read_prose(text, r"Registers \+0x([0-9A-F]+) to \+0x([0-9A-F]+) are shadows", "the shadow range",
                          failures)
     used_names = set()
