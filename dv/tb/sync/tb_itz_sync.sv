@@ -46,9 +46,10 @@ module tb_itz_sync;
   itz_sync dut (.*);
 
   longint cycle = 0;
+  longint watchdog = 3000000;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > 3000000) $fatal(1, "watchdog: test did not finish");
+    if (cycle > watchdog) $fatal(1, "watchdog: test did not finish");
   end
 
   // Expected soft symbols by channel and bit start sample
@@ -67,6 +68,54 @@ module tb_itz_sync;
   int new_grid_symbols[int];
   int shift = 2;
 
+  // Records, status and losses expected by the model on the low C/N0 channels
+  typedef struct {
+    int count;
+    int fine;
+    longint number;
+    longint start;
+    int symbols[8];
+  } model_record_t;
+
+  bit model_checked[int];
+  model_record_t model_records[int][$];
+  int all_lost_pulses = 0;
+  int model_mismatches = 0;
+  int model_records_seen = 0;
+  int model_symbols_seen = 0;
+
+  function automatic void model_mismatch(input string what);
+    model_mismatches++;
+    if (model_mismatches <= 400) $display("MISMATCH %s", what);
+  endfunction
+
+  function automatic void check_model_record();
+    model_record_t want;
+    int ch;
+    int count;
+    ch = rec_data[13:8];
+    count = rec_data[19:16];
+    model_records_seen++;
+    if (model_records[ch].size() == 0) begin
+      model_mismatch($sformatf("channel %0d record at sample %0d not expected by the model", ch, rec_data[64+:48]));
+      return;
+    end
+    want = model_records[ch].pop_front();
+    if (count != want.count || rec_data[20] != want.fine[0] || rec_data[63:32] != want.number[31:0] ||
+        rec_data[64+:48] != want.start[47:0])
+      model_mismatch($sformatf("channel %0d record: count %0d fine %0d number %0d start %0d, model %0d %0d %0d %0d", ch,
+                               count, rec_data[20], rec_data[63:32], rec_data[64+:48], want.count, want.fine,
+                               want.number, want.start));
+    for (int k = 0; k < 8; k++) begin
+      int value;
+      value = $signed(rec_data[128+16*k+:16]);
+      if (value != want.symbols[k])
+        model_mismatch($sformatf("channel %0d record %0d symbol %0d is %0d, model %0d", ch, want.number, k, value,
+                                 want.symbols[k]));
+    end
+    model_symbols_seen += count;
+  endfunction
+
   function automatic int sat16(input longint v);
     if (v > 32767) return 32767;
     if (v < -32768) return -32768;
@@ -77,7 +126,9 @@ module tb_itz_sync;
   always @(posedge clk) begin
     if (rst_n && dropped) dropped_pulses++;
     if (rst_n && sync_lost) lost_pulses++;
-    if (rst_n && rec_valid && rec_ready) begin
+    if (rst_n && sync_lost) all_lost_pulses++;
+    if (rst_n && rec_valid && rec_ready && model_checked.exists(int'(rec_data[13:8]))) check_model_record();
+    else if (rst_n && rec_valid && rec_ready) begin
       int ch, n, fine;
       longint start;
       int number;
@@ -311,11 +362,148 @@ module tb_itz_sync;
     repeat (400) @(negedge clk);
   endtask
 
+  // Low C/N0 prompt sequences from gen_vectors.py, every output compared with the model
+  string vec_dir = ".";
+
+  task automatic run_model_sequences();
+    int vectors;
+    int records;
+    int code;
+    string kind;
+    int prompts = 0;
+    int model_losses = 0;
+    int rtl_losses = 0;
+    int deadline[int];
+    int since[int];
+    int phase = 0;
+    int phase_losses[int];
+    logic [31:0] cfg_before;
+
+    cfg_before = cfg_sync;
+
+    // Load the expected records
+    records = $fopen({vec_dir, "/sync_records.txt"}, "r");
+    vectors = $fopen({vec_dir, "/sync_vectors.txt"}, "r");
+    if (records == 0 || vectors == 0) $fatal(1, "low C/N0 vectors not found in %s", vec_dir);
+    while (!$feof(records)) begin
+      model_record_t r;
+      int ch;
+      code = $fscanf(records, "%d %d %d %d %d %d %d %d %d %d %d %d %d\n", ch, r.count, r.fine, r.number, r.start,
+                     r.symbols[0], r.symbols[1], r.symbols[2], r.symbols[3], r.symbols[4], r.symbols[5],
+                     r.symbols[6], r.symbols[7]);
+      if (code != 13) break;
+      model_records[ch].push_back(r);
+      model_checked[ch] = 1;
+    end
+    $fclose(records);
+
+    // Drive the prompts, check status and loss events after each
+    forever begin
+      code = $fscanf(vectors, "%s", kind);
+      if (code != 1) $fatal(1, "low C/N0 vectors end without an end line");
+      if (kind == "e") break;
+      if (kind == "c") begin
+        logic [31:0] word;
+        code = $fscanf(vectors, "%h %d\n", word, phase);
+        cfg_sync = word;
+        $display("[tb] low C/N0: phase %0d, cfg_sync %08h, %0d prompts so far", phase, word, prompts);
+        repeat (10) @(negedge clk);
+      end else if (kind == "w") begin
+        int cycles;
+        code = $fscanf(vectors, "%d\n", cycles);
+        repeat (cycles) @(negedge clk);
+      end else if (kind == "t") begin
+        int ch;
+        int bound;
+        code = $fscanf(vectors, "%d %d\n", ch, bound);
+        deadline[ch] = bound;
+        since[ch] = 0;
+        $display("[tb] low C/N0: true loss starts on channel %0d, bound %0d prompts", ch, bound);
+      end else if (kind == "s") begin
+        int ch;
+        code = $fscanf(vectors, "%d\n", ch);
+        pulse_stop(ch);
+        if (status_of(ch) != 3'b000) model_mismatch($sformatf("channel %0d status %b after the stop", ch, status_of(ch)));
+        if (deadline.exists(ch)) $fatal(1, "channel %0d stopped before its true loss was declared", ch);
+      end else if (kind == "p") begin
+        int ch, slot, value, int_len, sync, edge_count, status, lost;
+        longint sample;
+        int lost_before;
+        int seen;
+        code = $fscanf(vectors, "%d %d %d %d %d %d %d %d %d\n", ch, slot, sample, value, int_len, sync, edge_count,
+                       status, lost);
+        if (code != 9) $fatal(1, "unparsed prompt line after %0d prompts", prompts);
+        chan_slot[ch] = slot;
+        lost_before = all_lost_pulses;
+        send_prompt(ch, sample, value, int_len, sync[0], edge_count);
+        seen = all_lost_pulses - lost_before;
+        prompts++;
+        watchdog = cycle + 3000000;
+        model_losses += lost;
+        rtl_losses += seen;
+        if (seen != 0) phase_losses[phase] = phase_losses[phase] + seen;
+        if (seen != lost)
+          model_mismatch($sformatf("channel %0d prompt %0d at sample %0d: %0d loss pulses, model %0d", ch, prompts,
+                                   sample, seen, lost));
+        if (status_of(ch) != 3'(status))
+          model_mismatch($sformatf("channel %0d prompt %0d at sample %0d: status %b, model %b", ch, prompts, sample,
+                                   status_of(ch), 3'(status)));
+        if (deadline.exists(ch)) begin
+          since[ch]++;
+          if (seen != 0) begin
+            $display("[tb] low C/N0: channel %0d lost sync %0d prompts after the change", ch, since[ch]);
+            deadline.delete(ch);
+          end else if (since[ch] >= deadline[ch]) begin
+            $fatal(1, "channel %0d: no loss within %0d prompts of the change", ch, deadline[ch]);
+          end
+        end
+        if (prompts % 50000 == 0) $display("[tb] low C/N0: %0d prompts, %0d losses", prompts, rtl_losses);
+      end else begin
+        $fatal(1, "unknown vector line '%s'", kind);
+      end
+    end
+    $fclose(vectors);
+    drain();
+    cfg_sync = cfg_before;
+
+    // Every expected record must have come out
+    foreach (model_records[ch])
+      if (model_records[ch].size() != 0) model_mismatch($sformatf("channel %0d: %0d records missing", ch,
+                                                                  model_records[ch].size()));
+    foreach (phase_losses[k]) $display("[tb] low C/N0: phase %0d, %0d losses", k, phase_losses[k]);
+    $display("[tb] low C/N0: %0d prompts, %0d records, %0d symbols, %0d losses (model %0d), %0d mismatches", prompts,
+             model_records_seen, model_symbols_seen, rtl_losses, model_losses, model_mismatches);
+    $display("MEASURE sync_lowcn0_prompts %0d", prompts);
+    $display("MEASURE sync_lowcn0_losses %0d", rtl_losses);
+    if (model_mismatches != 0) $fatal(1, "low C/N0: %0d mismatches with the model", model_mismatches);
+  endtask
+
+  // One group of tests when +test=<group> is given, all of them otherwise
+  string only = "";
+
+  function automatic bit selected(input string group);
+    return only == "" || only == group || (group == "lowcn0" && only == "lowcn0_long");
+  endfunction
+
   initial begin
+    void'($value$plusargs("vec_dir=%s", vec_dir));
+    void'($value$plusargs("test=%s", only));
     cfg_sync = (3'd2 << 26) | (7'd3 << 19) | (6'd12 << 12) | (4'(shift) << 8) | 6'd6;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
+    if (selected("bit_sync")) test_bit_sync();
+    if (selected("moved_edge")) test_moved_edge();
+    if (selected("ring_full")) test_ring_full();
+    if (selected("secondary")) test_secondary();
+    if (selected("lowcn0")) run_model_sequences();
+    if (selected("reset")) test_reset();
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  task automatic test_bit_sync();
     $display("[tb] bit sync: channel 3 from signs, edge at period 7, 1 ms prompts");
     fine_flag[3] = 0;
     run_channel(3, 7, 0, 1400, 1, -1);
@@ -346,6 +534,9 @@ module tb_itz_sync;
     if (symbols[4] != 18 || records[4] != 3) $fatal(1, "flush of channel 4: %0d symbols", symbols[4]);
     if (symbols[3] != next_number[3]) $fatal(1, "channel 3 flush incomplete");
     $display("[tb] flush: channel 4 partial record of 2 symbols, channel 3 ends at symbol %0d", symbols[3]);
+  endtask
+
+  task automatic test_moved_edge();
 
     $display("[tb] moved edge: channel 13 locks on edge 7, the edge moves to period 16 at period 416");
     fine_flag[13] = 0;
@@ -362,6 +553,9 @@ module tb_itz_sync;
     drain();
     if (status_of(13) != 3'b000) $fatal(1, "channel 13 status %b after the stop", status_of(13));
     if (gaps[13] != 0) $fatal(1, "symbols missing on channel 13");
+  endtask
+
+  task automatic test_ring_full();
 
     $display("[tb] ring full: channel 5 with rec_ready low");
     fine_flag[5] = 1;
@@ -380,6 +574,11 @@ module tb_itz_sync;
     if (gaps[5] != drop_count[5*8+:8]) $fatal(1, "symbol gap %0d, drops %0d", gaps[5], drop_count[5*8+:8]);
     if (symbols[5] + drop_count[5*8+:8] != next_number[5]) $fatal(1, "symbols lost on channel 5");
     $display("[tb] ring full: %0d symbols delivered, gap equals the drop count", symbols[5]);
+    rec_ready = 1'b1;
+  endtask
+
+  task automatic test_secondary();
+    lost_pulses = 0;
 
     $display("[tb] secondary: 25-chip code from slot 12 on channel 6");
     cfg_sync = cfg_sync | (32'd1 << 18);
@@ -406,7 +605,7 @@ module tb_itz_sync;
     if (symbols[11] < 22 || gaps[11] != 0) $fatal(1, "channel 11 symbols %0d gaps %0d", symbols[11], gaps[11]);
     if (symbols[12] < 30 || gaps[12] != 0) $fatal(1, "channel 12 symbols %0d gaps %0d", symbols[12], gaps[12]);
     if (fetches[21] == 0) $fatal(1, "slot 21 code never read");
-    if (lost_pulses != 1) $fatal(1, "%0d sync loss pulses on clean secondary channels", lost_pulses - 1);
+    if (lost_pulses != 0) $fatal(1, "%0d sync loss pulses on clean secondary channels", lost_pulses);
 
     $display("[tb] secondary slip: channel 14 on slot 12 locks, then its code slips by 7 chips");
     start_secondary(14, 12, 20);
@@ -415,17 +614,19 @@ module tb_itz_sync;
     jump_secondary(14, 7);
     repeat (700) step_secondary(14);
     drain();
-    $display("[tb] secondary slip: %0d loss pulses, status %b, %0d symbols, %0d after the slip", lost_pulses - 1,
+    $display("[tb] secondary slip: %0d loss pulses, status %b, %0d symbols, %0d after the slip", lost_pulses,
              status_of(14), symbols[14], new_grid_symbols[14]);
     if (new_grid_symbols[14] < 18)
       $fatal(1, "channel 14 delivered %0d symbols after the slip, expected at least 18", new_grid_symbols[14]);
-    if (lost_pulses != 2) $fatal(1, "%0d sync loss pulses in total, expected 2", lost_pulses);
+    if (lost_pulses != 1) $fatal(1, "%0d sync loss pulses after the slip, expected 1", lost_pulses);
     if (status_of(14) != 3'b110) $fatal(1, "channel 14 status %b, expected secondary sync held and loss seen",
                                          status_of(14));
     pulse_stop(14);
     drain();
     if (status_of(14) != 3'b000) $fatal(1, "channel 14 status %b after the stop", status_of(14));
+  endtask
 
+  task automatic test_reset();
     $display("[tb] reset: in the middle of channel 9 traffic");
     cfg_sync = cfg_sync & ~(32'd1 << 18);
     fine_flag[9] = 0;
@@ -449,9 +650,6 @@ module tb_itz_sync;
     drain();
     $display("[tb] reset: first prompt in the first cycle after reset, %0d symbols on channel 10", symbols[10]);
     if (symbols[10] < 16 || gaps[10] != 0) $fatal(1, "channel 10 symbols %0d gaps %0d", symbols[10], gaps[10]);
-
-    $display("TEST PASSED");
-    $finish;
-  end
+  endtask
 
 endmodule
