@@ -52,7 +52,8 @@ leader, its position and the runner-up are kept up to date with each count.
 Sync is declared when the leader exceeds the runner-up by the configured
 lead, and the leader's position becomes the bit edge. A prompt with
 ``bitsync_valid`` sets the edge directly to ``p + bitsync_edge`` (modulo 20)
-and marks the channel's records as fine-acquisition edges. Integration
+and marks the channel's records as fine-acquisition edges. An edge declared
+from signs, also after a loss, clears the mark. Integration
 lengths of 1, 2, 4, 5, 10 and 20 periods work as long as the edges fall on
 dump boundaries.
 
@@ -65,11 +66,13 @@ channel stops.
 The histogram keeps counting after sync, so the declared edge is checked
 with every sign change. While bit sync holds, a count that reaches 63 halves
 every count (rounded down), together with the leader and runner-up values,
-so old evidence fades and a moved edge is found within a bounded time. Bit
+so old evidence fades and a moved edge is found within a bounded time. The
+halving comes before the loss check of the same prompt. Bit
 sync is lost when the leader is at another position than the declared edge
 and exceeds the count at the edge by at least the configured lead. This
 applies to edges from a handover as well, and a lead of 0 disables the
-check. On a loss the partial bit sum is dropped, and the ordinary decision
+check. On a loss the partial bit sum is dropped (a bit that the prompt of
+the loss completes is still delivered), and the ordinary decision
 above declares the new edge as soon as the leader exceeds the runner-up by
 the lead, normally on the next prompt. Symbol numbers go on from the last
 symbol before the loss.
@@ -88,7 +91,7 @@ enable is cleared, so a code reloaded into the code memory is read again on
 the next track run. A channel whose slot has a secondary code of length 0
 keeps bit sync. Otherwise secondary sync replaces bit sync for that
 channel, and its history starts empty on the first prompt that sees the
-code. For a code of ``S`` chips (mask bit 1 means -1) each
+code, with that prompt taken as index 0. For a code of ``S`` chips (mask bit 1 means -1) each
 channel keeps the last ``S`` prompt signs ``H`` (newest in bit ``S - 1``)
 and a hypothesis ``c`` for the secondary index of the newest prompt, with
 the reference ``R[j] = mask[(c + 1 + j) mod S]``. Each prompt advances ``c``
@@ -184,10 +187,12 @@ Verification
 ------------
 
 ``make unit U=sync`` runs ``dv/tb/sync/tb_itz_sync.sv`` with the assertions
-of ``dv/sva/itz_sync_sva.sv``. The testbench draws random data bits and
-noise (one third of the signal amplitude per period), computes every
-expected soft symbol from its own sums, and checks each record's symbols,
-edge flag, order and numbering.
+of ``dv/sva/itz_sync_sva.sv``. It runs six groups, and you can run one of
+them alone with ``scripts/run_tests.sh sync:<group>``: ``bit_sync``,
+``moved_edge``, ``ring_full``, ``secondary``, ``lowcn0`` and ``reset``. All
+groups except ``lowcn0`` draw random data bits and noise (one third of the
+signal amplitude per period), compute every expected soft symbol from their
+own sums, and check each record's symbols, edge flag, order and numbering.
 
 .. list-table::
    :header-rows: 1
@@ -223,11 +228,89 @@ edge flag, order and numbering.
    * - reset in the middle of traffic, a prompt in the first cycle after it
      - outputs idle in reset, 24 symbols on a new channel, none missing
 
-Apart from the two secondary-coded channels, the tests run one channel at a
-time. The last run gave 40 symbols on the moved edge and 24 after the
-secondary slip. Noise that flips prompt signs between edges, a false loss at
-low signal level, data bits on a secondary-coded channel and a slot change
-during a track run are not tested.
+Apart from the two secondary-coded channels and the ``lowcn0`` group, the
+tests run one channel at a time. The last run gave 40 symbols on the moved
+edge and 24 after the secondary slip.
+
+Low signal level
+^^^^^^^^^^^^^^^^
+
+The ``lowcn0`` group compares the unit with a model of this document,
+``dv/tb/sync/sync_model.py``. Before the run, ``dv/tb/sync/gen_vectors.py``
+draws the prompts of several channels at once (``dv/tb/sync/signals.py``)
+and writes each prompt with the status and the number of ``sync_lost``
+pulses that the model expects after it, followed by the records that the
+model expects. The testbench checks the channel's ``sync_status`` bits and
+the ``sync_lost`` pulses after every prompt and every field and symbol of
+every record. After a signal change it also checks that the loss comes
+within the bound below.
+
+The prompts assume a locked carrier. Prompt I is ``A d c + n``, where ``d``
+is the data bit, ``c`` the secondary chip, ``n`` is Gaussian with standard
+deviation ``sigma`` and ``A^2 / sigma^2 = 2 (C/N0) T``. C/A channels have 1
+ms prompts and 20 ms bits, and start from signs or from a handover edge.
+Channels with the 4 ms memory code of slot 12 have one prompt per code
+period, its 25-chip secondary code and one data symbol per secondary period
+(except one channel without data). Data and noise come from fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cfg_sync``
+     - Channels
+   * - lead 6, loss count 2, limit 3, ``h`` = 3
+     - C/A at 25 and 30 dB-Hz, each from signs and from a handover edge.
+       Secondary code at 25 and 30 dB-Hz. At 30 dB-Hz, C/A with the edge
+       moved by +9 periods and by -1 period halfway through, and C/A with
+       the signal removed halfway. Secondary code at 25 dB-Hz with the signal
+       removed halfway. Strong prompts whose sign changes bring the count of
+       a second position to 63 exactly 6 above the edge count.
+   * - lead 4, loss count 1, limit 3, ``h`` = 1
+     - C/A at 25 dB-Hz from signs and at 30 dB-Hz from a handover edge.
+       Secondary code at 25 and 30 dB-Hz, and at 30 dB-Hz with a slip of 7
+       chips and with the signal removed halfway.
+   * - lead 3, loss count 7, limit 3, ``h`` = 3
+     - C/A at 25 dB-Hz from signs and from a handover edge, at 30 dB-Hz from
+       signs. Secondary code at 25 dB-Hz, and with the signal removed
+       halfway.
+   * - lead 10, loss count 3, limit 3, ``h`` = 3
+     - C/A at 25 dB-Hz from signs and from a handover edge. Secondary code
+       at 25 dB-Hz with and without data.
+
+Each phase lasts 20 s of signal in ``sync:lowcn0``, which runs in CI as
+part of the ``sync`` unit test, and 200 s in ``sync:lowcn0_long``, which
+does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Prompts
+     - Records
+     - Losses (model and unit)
+     - Mismatches
+     - Wall time
+   * - ``scripts/run_tests.sh sync:lowcn0``
+     - 336,580
+     - 1,936
+     - 30
+     - 0
+     - 20 s
+   * - ``scripts/run_tests.sh sync:lowcn0_long``
+     - 3,351,580
+     - 18,026
+     - 133
+     - 0
+     - 449 s on a loaded machine
+
+The sequences reach every decision of this document: losses of bit sync
+from signs and from a handover edge, a loss on a prompt that completes a
+bit, a halving that hides a loss the unhalved counts would show, edges
+declared again after a loss, records from a new edge on a channel whose
+first edge came from a handover, saturated symbols, secondary locks on
+normal and inverted data, disagreement runs that break, secondary losses
+and locks after them. ``gen_vectors.py`` prints how often the model meets
+each of them.
 
 Known limits
 ^^^^^^^^^^^^

@@ -8,12 +8,12 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import signals  # noqa: E402
 from sync_model import Config, Model  # noqa: E402
 
-# Longest true-loss delay allowed, in prompts of the channel after the change (python3
-# dv/tb/sync/false_loss.py --delays). The C/A figures are the largest of 2,000 model trials rounded up
-# to the next 500 prompts, the secondary one is n + 1 symbols plus one symbol of slack.
-MOVED_EDGE_BOUND_30 = 6000
-REMOVED_BOUND_30 = 8000
-REMOVED_SECONDARY_BOUND = {1: 75, 2: 100, 3: 125, 4: 150, 5: 175, 6: 200, 7: 225}
+# Longest true-loss delay allowed, in prompts of the channel after the change: the largest of 500 model
+# trials of a channel in sync at the change (python3 dv/tb/sync/false_loss.py --parts none --delays 500),
+# rounded up to 500 prompts for C/A and to a secondary period for the secondary code
+MOVED_EDGE_BOUND_30 = 3500
+REMOVED_BOUND_30 = 11000
+REMOVED_SECONDARY_BOUND = {1: 50, 2: 75, 3: 100, 4: 125, 5: 150, 6: 175, 7: 300}
 
 CHANNEL_FIRST = 20
 

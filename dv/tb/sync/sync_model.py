@@ -37,6 +37,7 @@ class Channel:
         self.synced = False
         self.edge = 0
         self.fine = False
+        self.had_handover = False
         # Secondary sync, entry valid after the first prompt of the slot
         self.mask_valid = False
         self.sec_active = False
@@ -101,6 +102,8 @@ class Model:
     # Symbols, groups and records
     def emit(self, ch, value):
         if not ch.group:
+            if ch.had_handover and not ch.fine:
+                self.coverage["record on an edge from signs after a handover edge"] += 1
             ch.group_start = ch.start
             ch.group_number = ch.symbol_number
             ch.group_fine = ch.fine
@@ -208,6 +211,7 @@ class Model:
         ch.synced = True
         ch.edge = edge
         ch.fine = fine
+        ch.had_handover |= fine
         ch.summing = ch.pos == edge
         ch.total = 0
         ch.start = sample
