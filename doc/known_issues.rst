@@ -152,9 +152,21 @@ Weaknesses found by reasoning or probes
   handover.
 - The jerk estimate of the high-dynamic loop settles in about 0.5 s and
   saturates near 119 Hz/s^2 at 16.368 Msps.
-- A false loss of bit or secondary-code sync at low signal level is not
-  tested, and no false-loss rate is known. A moved bit edge is found only
-  after up to about 69 data transitions with a lead of 6.
+- The false-loss rates of bit and secondary-code sync at 25 and 30 dB-Hz
+  are known from the sync model only (``dv/tb/sync/false_loss.py``, table
+  in the unit document of ``itz_sync``), and the requirements give none to
+  compare them with. The unit matched the model bit for bit on every prompt
+  of ``sync:lowcn0`` (336,580 prompts, in CI) and ``sync:lowcn0_long``
+  (3,351,580 prompts, not in CI). The prompts assume a locked carrier with
+  Gaussian noise. Carrier phase error, cycle slips, prompts with
+  ``prompt_locked`` low under ``cfg_sync[6]``, integration lengths above one
+  code period and a slot change during a track run are not in them.
+- At 25 dB-Hz with a lead of 6, a handover edge is falsely lost 22 times in
+  500 s of first seconds (the first 5 s of each trial), where the histogram
+  is still nearly empty, against 19 times in the following 9,500 s.
+- A moved bit edge is found only after up to about 69 data transitions with
+  a lead of 6. In 500 model trials at 30 dB-Hz this took up to 3.2 s, and a
+  removed C/A signal was declared lost after up to 10.6 s.
 - Chips below a slot's length that were never written are returned as the
   RAM holds them, so software must load every chip of a slot.
 - Reads of RAM entries not written since reset remain in the coarse

@@ -225,6 +225,10 @@ own sums, and check each record's symbols, edge flag, order and numbering.
        count 2
      - one ``sync_lost`` pulse, status 110, at least 18 symbols on the new
        code phase, status 000 after the stop
+   * - prompts at 25 and 30 dB-Hz on up to 11 channels at once, with moved
+       edges, a secondary slip and removed signals (``lowcn0``, below)
+     - every record, status and ``sync_lost`` pulse equal to the model,
+       each true loss within its bound
    * - reset in the middle of traffic, a prompt in the first cycle after it
      - outputs idle in reset, 24 symbols on a new channel, none missing
 
@@ -312,6 +316,277 @@ normal and inverted data, disagreement runs that break, secondary losses
 and locks after them. ``gen_vectors.py`` prints how often the model meets
 each of them.
 
+False-loss rate and true-loss delay
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The requirements state no false-loss rate. The figures below come from the
+model with the prompts described above, so they hold for the unit as far as
+it matches the model. They do not include carrier phase error, cycle slips
+or C/N0 that changes over time. The reset value of ``SYNC_CFG`` is 0, which
+disables both loss checks (and bit sync from signs).
+
+Bit sync of a C/A channel, 1 ms prompts, edge from a handover on the first
+prompt, trials of 100 s (``python3 dv/tb/sync/false_loss.py --parts ca
+--cn0 25 --trials 100`` and ``--parts ca --cn0 30 --trials 20``). The
+histogram starts empty at the handover, so most losses at 25 dB-Hz come in
+the first seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0 (dB-Hz)
+     - Lead
+     - Signal
+     - Losses in the first 5 s of a trial
+     - Losses after 5 s
+     - Rate after 5 s (per s)
+   * - 25
+     - 3
+     - 10,000 s
+     - 117
+     - 180
+     - 1.9e-2
+   * - 25
+     - 4
+     - 10,000 s
+     - 72
+     - 107
+     - 1.1e-2
+   * - 25
+     - 6
+     - 10,000 s
+     - 22
+     - 19
+     - 2.0e-3
+   * - 25
+     - 8
+     - 10,000 s
+     - 5
+     - 6
+     - 6.3e-4
+   * - 25
+     - 10
+     - 10,000 s
+     - 3
+     - 0
+     - below 1.1e-4
+   * - 30
+     - 3 and 4
+     - 2,000 s each
+     - 2 each
+     - 0
+     - below 5.3e-4
+   * - 30
+     - 6, 8 and 10
+     - 2,000 s each
+     - 0
+     - 0
+     - below 5.3e-4
+
+Secondary-code sync of the 4 ms memory code with the 25-chip code, limit
+3, random data, trials of 200 s (``python3 dv/tb/sync/false_loss.py
+--parts sec --cn0 25 --sec-trials 200`` and ``--parts sec --cn0 30
+--sec-trials 50``). A symbol disagrees with probability ``q`` = 0.049 at 25
+dB-Hz and 3.6e-7 at 30 dB-Hz (binomial over the 25 prompt signs), and the
+computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. The
+model's disagreements are exactly the symbols with 4 to 21 sign errors, so
+a measured count below the computed rate comes from the drawn noise. The
+loss at loss count 5 followed a lock one index off the true one at the start
+of its trial, because with data a history that spans a symbol change can
+match a wrong index. The loss at loss count 4 was not examined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loss count
+     - Losses at 25 dB-Hz in 40,000 s
+     - Computed at 25 dB-Hz (per s)
+     - Losses at 30 dB-Hz in 10,000 s
+     - Computed at 30 dB-Hz (per s)
+   * - 1
+     - 18,581
+     - 4.6e-1
+     - 0
+     - 3.6e-6
+   * - 2
+     - 842
+     - 2.2e-2
+     - 0
+     - 1.3e-12
+   * - 3
+     - 23
+     - 1.1e-3
+     - 0
+     - 4.8e-19
+   * - 4
+     - 1
+     - 5.1e-5
+     - 0
+     - 1.8e-25
+   * - 5
+     - 1
+     - 2.5e-6
+     - 0
+     - 6.4e-32
+   * - 6
+     - 0
+     - 1.2e-7
+     - 0
+     - 2.3e-38
+   * - 7
+     - 0
+     - 5.7e-9
+     - 0
+     - 8.5e-45
+
+True losses, lead 6 for C/A, limit 3 for the secondary code, 500 trials
+each, counted from the first prompt after the change over the trials that
+were in sync at the change (``python3 dv/tb/sync/false_loss.py --parts none
+--delays 500``). A moved edge goes to a random other position. The
+``lowcn0`` group fails when the unit takes longer than the largest delay
+rounded up (bound).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - C/N0 (dB-Hz)
+     - Trials in sync
+     - Median delay
+     - Largest delay
+     - Bound in ``lowcn0``
+   * - C/A edge moved
+     - 60
+     - 500
+     - 2,204 ms
+     - 3,380 ms (69 data transitions at the new edge)
+     -
+   * - C/A edge moved
+     - 30
+     - 500
+     - 1,812 ms
+     - 3,183 ms (73 transitions)
+     - 3,500 ms
+   * - C/A edge moved
+     - 25
+     - 476
+     - 1,867 ms
+     - 7,600 ms (184 transitions)
+     -
+   * - C/A signal removed
+     - 30
+     - 500
+     - 3,811 ms
+     - 10,555 ms
+     - 11,000 ms
+   * - C/A signal removed
+     - 25
+     - 475
+     - 2,471 ms
+     - 8,869 ms
+     -
+   * - Secondary signal removed, loss count 1
+     - 25
+     - 479
+     - 68 ms
+     - 148 ms
+     - 200 ms
+   * - Secondary signal removed, loss count 2
+     - 25
+     - 498
+     - 168 ms
+     - 248 ms
+     - 300 ms
+   * - Secondary signal removed, loss count 3
+     - 25
+     - 500
+     - 268 ms
+     - 348 ms
+     -
+   * - Secondary signal removed, loss count 4
+     - 25
+     - 500
+     - 368 ms
+     - 448 ms
+     -
+   * - Secondary signal removed, loss count 5
+     - 25
+     - 500
+     - 468 ms
+     - 548 ms
+     -
+   * - Secondary signal removed, loss count 6
+     - 25
+     - 500
+     - 568 ms
+     - 648 ms
+     -
+   * - Secondary signal removed, loss count 7
+     - 25
+     - 500
+     - 668 ms
+     - 1,136 ms
+     - 1,200 ms
+
+In ``sync:lowcn0_long`` the unit gave exactly the model's losses on its
+channels without a signal change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - ``cfg_sync``
+     - Signal
+     - Losses
+   * - C/A, 25 dB-Hz, from signs and from a handover edge
+     - lead 6
+     - 400 s
+     - 0
+   * - C/A, 30 dB-Hz, from signs and from a handover edge
+     - lead 6
+     - 400 s
+     - 0
+   * - C/A, 25 dB-Hz, from signs
+     - lead 4
+     - 200 s
+     - 2
+   * - C/A, 30 dB-Hz, from a handover edge
+     - lead 4
+     - 200 s
+     - 0
+   * - C/A, 25 dB-Hz, from signs and from a handover edge
+     - lead 3
+     - 400 s
+     - 5 and 2
+   * - C/A, 30 dB-Hz, from signs
+     - lead 3
+     - 200 s
+     - 0
+   * - C/A, 25 dB-Hz, from signs and from a handover edge
+     - lead 10
+     - 400 s
+     - 0
+   * - Secondary, 25 dB-Hz
+     - loss count 1
+     - 200 s
+     - 96
+   * - Secondary, 25 dB-Hz
+     - loss count 2
+     - 200 s
+     - 6
+   * - Secondary, 25 dB-Hz, with and without data
+     - loss count 3
+     - 400 s
+     - 0
+   * - Secondary, 25 dB-Hz
+     - loss count 7
+     - 200 s
+     - 0
+   * - Secondary, 30 dB-Hz
+     - loss counts 1 and 2
+     - 400 s
+     - 0
+
 Known limits
 ^^^^^^^^^^^^
 
@@ -321,5 +596,6 @@ Known limits
 - A moved bit edge is found only after the count at the new edge passes
   the count at the old edge by the lead. Because the counts are halved at
   63, this takes at most about 69 data transitions (about 138 bits at random
-  data) with a lead of 6.
+  data) with a lead of 6. Noise at the old edge can make it longer (73
+  transitions at 30 dB-Hz and 184 at 25 dB-Hz in the model trials above).
 - ``chan_status`` is not used.
