@@ -86,7 +86,7 @@ def phases(long_run):
         cfg=Config.word_of(lead=10, shift=3, sec_enable=1, limit=3, loss_count=3),
         streams=[
             ("ca", dict(cn0=25, edge=19), ca_prompts),
-            ("ca", dict(cn0=25, edge=5, handover_at=2), ca_prompts),
+            ("ca", dict(cn0=25, edge=5, handover_at=4), ca_prompts),
             ("sec", dict(cn0=25, phase=21), sec_prompts),
             ("sec", dict(cn0=25, phase=2, data=False), sec_prompts),
         ],

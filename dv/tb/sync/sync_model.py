@@ -147,7 +147,6 @@ class Model:
         ch.pos = (ch.pos + int_len) % BINS
 
         # Count a sign change at the boundary between the two prompts
-        halved = False
         if ch.prev_sign is not None and sign != ch.prev_sign and (locked or not cfg.locked_only):
             hist = ch.hist
             hist[boundary] = min(63, hist[boundary] + 1)
@@ -156,15 +155,16 @@ class Model:
                     self.coverage["halving before the check hides a bit sync loss"] += 1
                 for k in range(BINS):
                     hist[k] >>= 1
-                halved = True
                 self.coverage["histogram halved"] += 1
         ch.prev_sign = sign
 
         # Sum the bit, deliver it at the edge
+        delivered = False
         if ch.synced:
             if ch.summing:
                 ch.total += value
                 if ch.pos == ch.edge:
+                    delivered = True
                     self.emit(ch, ch.total)
                     ch.total = 0
                     ch.start = sample
@@ -175,6 +175,8 @@ class Model:
 
         # Handover edge, declaration or loss
         if bitsync:
+            if edge_count == 0:
+                self.coverage["handover edge at the end of its own prompt"] += 1
             self.declare(ch, (ch.pos + edge_count) % BINS, sample, True)
             return False
         if cfg.lead == 0:
@@ -193,12 +195,10 @@ class Model:
             return False
         if max(hist) - hist[ch.edge] >= cfg.lead:
             self.coverage["bit sync loss"] += 1
-            if ch.pos == ch.edge and ch.summing:
+            if delivered:
                 self.coverage["bit sync loss on a prompt that ends a bit"] += 1
             if ch.fine:
                 self.coverage["bit sync loss of a handover edge"] += 1
-            if halved:
-                self.coverage["bit sync loss on a prompt that halves"] += 1
             ch.synced = False
             ch.summing = False
             ch.total = 0

@@ -391,7 +391,8 @@ module tb_itz_sync;
       code = $fscanf(records, "%d %d %d %d %d %d %d %d %d %d %d %d %d\n", ch, r.count, r.fine, r.number, r.start,
                      r.symbols[0], r.symbols[1], r.symbols[2], r.symbols[3], r.symbols[4], r.symbols[5],
                      r.symbols[6], r.symbols[7]);
-      if (code != 13) break;
+      if (code == -1) break;
+      if (code != 13) $fatal(1, "unparsed record line in %s/sync_records.txt", vec_dir);
       model_records[ch].push_back(r);
       model_checked[ch] = 1;
     end
@@ -405,23 +406,27 @@ module tb_itz_sync;
       if (kind == "c") begin
         logic [31:0] word;
         code = $fscanf(vectors, "%h %d\n", word, phase);
+        if (code != 2) $fatal(1, "unparsed configuration line");
         cfg_sync = word;
         $display("[tb] low C/N0: phase %0d, cfg_sync %08h, %0d prompts so far", phase, word, prompts);
         repeat (10) @(negedge clk);
       end else if (kind == "w") begin
         int cycles;
         code = $fscanf(vectors, "%d\n", cycles);
+        if (code != 1) $fatal(1, "unparsed wait line");
         repeat (cycles) @(negedge clk);
       end else if (kind == "t") begin
         int ch;
         int bound;
         code = $fscanf(vectors, "%d %d\n", ch, bound);
+        if (code != 2) $fatal(1, "unparsed true-loss line");
         deadline[ch] = bound;
         since[ch] = 0;
         $display("[tb] low C/N0: true loss starts on channel %0d, bound %0d prompts", ch, bound);
       end else if (kind == "s") begin
         int ch;
         code = $fscanf(vectors, "%d\n", ch);
+        if (code != 1) $fatal(1, "unparsed stop line");
         pulse_stop(ch);
         if (status_of(ch) != 3'b000) model_mismatch($sformatf("channel %0d status %b after the stop", ch, status_of(ch)));
         if (deadline.exists(ch)) $fatal(1, "channel %0d stopped before its true loss was declared", ch);
