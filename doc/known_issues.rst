@@ -161,9 +161,12 @@ Weaknesses found by reasoning or probes
   Gaussian noise. Carrier phase error, cycle slips, prompts with
   ``prompt_locked`` low under ``cfg_sync[6]``, integration lengths above one
   code period and a slot change during a track run are not in them.
-- At 25 dB-Hz with a lead of 6, a handover edge is falsely lost 22 times in
-  500 s of first seconds (the first 5 s of each trial), where the histogram
-  is still nearly empty, against 19 times in the following 9,500 s.
+- At 25 dB-Hz with a lead of 6, the model lost a handover edge falsely 22
+  times in the first 5 s of 100 trials (500 s in all), while the histogram
+  is still nearly empty, and 19 times in the remaining 9,500 s.
+- At 25 dB-Hz with data, the model locked the 25-chip secondary code one
+  index off at the start of one of the 200 trials at loss count 5 (the only
+  loss count examined for this) and lost the lock five symbols later.
 - A moved bit edge is found only after up to about 69 data transitions with
   a lead of 6. In 500 model trials at 30 dB-Hz this took up to 3.2 s, and a
   removed C/A signal was declared lost after up to 10.6 s.

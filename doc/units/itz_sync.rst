@@ -305,16 +305,17 @@ does not.
      - 18,026
      - 133
      - 0
-     - 449 s on a loaded machine
+     - 174 s
 
-The sequences reach every decision of this document: losses of bit sync
-from signs and from a handover edge, a loss on a prompt that completes a
-bit, a halving that hides a loss the unhalved counts would show, edges
-declared again after a loss, records from a new edge on a channel whose
-first edge came from a handover, saturated symbols, secondary locks on
-normal and inverted data, disagreement runs that break, secondary losses
-and locks after them. ``gen_vectors.py`` prints how often the model meets
-each of them.
+The sequences reach losses of bit sync from signs and from a handover
+edge, a loss on a prompt that completes a bit, a halving that hides a loss
+the unhalved counts would show, edges declared again after a loss, records
+from a new edge on a channel whose first edge came from a handover, a
+handover edge at the end of its own prompt, saturated symbols, secondary
+locks on normal and inverted data, disagreement runs that break, and
+secondary losses and the locks after them. ``gen_vectors.py`` prints how
+often the model meets each of them. They do not use ``cfg_sync[6]``,
+integration lengths above one code period, slot changes or a full ring.
 
 False-loss rate and true-loss delay
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -327,9 +328,9 @@ disables both loss checks (and bit sync from signs).
 
 Bit sync of a C/A channel, 1 ms prompts, edge from a handover on the first
 prompt, trials of 100 s (``python3 dv/tb/sync/false_loss.py --parts ca
---cn0 25 --trials 100`` and ``--parts ca --cn0 30 --trials 20``). The
-histogram starts empty at the handover, so most losses at 25 dB-Hz come in
-the first seconds.
+--cn0 25 --trials 100`` and ``python3 dv/tb/sync/false_loss.py --parts ca
+--cn0 30 --trials 20``). The histogram starts empty at the handover, so a
+large share of the losses at 25 dB-Hz come in the first 5 s.
 
 .. list-table::
    :header-rows: 1
@@ -339,61 +340,63 @@ the first seconds.
      - Signal
      - Losses in the first 5 s of a trial
      - Losses after 5 s
-     - Rate after 5 s (per s)
+     - Rate after 5 s
    * - 25
      - 3
      - 10,000 s
      - 117
      - 180
-     - 1.9e-2
+     - 1.9e-2 per s
    * - 25
      - 4
      - 10,000 s
      - 72
      - 107
-     - 1.1e-2
+     - 1.1e-2 per s
    * - 25
      - 6
      - 10,000 s
      - 22
      - 19
-     - 2.0e-3
+     - 2.0e-3 per s
    * - 25
      - 8
      - 10,000 s
      - 5
      - 6
-     - 6.3e-4
+     - 6.3e-4 per s
    * - 25
      - 10
      - 10,000 s
      - 3
      - 0
-     - below 1.1e-4
+     - none in 9,500 s
    * - 30
      - 3 and 4
      - 2,000 s each
      - 2 each
      - 0
-     - below 5.3e-4
+     - none in 1,900 s each
    * - 30
      - 6, 8 and 10
      - 2,000 s each
      - 0
      - 0
-     - below 5.3e-4
+     - none in 1,900 s each
 
 Secondary-code sync of the 4 ms memory code with the 25-chip code, limit
 3, random data, trials of 200 s (``python3 dv/tb/sync/false_loss.py
---parts sec --cn0 25 --sec-trials 200`` and ``--parts sec --cn0 30
---sec-trials 50``). A symbol disagrees with probability ``q`` = 0.049 at 25
+--parts sec --cn0 25 --sec-trials 200`` and ``python3
+dv/tb/sync/false_loss.py --parts sec --cn0 30 --sec-trials 50``). A symbol disagrees with probability ``q`` = 0.049 at 25
 dB-Hz and 3.6e-7 at 30 dB-Hz (binomial over the 25 prompt signs), and the
-computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. The
-model's disagreements are exactly the symbols with 4 to 21 sign errors, so
-a measured count below the computed rate comes from the drawn noise. The
-loss at loss count 5 followed a lock one index off the true one at the start
-of its trial, because with data a history that spans a symbol change can
-match a wrong index. The loss at loss count 4 was not examined.
+computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. In
+the first 50 trials at loss count 3, the model's disagreeing symbols were
+exactly those with 4 to 21 sign errors among their prompts, counted
+separately, and held one run of three where about 10 were expected, so the
+low count at loss count 3 comes from the drawn noise. The loss at loss
+count 5 followed a lock one index off the true one at the start of its
+trial (a false lock rather than the loss of a correct one). The loss at loss
+count 4 was not examined.
 
 .. list-table::
    :header-rows: 1
