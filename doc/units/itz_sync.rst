@@ -52,7 +52,8 @@ leader, its position and the runner-up are kept up to date with each count.
 Sync is declared when the leader exceeds the runner-up by the configured
 lead, and the leader's position becomes the bit edge. A prompt with
 ``bitsync_valid`` sets the edge directly to ``p + bitsync_edge`` (modulo 20)
-and marks the channel's records as fine-acquisition edges. Integration
+and marks the channel's records as fine-acquisition edges. An edge declared
+from signs, also after a loss, clears the mark. Integration
 lengths of 1, 2, 4, 5, 10 and 20 periods work as long as the edges fall on
 dump boundaries.
 
@@ -65,11 +66,13 @@ channel stops.
 The histogram keeps counting after sync, so the declared edge is checked
 with every sign change. While bit sync holds, a count that reaches 63 halves
 every count (rounded down), together with the leader and runner-up values,
-so old evidence fades and a moved edge is found within a bounded time. Bit
+so old evidence fades and a moved edge is found within a bounded time. The
+halving comes before the loss check of the same prompt. Bit
 sync is lost when the leader is at another position than the declared edge
 and exceeds the count at the edge by at least the configured lead. This
 applies to edges from a handover as well, and a lead of 0 disables the
-check. On a loss the partial bit sum is dropped, and the ordinary decision
+check. On a loss the partial bit sum is dropped (a bit that the prompt of
+the loss completes is still delivered), and the ordinary decision
 above declares the new edge as soon as the leader exceeds the runner-up by
 the lead, normally on the next prompt. Symbol numbers go on from the last
 symbol before the loss.
@@ -88,7 +91,7 @@ enable is cleared, so a code reloaded into the code memory is read again on
 the next track run. A channel whose slot has a secondary code of length 0
 keeps bit sync. Otherwise secondary sync replaces bit sync for that
 channel, and its history starts empty on the first prompt that sees the
-code. For a code of ``S`` chips (mask bit 1 means -1) each
+code, with that prompt taken as index 0. For a code of ``S`` chips (mask bit 1 means -1) each
 channel keeps the last ``S`` prompt signs ``H`` (newest in bit ``S - 1``)
 and a hypothesis ``c`` for the secondary index of the newest prompt, with
 the reference ``R[j] = mask[(c + 1 + j) mod S]``. Each prompt advances ``c``
@@ -184,10 +187,12 @@ Verification
 ------------
 
 ``make unit U=sync`` runs ``dv/tb/sync/tb_itz_sync.sv`` with the assertions
-of ``dv/sva/itz_sync_sva.sv``. The testbench draws random data bits and
-noise (one third of the signal amplitude per period), computes every
-expected soft symbol from its own sums, and checks each record's symbols,
-edge flag, order and numbering.
+of ``dv/sva/itz_sync_sva.sv``. It runs six groups, and you can run one of
+them alone with ``scripts/run_tests.sh sync:<group>``: ``bit_sync``,
+``moved_edge``, ``ring_full``, ``secondary``, ``lowcn0`` and ``reset``. All
+groups except ``lowcn0`` draw random data bits and noise (one third of the
+signal amplitude per period), compute every expected soft symbol from their
+own sums, and check each record's symbols, edge flag, order and numbering.
 
 .. list-table::
    :header-rows: 1
@@ -220,14 +225,370 @@ edge flag, order and numbering.
        count 2
      - one ``sync_lost`` pulse, status 110, at least 18 symbols on the new
        code phase, status 000 after the stop
+   * - prompts at 25 and 30 dB-Hz on up to 11 channels at once, with moved
+       edges, a secondary slip and removed signals (``lowcn0``, below)
+     - every record, status and ``sync_lost`` pulse equal to the model,
+       each true loss within its bound
    * - reset in the middle of traffic, a prompt in the first cycle after it
      - outputs idle in reset, 24 symbols on a new channel, none missing
 
-Apart from the two secondary-coded channels, the tests run one channel at a
-time. The last run gave 40 symbols on the moved edge and 24 after the
-secondary slip. Noise that flips prompt signs between edges, a false loss at
-low signal level, data bits on a secondary-coded channel and a slot change
-during a track run are not tested.
+Apart from the two secondary-coded channels and the ``lowcn0`` group, the
+tests run one channel at a time. The last run gave 40 symbols on the moved
+edge and 24 after the secondary slip.
+
+Low signal level
+^^^^^^^^^^^^^^^^
+
+The ``lowcn0`` group compares the unit with a model of this document,
+``dv/tb/sync/sync_model.py``. Before the run, ``dv/tb/sync/gen_vectors.py``
+draws the prompts of several channels at once (``dv/tb/sync/signals.py``)
+and writes each prompt with the status and the number of ``sync_lost``
+pulses that the model expects after it, followed by the records that the
+model expects. The testbench checks the channel's ``sync_status`` bits and
+the ``sync_lost`` pulses after every prompt and every field and symbol of
+every record. After a signal change it also checks that the loss comes
+within the bound below.
+
+The prompts assume a locked carrier. Prompt I is ``A d c + n``, where ``d``
+is the data bit, ``c`` the secondary chip, ``n`` is Gaussian with standard
+deviation ``sigma`` and ``A^2 / sigma^2 = 2 (C/N0) T``. C/A channels have 1
+ms prompts and 20 ms bits, and start from signs or from a handover edge.
+Channels with the 4 ms memory code of slot 12 have one prompt per code
+period, its 25-chip secondary code and one data symbol per secondary period
+(except one channel without data). Data and noise come from fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cfg_sync``
+     - Channels
+   * - lead 6, loss count 2, limit 3, ``h`` = 3
+     - C/A at 25 and 30 dB-Hz, each from signs and from a handover edge.
+       Secondary code at 25 and 30 dB-Hz. At 30 dB-Hz, C/A with the edge
+       moved by +9 periods and by -1 period halfway through, and C/A with
+       the signal removed halfway. Secondary code at 25 dB-Hz with the signal
+       removed halfway. Strong prompts whose sign changes bring the count of
+       a second position to 63 exactly 6 above the edge count.
+   * - lead 4, loss count 1, limit 3, ``h`` = 1
+     - C/A at 25 dB-Hz from signs and at 30 dB-Hz from a handover edge.
+       Secondary code at 25 and 30 dB-Hz, and at 30 dB-Hz with a slip of 7
+       chips and with the signal removed halfway.
+   * - lead 3, loss count 7, limit 3, ``h`` = 3
+     - C/A at 25 dB-Hz from signs and from a handover edge, at 30 dB-Hz from
+       signs. Secondary code at 25 dB-Hz, and with the signal removed
+       halfway.
+   * - lead 10, loss count 3, limit 3, ``h`` = 3
+     - C/A at 25 dB-Hz from signs and from a handover edge. Secondary code
+       at 25 dB-Hz with and without data.
+
+Each phase lasts 20 s of signal in ``sync:lowcn0``, which runs in CI as
+part of the ``sync`` unit test, and 200 s in ``sync:lowcn0_long``, which
+does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Prompts
+     - Records
+     - Losses (model and unit)
+     - Mismatches
+     - Wall time
+   * - ``scripts/run_tests.sh sync:lowcn0``
+     - 336,580
+     - 1,936
+     - 30
+     - 0
+     - 20 s
+   * - ``scripts/run_tests.sh sync:lowcn0_long``
+     - 3,351,580
+     - 18,026
+     - 133
+     - 0
+     - 174 s
+
+The sequences reach losses of bit sync from signs and from a handover
+edge, a loss on a prompt that completes a bit, a halving that hides a loss
+the unhalved counts would show, edges declared again after a loss, records
+from a new edge on a channel whose first edge came from a handover, a
+handover edge at the end of its own prompt, saturated symbols, secondary
+locks on normal and inverted data, disagreement runs that break, and
+secondary losses and the locks after them. ``gen_vectors.py`` prints how
+often the model meets each of them. They do not use ``cfg_sync[6]``,
+integration lengths above one code period, slot changes or a full ring.
+
+False-loss rate and true-loss delay
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The requirements state no false-loss rate. The figures below come from the
+model with the prompts described above, so they hold for the unit as far as
+it matches the model. They do not include carrier phase error, cycle slips
+or C/N0 that changes over time. The reset value of ``SYNC_CFG`` is 0, which
+disables both loss checks (and bit sync from signs).
+
+Bit sync of a C/A channel, 1 ms prompts, edge from a handover on the first
+prompt, trials of 100 s (``python3 dv/tb/sync/false_loss.py --parts ca
+--cn0 25 --trials 100`` and ``python3 dv/tb/sync/false_loss.py --parts ca
+--cn0 30 --trials 20``). The histogram starts empty at the handover, so a
+large share of the losses at 25 dB-Hz come in the first 5 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0 (dB-Hz)
+     - Lead
+     - Signal
+     - Losses in the first 5 s of a trial
+     - Losses after 5 s
+     - Rate after 5 s
+   * - 25
+     - 3
+     - 10,000 s
+     - 117
+     - 180
+     - 1.9e-2 per s
+   * - 25
+     - 4
+     - 10,000 s
+     - 72
+     - 107
+     - 1.1e-2 per s
+   * - 25
+     - 6
+     - 10,000 s
+     - 22
+     - 19
+     - 2.0e-3 per s
+   * - 25
+     - 8
+     - 10,000 s
+     - 5
+     - 6
+     - 6.3e-4 per s
+   * - 25
+     - 10
+     - 10,000 s
+     - 3
+     - 0
+     - none in 9,500 s
+   * - 30
+     - 3 and 4
+     - 2,000 s each
+     - 2 each
+     - 0
+     - none in 1,900 s each
+   * - 30
+     - 6, 8 and 10
+     - 2,000 s each
+     - 0
+     - 0
+     - none in 1,900 s each
+
+Secondary-code sync of the 4 ms memory code with the 25-chip code, limit
+3, random data, trials of 200 s (``python3 dv/tb/sync/false_loss.py
+--parts sec --cn0 25 --sec-trials 200`` and ``python3
+dv/tb/sync/false_loss.py --parts sec --cn0 30 --sec-trials 50``). A symbol disagrees with probability ``q`` = 0.049 at 25
+dB-Hz and 3.6e-7 at 30 dB-Hz (binomial over the 25 prompt signs), and the
+computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. In
+the first 50 trials at loss count 3, the model's disagreeing symbols were
+exactly those with 4 to 21 sign errors among their prompts, counted
+separately, and held one run of three where about 10 were expected, so the
+low count at loss count 3 comes from the drawn noise. The loss at loss
+count 5 followed a lock one index off the true one at the start of its
+trial (a false lock rather than the loss of a correct one). The loss at loss
+count 4 was not examined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loss count
+     - Losses at 25 dB-Hz in 40,000 s
+     - Computed at 25 dB-Hz (per s)
+     - Losses at 30 dB-Hz in 10,000 s
+     - Computed at 30 dB-Hz (per s)
+   * - 1
+     - 18,581
+     - 4.6e-1
+     - 0
+     - 3.6e-6
+   * - 2
+     - 842
+     - 2.2e-2
+     - 0
+     - 1.3e-12
+   * - 3
+     - 23
+     - 1.1e-3
+     - 0
+     - 4.8e-19
+   * - 4
+     - 1
+     - 5.1e-5
+     - 0
+     - 1.8e-25
+   * - 5
+     - 1
+     - 2.5e-6
+     - 0
+     - 6.4e-32
+   * - 6
+     - 0
+     - 1.2e-7
+     - 0
+     - 2.3e-38
+   * - 7
+     - 0
+     - 5.7e-9
+     - 0
+     - 8.5e-45
+
+True losses, lead 6 for C/A, limit 3 for the secondary code, 500 trials
+each, counted from the first prompt after the change over the trials that
+were in sync at the change (``python3 dv/tb/sync/false_loss.py --parts none
+--delays 500``). A moved edge goes to a random other position. The
+``lowcn0`` group fails when the unit takes longer than the largest delay
+rounded up (bound).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - C/N0 (dB-Hz)
+     - Trials in sync
+     - Median delay
+     - Largest delay
+     - Bound in ``lowcn0``
+   * - C/A edge moved
+     - 60
+     - 500
+     - 2,204 ms
+     - 3,380 ms (69 data transitions at the new edge)
+     -
+   * - C/A edge moved
+     - 30
+     - 500
+     - 1,812 ms
+     - 3,183 ms (73 transitions)
+     - 3,500 ms
+   * - C/A edge moved
+     - 25
+     - 476
+     - 1,867 ms
+     - 7,600 ms (184 transitions)
+     -
+   * - C/A signal removed
+     - 30
+     - 500
+     - 3,811 ms
+     - 10,555 ms
+     - 11,000 ms
+   * - C/A signal removed
+     - 25
+     - 475
+     - 2,471 ms
+     - 8,869 ms
+     -
+   * - Secondary signal removed, loss count 1
+     - 25
+     - 479
+     - 68 ms
+     - 148 ms
+     - 200 ms
+   * - Secondary signal removed, loss count 2
+     - 25
+     - 498
+     - 168 ms
+     - 248 ms
+     - 300 ms
+   * - Secondary signal removed, loss count 3
+     - 25
+     - 500
+     - 268 ms
+     - 348 ms
+     -
+   * - Secondary signal removed, loss count 4
+     - 25
+     - 500
+     - 368 ms
+     - 448 ms
+     -
+   * - Secondary signal removed, loss count 5
+     - 25
+     - 500
+     - 468 ms
+     - 548 ms
+     -
+   * - Secondary signal removed, loss count 6
+     - 25
+     - 500
+     - 568 ms
+     - 648 ms
+     -
+   * - Secondary signal removed, loss count 7
+     - 25
+     - 500
+     - 668 ms
+     - 1,136 ms
+     - 1,200 ms
+
+In ``sync:lowcn0_long`` the unit gave exactly the model's losses on its
+channels without a signal change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - ``cfg_sync``
+     - Signal
+     - Losses
+   * - C/A, 25 dB-Hz, from signs and from a handover edge
+     - lead 6
+     - 400 s
+     - 0
+   * - C/A, 30 dB-Hz, from signs and from a handover edge
+     - lead 6
+     - 400 s
+     - 0
+   * - C/A, 25 dB-Hz, from signs
+     - lead 4
+     - 200 s
+     - 2
+   * - C/A, 30 dB-Hz, from a handover edge
+     - lead 4
+     - 200 s
+     - 0
+   * - C/A, 25 dB-Hz, from signs and from a handover edge
+     - lead 3
+     - 400 s
+     - 5 and 2
+   * - C/A, 30 dB-Hz, from signs
+     - lead 3
+     - 200 s
+     - 0
+   * - C/A, 25 dB-Hz, from signs and from a handover edge
+     - lead 10
+     - 400 s
+     - 0
+   * - Secondary, 25 dB-Hz
+     - loss count 1
+     - 200 s
+     - 96
+   * - Secondary, 25 dB-Hz
+     - loss count 2
+     - 200 s
+     - 6
+   * - Secondary, 25 dB-Hz, with and without data
+     - loss count 3
+     - 400 s
+     - 0
+   * - Secondary, 25 dB-Hz
+     - loss count 7
+     - 200 s
+     - 0
+   * - Secondary, 30 dB-Hz
+     - loss counts 1 and 2
+     - 400 s
+     - 0
 
 Known limits
 ^^^^^^^^^^^^
@@ -238,5 +599,6 @@ Known limits
 - A moved bit edge is found only after the count at the new edge passes
   the count at the old edge by the lead. Because the counts are halved at
   63, this takes at most about 69 data transitions (about 138 bits at random
-  data) with a lead of 6.
+  data) with a lead of 6. Noise at the old edge can make it longer (73
+  transitions at 30 dB-Hz and 184 at 25 dB-Hz in the model trials above).
 - ``chan_status`` is not used.
