@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C26. Each row gives
+of the landed RTL and of its known issues added cases C1 to C27. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -276,3 +276,8 @@ open, and stands in the known issues of the README.
      - major
      - The sequencer registers the wiped prompt in a state of its own before the sum, one more cycle per prompt.
      - ``sync`` unit test, which passes on the new design and fails with the wipe left out of the new register (channel 6 symbol -2974 against 18447); ``scripts/synth.sh itz_sync rtl/sync/sync.f "" itz_sync_wipe`` gives 924 ps on that endpoint. The full design has not been synthesized again.
+   * - C27
+     - A ring disabled while its source offered a record took that record in the cycle of the disable and then emptied its buffer, so the record was neither written nor counted in ``RING_STATUS[31:16]``, and a navigation or acquisition source saw it accepted.
+     - minor
+     - The ring stores no record in the cycle of the disable, and a measurement record dropped by a full ring in that cycle is added to the new drop count.
+     - ``host`` unit test (16 disables while records arrive, records accepted against ``RING_WR`` plus the drop count), which fails on the old design (ring 0: 10 records accepted, 2 written and 7 dropped).

@@ -268,7 +268,10 @@ responses still due for later records of that ring are ignored. Writing
 failed index once those responses have arrived. The other rings keep going.
 
 Setting the enable resets ``RING_WR`` to zero and clears the halt. Clearing it
-drops the held records and sets the drop counter to their number. Writes
+drops the held records and sets the drop counter to their number, plus one
+when a full measurement ring drops a record in that cycle. The ring stores no
+record in the cycle of the disable, because that record would be neither
+held nor counted. Writes
 already issued still complete on AXI, and the ring accepts nothing until their
 responses have arrived. Write ``RING_BASE`` and ``RING_SIZE`` only while the
 ring is disabled. ``RING_SIZE`` values above 16 act as 16.
@@ -300,6 +303,11 @@ through APB and compares every record with the injected one. The checkers
    * - go pulses with and without their byte strobe, sticky status, IRQ raw,
        enable, status, level, clear racing an event
      - pass
+   * - every source 0 to 17 swept against a write of one to ``IRQ_RAW`` and
+       to ``IRQ_STATUS``, and an overrun of one channel swept against the
+       clear of its ``OVERRUN_LO`` bit
+     - pass, the bit stays set exactly when the event arrives in the first
+       access cycle of the clear or later, and each sweep meets that cycle
    * - ``AGC_CFG`` with every ``W`` from 0 to 31 and a write without byte
        0 (readback, refusal, restart pulses), the sixteen count registers,
        read-only refusals, ``AGC_STATUS`` wrap, source 16 and its clear
@@ -308,8 +316,10 @@ through APB and compares every record with the injected one. The checkers
    * - code loading with refusals from the stub, pointer and partial strobes
      - pass
    * - claim meeting an ``OWN_CLAIM`` write, stale and current returns,
-       release meeting a return, no free channel
-     - pass
+       release meeting a return, ``OWN_CLAIM`` write meeting a return, no
+       free channel
+     - pass, the release wins over the return (no ``return_ok``, one
+       revoke) and the return wins over the claim write
    * - shadows, field masks by byte lane, refused writes while pending,
        cancelled commit, start refused while active, release of an active
        channel
@@ -325,6 +335,11 @@ through APB and compares every record with the injected one. The checkers
    * - reset with four records outstanding and an APB access open, then
        traffic again
      - pass
+   * - measurement and navigation rings disabled 16 times while their
+       source offers a record every cycle
+     - pass, records accepted equal ``RING_WR`` plus the drop count after
+       every disable, 10 disables meet a record that the ring could
+       otherwise take, and all 16 have writes outstanding
 
 Seeds 1 to 12 also pass (``build/host/obj/Vtb_itz_host +seed=N``). The
 faults below were planted one at a time in copies of the RTL under
@@ -359,5 +374,5 @@ faults below were planted one at a time in copies of the RTL under
      - AXI memory model
 
 The test does not cover the terrestrial build (only lint), ring sizes above 16
-records, a ring disabled while its writes are outstanding, or a measurement
-ring that is halted with four records held.
+records, a full measurement ring disabled while it drops a record, or a
+measurement ring that is halted with four records held.

@@ -79,9 +79,18 @@ module itz_host_ring #(
   wire [IDX_W-1:0] fill = (tail_idx_reg - rd_reg) & index_mask;
   wire mem_full = (fill >= size);
 
+  // Control writes
+  wire [1:0] ctrl_bits = reg_wdata[1:0];
+  wire ctrl_wr = reg_wr && (wr_sel == REG_CTRL) && reg_strb[0];
+  wire disable_now = ctrl_wr && enable_reg && !ctrl_bits[0];
+  wire enable_now = ctrl_wr && !enable_reg && ctrl_bits[0];
+  wire restart_now = ctrl_wr && ctrl_bits[1] && halted_reg;
+
   // Accept or drop a record
+  // Store nothing in the cycle of a disable, which empties the buffer and counts only the records
+  // held before that cycle.
   wire buffer_full = (count_reg == DEPTH[CNT_W-1:0]);
-  wire               can_store = enable_reg && !mem_full && !buffer_full &&
+  wire               can_store = enable_reg && !disable_now && !mem_full && !buffer_full &&
       (stale_reg == {CNT_W{1'b0}}) && !took_reg;
   wire               must_drop = (DROP_WHEN_FULL != 0) &&
       (!enable_reg || mem_full || (halted_reg && buffer_full));
@@ -89,13 +98,6 @@ module itz_host_ring #(
   wire drop = rec_valid && !can_store && must_drop;
 
   assign rec_ready = can_store || must_drop;
-
-  // Control writes
-  wire [      1:0] ctrl_bits = reg_wdata[1:0];
-  wire             ctrl_wr = reg_wr && (wr_sel == REG_CTRL) && reg_strb[0];
-  wire             disable_now = ctrl_wr && enable_reg && !ctrl_bits[0];
-  wire             enable_now = ctrl_wr && !enable_reg && ctrl_bits[0];
-  wire             restart_now = ctrl_wr && ctrl_bits[1] && halted_reg;
 
   // Responses split into live and stale ones
   wire             resp_stale = resp_valid && (stale_reg != {CNT_W{1'b0}});
@@ -252,9 +254,9 @@ module itz_host_ring #(
         tail_idx_reg <= wr_reg;
       end
 
-      // Dropped records, saturating, restarted when the ring is disabled
+      // Dropped records, saturating, restarted when the ring is disabled with a drop of that cycle
       if (disable_now) begin
-        dropped_reg <= {{(DROP_W - CNT_W) {1'b0}}, count_reg};
+        dropped_reg <= {{(DROP_W - CNT_W) {1'b0}}, count_reg} + {{(DROP_W - 1) {1'b0}}, drop};
       end else if (drop) begin
         dropped_reg <= dropped_inc;
       end

@@ -809,6 +809,70 @@ module tb_itz_host;
           "meas dropped counter %0d, missing records %0d", dropped, gaps[0]));
   endtask
 
+  // Disable a ring while its source offers a record every cycle
+  int offered_at_disable;
+  int outstanding_at_disable;
+
+  always @(posedge clk) begin
+    if (rst_n && (dut.u_dma.u_ring_meas.disable_now || dut.u_dma.u_ring_nav.disable_now) &&
+        dut.u_dma.outstanding_reg != 0)
+      outstanding_at_disable++;
+    if (rst_n && dut.u_dma.u_ring_meas.disable_now && !dut.u_dma.u_ring_meas.took_reg &&
+        rec_valid[0])
+      offered_at_disable++;
+    if (rst_n && dut.u_dma.u_ring_nav.disable_now && !dut.u_dma.u_ring_nav.took_reg &&
+        rec_valid[1])
+      offered_at_disable++;
+  end
+
+  task automatic test_ring_disable();
+    $display("[%0d] ring disabled while records arrive", cycle);
+    phase_id = 4;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 3;
+    offered_at_disable = 0;
+    outstanding_at_disable = 0;
+    for (int trial = 0; trial < 16; trial++) begin
+      int r = trial % 2;
+      int accepted = 0;
+      bit stop_source = 0;
+      bit [31:0] wr_idx;
+      bit [31:0] status;
+      ring_setup(r, 40'h00_0007_0000 + 40'h1000 * r, 5);
+      fork
+        begin
+          @(negedge clk);
+          while (!stop_source) begin
+            rec_valid[r] = 1;
+            rec_data[r]  = make_record(r, accepted);
+            if (rec_ready[r]) accepted++;
+            @(negedge clk);
+          end
+          rec_valid[r] = 0;
+        end
+        begin
+          repeat (12 + trial / 2 + $urandom % 4) @(negedge clk);
+          wr32(ring_reg(r, 'h14), 0);
+          repeat (4) @(posedge clk);
+          stop_source = 1;
+        end
+      join
+      while (dut.u_dma.outstanding_reg != 0) @(negedge clk);
+      rd32(ring_reg(r, 'h0C), wr_idx);
+      rd32(ring_reg(r, 'h18), status);
+      check(accepted == int'(wr_idx) + int'(status[31:16]), $sformatf(
+            "ring %0d: %0d records accepted, %0d written and %0d dropped", r, accepted, wr_idx,
+            status[31:16]));
+    end
+    $display("[%0d] %0d disables met a record the ring could take, %0d with writes outstanding",
+             cycle, offered_at_disable, outstanding_at_disable);
+    check(offered_at_disable >= 4, "too few disables met a record the ring could take");
+    aw_ready_pct = 70;
+    w_ready_pct  = 70;
+    b_delay_max  = 12;
+  endtask
+
   // ---------------------------------------------------------------- register tests
   typedef struct {
     bit [15:0] addr;
@@ -1385,6 +1449,7 @@ module tb_itz_host;
 
   task automatic test_owner();
     int ch, tag, tag2;
+    int oks_before;
     bit ok;
     commit_t c;
     bit [31:0] d;
@@ -1439,6 +1504,8 @@ module tb_itz_host;
 
     // Release and return in one cycle, the host wins
     fine_claim(ch, tag);
+    revokes.delete();
+    oks_before = return_oks;
     fork
       wr32(R_RELEASE_LO, 32'h2);
       begin
@@ -1451,6 +1518,25 @@ module tb_itz_host;
     join
     repeat (2) @(negedge clk);
     rd_expect(R_FREE_LO, 32'hFFFF_FFFE, "channel 1 free after release");
+    check(return_oks == oks_before, "return meeting a release accepted");
+    check(revokes.size() == 1 && revokes[0] == ch, "release meeting a return sent no revoke");
+
+    // Claim write and return in one cycle, the claim finds the channel fine
+    fine_claim(ch, tag);
+    oks_before = return_oks;
+    fork
+      wr32(R_CLAIM_LO, 32'h1 << ch);
+      begin
+        repeat (2) @(negedge clk);
+        return_valid = 1;
+        return_ch = 6'(ch);
+        return_tag = 8'(tag);
+        @(negedge clk) return_valid = 0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    check(return_oks == oks_before + 1, "return meeting a claim write refused");
+    rd_expect(R_FREE_LO, 32'hFFFF_FFFE, "channel 1 free after a claim write met its return");
 
     // No free channel gives 63
     wr32(R_CLAIM_LO, 32'hFFFF_FFFF);
@@ -1743,6 +1829,7 @@ module tb_itz_host;
     longint set_latency, clear_latency, meet;
     bit [31:0] d;
     int met = 0;
+    int met_status = 0;
     wr32(R_IRQ_ENABLE, 32'(1) << source);
     wr32(R_IRQ_RAW, 32'(1) << source);
     race_prepare(source);
@@ -1758,7 +1845,9 @@ module tb_itz_host;
     clear_latency = seen - done;
     check(seen > 0 && set_latency > 0 && clear_latency > 0, $sformatf(
           "source %0d: latencies %0d and %0d not measured", source, set_latency, clear_latency));
-    for (int delay = -8; delay < 16; delay++) begin
+    for (int sweep = 0; sweep < 48; sweep++) begin
+      int delay = sweep % 24 - 8;
+      bit [15:0] clear_addr = sweep < 24 ? R_IRQ_RAW : R_IRQ_STATUS;
       race_prepare(source);
       race_cause(source, cause_at);
       repeat (4) @(negedge clk);
@@ -1766,7 +1855,7 @@ module tb_itz_host;
       fork
         begin
           repeat (delay > 0 ? delay : 0) @(negedge clk);
-          wr_at(R_IRQ_RAW, 32'(1) << source, done);
+          wr_at(clear_addr, 32'(1) << source, done);
         end
         begin
           repeat (delay < 0 ? -delay : 0) @(negedge clk);
@@ -1775,15 +1864,19 @@ module tb_itz_host;
       join
       repeat (6) @(negedge clk);
       meet = (cause_at + set_latency) - (done + clear_latency);
-      if (meet == 0) met++;
+      if (meet == 0 && sweep < 24) met++;
+      if (meet == 0 && sweep >= 24) met_status++;
       rd32(R_IRQ_RAW, d);
       check(d[source] == (meet >= 0), $sformatf(
-            "source %0d: event %0d cycles after the clear, raw bit %0d", source, meet, d[source]));
+            "source %0d: event %0d cycles after the clear through %h, raw bit %0d", source, meet,
+            clear_addr, d[source]));
       wr32(R_IRQ_RAW, 32'(1) << source);
     end
-    check(met > 0, $sformatf("source %0d: no event met its clear", source));
-    $display("[%0d] source %0d: event to irq %0d cycles, clear to irq %0d cycles, event kept in %0d meeting clears",
-             cycle, source, set_latency, clear_latency, met);
+    check(met > 0 && met_status > 0, $sformatf(
+          "source %0d: no event met its clear (IRQ_RAW %0d, IRQ_STATUS %0d)", source, met,
+          met_status));
+    $display("[%0d] source %0d: event to irq %0d cycles, clear to irq %0d cycles, event kept in %0d and %0d meeting clears",
+             cycle, source, set_latency, clear_latency, met, met_status);
   endtask
 
   task automatic test_clear_race();
@@ -1797,6 +1890,45 @@ module tb_itz_host;
     b_delay_max = saved_delay;
     wr32(R_IRQ_ENABLE, 32'h0);
     wr32(R_IRQ_RAW, 32'h3_FFFF);
+  endtask
+
+  // Sweep an overrun of one channel against the clear of its OVERRUN_LO bit. The flag must stay set
+  // exactly when the overrun arrives in the first access cycle of the clear or later.
+  task automatic test_overrun_race();
+    int c = 9;
+    int met = 0;
+    $display("[%0d] overrun clear meeting an overrun", cycle);
+    for (int delay = -6; delay < 8; delay++) begin
+      longint cause_at, done;
+      bit [31:0] d;
+      fork
+        begin
+          repeat (delay > 0 ? delay : 0) @(negedge clk);
+          wr_at(R_OVERRUN_LO, 32'h1 << c, done);
+        end
+        begin
+          repeat (delay < 0 ? -delay : 0) @(negedge clk);
+          @(negedge clk);
+          stop_valid = 1;
+          stop_ch = 6'(c);
+          stop_reason = 1;
+          @(posedge clk);
+          cause_at = cycle;
+          @(negedge clk);
+          stop_valid = 0;
+        end
+      join
+      repeat (2) @(negedge clk);
+      if (cause_at == done - 1) met++;
+      rd32(R_OVERRUN_LO, d);
+      check(d[c] == (cause_at >= done - 1), $sformatf(
+            "overrun %0d cycles after the clear's last cycle, flag %0d", cause_at - done, d[c]));
+      rd32(ch_addr(c, 'h38), d);
+      check(d[4] == (cause_at >= done - 1), "CH_STATUS[4] differs from OVERRUN_LO");
+      wr32(R_OVERRUN_LO, 32'h1 << c);
+    end
+    check(met > 0, "no overrun met its clear");
+    $display("[%0d] overrun kept in %0d meeting clears", cycle, met);
   endtask
 
   // ---------------------------------------------------------------- main
@@ -1876,7 +2008,9 @@ module tb_itz_host;
     ring_setup(2, 40'h00_0003_0000, 4);
     run_dma(40, 40, 40, 0);
     check(next_seq[1] == 40 && next_seq[2] == 40, "traffic after reset");
+    test_ring_disable();
     test_clear_race();
+    test_overrun_race();
 
     $display("[%0d] all checks done", cycle);
     $display("TEST PASSED");
