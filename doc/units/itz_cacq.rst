@@ -236,10 +236,12 @@ An abort while busy stops the feeders, withdraws a job that the engine has
 not yet accepted, drops the beats in the input FIFO and pulses
 ``fft_job_abort`` once when a job is open. The unit then waits until the
 engine has pulsed ``fft_done`` for that job, discarding any output beats,
-and ends with ``done`` and ``aborted``. No candidate of the aborted search
-enters the queue, and candidates already in the queue stay there. A code
-read that is pending at the abort keeps its request until its ack, as the
-read service requires.
+and ends with ``done`` and ``aborted``. Candidates already in the queue stay
+there, and no later candidate enters it. An abort during deduplication
+therefore keeps the candidates pushed up to and including the abort cycle,
+and ``cand_count`` counts them. An abort in the last cycle of a search
+(``ST_DONE``) is ignored. A code read that is pending at the abort keeps its
+request until its ack, as the read service requires.
 
 A reset clears the search, the staging state and the candidate queue. A
 command in the first cycle after reset is accepted.
@@ -361,6 +363,12 @@ difference. Run it with ``make unit U=cacq``.
    * - boc_4096
      - N = 4,096, K = 1, 1,023-chip BOC code at 4.096 Msps, sideband mode 0
      - Candidate record with the BOC flag and the code increment
+   * - abort_dedup
+     - full search aborted in the cycle after its first candidate enters
+       the queue
+     - The queued candidates are the first ones of the model, at least one
+       and fewer than all, ``cand_count`` counts them, no ``fft_job_abort``,
+       ``aborted``
 
 The bound checkers (``dv/sva/itz_cacq_sva.sv``) check the valid/ready and
 request/ack holds, the FFT input bound ``|I|, |Q| < 2^14``, that no input

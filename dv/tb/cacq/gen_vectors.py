@@ -16,6 +16,7 @@ MODE_FULL_QUEUE = 1
 MODE_ABORT = 2
 MODE_REFUSE = 3
 MODE_RESET = 4
+MODE_ABORT_DEDUP = 5
 
 
 def code_inc(chips, samples):
@@ -79,6 +80,7 @@ def cases(rng):
     cfg = base_cfg(6, 1, 40, -20 << 16, 1 << 16, inc, 0, 0, 4)
     snap = snapshot(rng, chips, 31, False, inc, 64, 0, 0.0, 6, 0.0, 2.0)
     out.append(("full", cfg, snap, chips, False, MODE_FULL_QUEUE))
+    full = out[-1]
 
     # abort with a transform in flight, then the small search again
     small = out[0]
@@ -135,6 +137,10 @@ def cases(rng):
     cfg.update(dop_start_hz=(-1000 * 256) & 0xFFFFFFFF, dop_step_hz=500 * 256)
     snap = snapshot(rng, chips, 1023, True, inc, 4096, 2222, -0.5, 12, 0.8, 2.0)
     out.append(("boc_4096", cfg, snap, chips, True, MODE_NORMAL))
+
+    # abort while the candidates of the noise search are queued
+    cfg = dict(full[1], search_id=7)
+    out.append(("abort_dedup", cfg, full[2], full[3], False, MODE_ABORT_DEDUP))
     return out
 
 

@@ -11,6 +11,7 @@ module tb_itz_cacq;
   localparam int MODE_ABORT = 2;
   localparam int MODE_REFUSE = 3;
   localparam int MODE_RESET = 4;
+  localparam int MODE_ABORT_DEDUP = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -412,6 +413,16 @@ module tb_itz_cacq;
       cmd_abort = 1'b0;
     end
 
+    if (mode == MODE_ABORT_DEDUP) begin
+      // Abort in the cycle after the first candidate enters the queue
+      do @(posedge clk); while (!u_dut.cand_push);
+      @(negedge clk);
+      cmd_abort = 1'b1;
+      @(negedge clk);
+      cmd_abort = 1'b0;
+      $display("[cacq] case %0d: abort after the first candidate entered the queue", index);
+    end
+
     if (mode == MODE_FULL_QUEUE) begin
       // Hold the sink until the queue is full and the search stalls
       while (u_dut.u_queue.level_reg != 5'd16) begin
@@ -431,13 +442,29 @@ module tb_itz_cacq;
       if (done) done_seen = 1'b1;
       if (cycle - start_cycle > CASE_CYCLES) $fatal(1, "case %0d timed out", index);
     end
-    if (aborted !== (mode == MODE_ABORT)) $fatal(1, "aborted flag %0d in mode %0d", aborted, mode);
+    if (aborted !== (mode == MODE_ABORT || mode == MODE_ABORT_DEDUP))
+      $fatal(1, "aborted flag %0d in mode %0d", aborted, mode);
     if (mode == MODE_ABORT) begin
       if (abort_pulses != 1)
         $fatal(1, "%0d FFT aborts, expected one for the job in flight", abort_pulses);
       if (jobs_after_abort != 0)
         $fatal(1, "%0d FFT jobs started after the abort", jobs_after_abort);
       $display("[cacq] case %0d: job in flight aborted on the FFT, no job after it", index);
+    end
+    if (mode == MODE_ABORT_DEDUP) begin
+      // Candidates queued before the abort stay, in model order, and no later one enters
+      if (abort_pulses != 0) $fatal(1, "%0d FFT aborts with no job open", abort_pulses);
+      if (busy) $fatal(1, "busy after done");
+      if (search_id !== cfg_words[31][15:0])
+        $fatal(1, "search id %0d, expected %0d", search_id, cfg_words[31]);
+      wait_cycles(300);
+      if (received < 1 || received >= expected_count || cand_valid)
+        $fatal(1, "received %0d of %0d candidates after the abort", received, expected_count);
+      if (cand_count !== 8'(received))
+        $fatal(1, "cand_count %0d, %0d candidates queued", cand_count, received);
+      $display("[cacq] case %0d: %0d of %0d candidates kept and counted", index, received,
+               expected_count);
+      return;
     end
     if (busy) $fatal(1, "busy after done");
     if (search_id !== cfg_words[31][15:0])
