@@ -84,7 +84,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - Level interrupt, high while any enabled status bit is set.
+     - Level interrupt, ``|(IRQ_RAW & IRQ_ENABLE)`` one cycle later.
    * - ``agc_valid``, ``agc_i_hist``, ``agc_q_hist``
      - out
      - 1, 64, 64
@@ -125,6 +125,11 @@ engine job.
 - a refused write (named in the register tables below).
 
 A write with ``pslverr`` changes nothing. ``pstrb`` selects the bytes written.
+A write takes effect at the end of its first access cycle unless stated
+otherwise, and a write to a ring register one cycle later. A read returns the
+register as it was in the first access cycle (``CH_COMMIT_AT`` as it was in the
+setup cycle), so a count or flag that changes at the end of that cycle shows
+at the next read.
 A write with a partial strobe to a register that starts a command (for
 example ``SRCH_CTRL``) starts the command only if the byte holding the command
 bit is written. ``pprot`` is ignored.
@@ -172,7 +177,9 @@ Global registers
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
-     - ``IRQ_RAW & IRQ_ENABLE``. Writing one clears the raw bit.
+     - ``IRQ_RAW & IRQ_ENABLE``. Writing one clears the raw bit, whatever
+       the enable, and an event of the same source in that cycle wins as for
+       ``IRQ_RAW``.
    * - 0x020
      - ``FE_CFG``
      - RW
@@ -211,7 +218,9 @@ Global registers
      - ``SNAP_CTRL``
      - W
      - [13:0] length in 8-sample words (0 means 8,192, values above 8,192
-       capture 8,192), [31] go.
+       capture 8,192), [31] go. A go while a capture or a search runs is
+       refused without ``pslverr`` (interrupt source 4). Every go clears
+       ``SNAP_STATUS[1]``, a refused one too, although the snapshot is kept.
    * - 0x044
      - ``SNAP_STATUS``
      - RO
@@ -274,7 +283,13 @@ Global registers
      - [0] go, [1] abort. A go is refused while a search or a capture runs,
        and when a field is out of range (log2 N outside 6 to 14, K of 0, a
        hypothesis count of 0 or above 128, a mask count of 0 or above 4, or
-       K times N above 65,536 samples).
+       K times N above 65,536 samples). The search takes every ``SRCH_*``
+       value when its go is accepted, so later writes apply to the next
+       search. An abort acts only on a running search, so an abort written
+       together with a go that starts a search is ignored. An abort that
+       meets a search while it queues its candidates keeps those already
+       queued, which ``SRCH_STATUS[15:8]`` counts. When an abort meets the
+       end of a search, ``SRCH_STATUS[2]`` shows whether it took effect.
    * - 0x098
      - ``SRCH_STATUS``
      - RO
@@ -302,7 +317,10 @@ Global registers
      - [9:0] T in ms (20 to 500), [14:10] N_B (1 to 20), [21:15] N_B0
        (rate bins, up to 64), [25:22] log2 N_f (up to 10). A 4,092-chip
        code takes ``floor(T/4)`` dumps of 4 ms and one symbol each, and
-       N_B does not apply to it.
+       N_B does not apply to it. Fine acquisition reads this register,
+       ``FA_RATE_THR``, ``FA_RES_THR``, ``HZ_TO_NCO`` and
+       ``NOM_CODE_FREQ`` while it works on a candidate, so change them only
+       while no candidate is queued or held.
    * - 0x0B4
      - ``FA_RATE_THR``
      - RW
@@ -343,6 +361,8 @@ Global registers
      - ``OVERRUN_LO/HI``
      - W1C
      - Per-channel overrun flags ([15:0] of ``HI`` for channels 32 to 47).
+       A write of one that meets a new overrun of the channel leaves the
+       flag set.
    * - 0x0F0
      - ``SYNC_CFG``
      - RW
@@ -365,6 +385,13 @@ fields are 0 after reset, so every handover stays on set 0 unless you
 write them. The whole 1,024-bit block is presented to the loop engine as
 ``cfg_loop_coef`` with set ``s``, register ``k`` at bits
 ``[(8*s+k)*32 +: 32]``.
+
+The loop engine reads a set during every update of a channel that uses it,
+so an update that meets a write to the set can use old and new values
+together. To change the coefficients of running channels, write a
+set that no channel uses and move the channels to it with a commit of the
+loop set field. Set 0 and the sets that it names for a handover must not
+change while fine acquisition holds a candidate.
 
 Record rings
 ^^^^^^^^^^^^
@@ -403,7 +430,7 @@ Three rings at ``0x180 + 0x20*r`` (r = 0 measurement, 1 navigation,
      - ``RING_STATUS``
      - RO
      - [0] halted on an error response, [1] full, [31:16] records dropped
-       (saturating, cleared by enable going low).
+       (saturating, restarted by a disable, see ``Rings and DMA``).
 
 Code loading
 ^^^^^^^^^^^^
@@ -458,6 +485,13 @@ Refused writes end with ``pslverr``. A code-loading write while
 ``CODE_STATUS[0]`` is set waits until the generator finishes (at most 1,030
 cycles), which is an exception to the 16-cycle bound on APB accesses, as is
 a channel command queued behind a waiting start (``APB behaviour``).
+
+The in-use check is made when a write is accepted. A channel that becomes
+active on the slot later (a start still pending, or a fine start) does not
+stop a write already accepted, nor the generator, which fills the slot while
+``CODE_STATUS[0]`` is set. Load a slot completely before you start a channel
+or a search on it, and do not load a slot while candidates of a search on it
+are queued or in fine acquisition.
 
 AGC statistics
 ^^^^^^^^^^^^^^
@@ -588,7 +622,12 @@ access cycle is t+1), the host write wins and fine acquisition is granted a
 different free channel or none. A return from fine acquisition is accepted
 only when the tag it carries matches the channel's current owner tag. The
 owner tag increments on every owner change, so a return after a host release
-is ignored.
+is ignored, and so is a return that meets an ``OWN_RELEASE`` of its channel
+in one cycle. An ``OWN_CLAIM`` of a channel that fine acquisition returns in
+the first access cycle of the write leaves the channel free, because the
+channel was not free in that cycle. A channel handed over with a pass record
+stays owned by fine acquisition and tracks until you release it, so channel
+commands, which need a host channel, never meet a handover.
 
 Channel registers
 ^^^^^^^^^^^^^^^^^
@@ -674,8 +713,10 @@ Commands:
   shadow, whatever the mask, and names its first sample (``CH_START``). The
   channel must be owned by the host and idle, otherwise the write is refused.
 - Commit (2) sends the masked fields. They take effect together at one dump
-  boundary, reported in ``CH_COMMIT_AT``. Code phase and carrier phase
-  fields in a commit are applied as steps added to the tracked values.
+  boundary, reported in ``CH_COMMIT_AT``. Which boundary depends on when the
+  loop engine takes the commit. At that boundary each committed field
+  replaces the loop's own value. Code phase and carrier phase fields in a
+  commit are applied as steps added to the tracked values.
 - Stop (3) stops the channel at its next block boundary.
 
 Every command (start, commit, stop) is pending until the loop engine has
@@ -770,6 +811,14 @@ Word Bits       Field
 3    [63:0]     carrier frequency (Doppler) at S_e, 2^-64 cycle per sample
 ==== ========== ===================================================
 
+Word 3 of the epoch record names the channels that run without a stop
+waiting, and whose first sample is at or before S_e, two cycles after the
+tick. A start or stop that reaches the tracking unit later counts from the
+next epoch, so for a channel whose start or stop is pending
+(``CH_STATUS[2]``) at the tick either outcome is possible. A channel of word
+3 that stops before it reaches S_e has its bit of word 2 clear and its record
+has valid clear.
+
 The mode is the one the channel used at S_e, so a switch from fine to track
 mode shows from the first epoch after its boundary. PLL lock, code lock and
 C/N0 are those of the last loop update before the record is written.
@@ -842,7 +891,8 @@ four cycles after the last counted edge (``E2 - E1 < 4``) is ignored as well.
 An ignored edge writes no record, does not advance the time mark number and
 is not counted as lost. Marks whose rising edges are at least five cycles
 apart, and that stay high and low for at least two cycles each, are all
-recorded.
+recorded. A time mark record goes ahead of any epoch record that waits at the
+same time, so it can fall between the records of one epoch.
 
 Navigation record (type 0x04)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -858,6 +908,10 @@ Word Bits       Field
 2    [63:0]     soft symbols 0 to 3, 16 bits each, symbol 0 in [15:0]
 3    [63:0]     soft symbols 4 to 7
 ==== ========== ===================================================
+
+Channels with symbols waiting are served round robin, one record at a time,
+so the records of different channels interleave, and the records of one
+channel are in symbol order.
 
 Handover record (type 0x05)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -923,11 +977,22 @@ that ring stay in its replay buffer, the other rings go on, and the shared
 AXI slot is released when the B response arrives, error or not. Writing
 ``RING_CTRL.restart`` writes the held records again, starting with the failed
 one, at their original indices. A restart written while records of the ring
-are still outstanding takes effect after their responses have arrived.
-Disabling a ring drops its held records, counting them. Setting
-``RING_CTRL.enable`` resets ``RING_WR`` to zero and clears the halt.
-``RING_STATUS[1]`` is set when the records in memory plus those held reach
-the size.
+are still outstanding takes effect after their responses have arrived, and
+one written while the ring is not halted does nothing. Setting
+``RING_CTRL.enable`` on a disabled ring resets ``RING_WR`` to zero and
+clears the halt. ``RING_STATUS[1]`` is set when the records in memory plus
+those held reach the size.
+
+Disabling a ring drops its held records and sets the drop count to their
+number. Held records whose writes were already issued count as dropped
+although those writes still complete in memory, ``RING_WR`` keeps its value,
+and the ring takes no record until their responses have arrived. A record
+offered in the cycle in which the disable takes effect is not taken, and a
+measurement record dropped in that cycle is counted in the new count.
+``RING_BASE`` and ``RING_SIZE`` must be written only while the ring is
+disabled. A ``RING_RD`` write that makes room in a full ring counts from the
+cycle after it takes effect, so a measurement record offered up to that
+cycle is dropped.
 
 Front-end arithmetic
 --------------------

@@ -799,6 +799,41 @@ statement, which a standalone testbench of the checker confirmed on code
 phases latched in that run. ``track_code_wrap`` has not been run again with
 coverage.
 
+Requests that meet
+------------------
+
+The interface specification gives the outcome, or states that the order is
+free, wherever two requests can meet on one register, channel, slot or ring.
+Each test named below was read and does exercise its rule. The other rules
+are stated from a reading of the RTL, and the known issues list them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Test
+   * - write of one to ``IRQ_RAW`` or ``IRQ_STATUS`` meeting an event of the
+       same source
+     - ``host`` (every source swept against both registers)
+   * - write of one to ``OVERRUN_LO`` meeting an overrun of the channel
+     - ``host`` (overrun swept against the clear)
+   * - ``OWN_CLAIM`` write meeting a claim by fine acquisition, an
+       ``OWN_RELEASE`` or an ``OWN_CLAIM`` write meeting a return
+     - ``host`` (ownership)
+   * - shadow or ``CH_CTRL`` write while a command of the channel is pending
+     - ``host`` (channel shadows and commits)
+   * - commit written within a few cycles of its channel's dump, boundary
+       reported in ``CH_COMMIT_AT``
+     - ``top:track_commit_race`` (11 trials from 24 cycles before to 24
+       after the dump, each boundary checked against the NCO model)
+   * - ring disabled while its source offers a record
+     - ``host`` (16 disables of the measurement and navigation rings)
+   * - search go while a capture runs, capture go while a search runs
+     - ``cacq`` case ``small``, ``rsmp`` (command with ``search_busy``
+       high)
+   * - search abort meeting the candidate queue push
+     - ``cacq`` case ``abort_dedup``
+
 Not covered yet
 ---------------
 
