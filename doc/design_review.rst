@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C27. Each row gives
+of the landed RTL and of its known issues added cases C1 to C28. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -281,3 +281,8 @@ open, and stands in the known issues of the README.
      - minor
      - The ring stores no record in the cycle of the disable, and a measurement record dropped by a full ring in that cycle is added to the new drop count.
      - ``host`` unit test (16 disables while records arrive, records accepted against ``RING_WR`` plus the drop count), which fails on the old design (ring 0: 10 records accepted, 2 written and 7 dropped).
+   * - C28
+     - ``SRCH_STATUS`` bits 1 to 3 and ``SNAP_STATUS[1]`` were cleared by every go, so a refused go lost the done flag of the last search, which the interface specification keeps until the next accepted search, and the valid flag of a snapshot that was kept. After an aborted search the ``aborted`` level of ``itz_cacq`` was still high in the cycle after the go and set bit 2 again, so ``SRCH_STATUS[2]`` read one through the next search and after it (a reading of the RTL).
+     - major
+     - The sticky bits are cleared in the first cycle of ``srch_busy`` or ``snap_busy``, when the search or capture starts and ``itz_cacq`` has dropped its ``aborted`` level.
+     - ``host`` unit test (a refused go after an aborted search, then an accepted search that ends normally, and the same for a capture), which fails on the old design at the refused go (``SRCH_STATUS`` 0x00AB050C against 0x00AB050E). The check after the next search was not reached on the old design. No top-level test was run with this change.

@@ -219,12 +219,13 @@ Global registers
      - W
      - [13:0] length in 8-sample words (0 means 8,192, values above 8,192
        capture 8,192), [31] go. A go while a capture or a search runs is
-       refused without ``pslverr`` (interrupt source 4). Every go clears
-       ``SNAP_STATUS[1]``, a refused one too, although the snapshot is kept.
+       refused without ``pslverr`` (interrupt source 4) and changes nothing
+       else.
    * - 0x044
      - ``SNAP_STATUS``
      - RO
-     - [0] capture busy, [1] snapshot valid.
+     - [0] capture busy, [1] snapshot valid (cleared when the next capture
+       starts).
    * - 0x048
      - ``SNAP_TAG_EPOCH``
      - RO

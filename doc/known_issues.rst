@@ -226,14 +226,6 @@ Weaknesses found by reasoning or probes
   2^8 and 2^9 samples.
 - ``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` saturate at 0xFFFF and are
   cleared only by reset.
-- ``SRCH_STATUS`` bits 1 to 3 are cleared by every go, also by a refused
-  one, while the interface specification keeps bit 1 (done) until the next
-  accepted search. After a search has finished, a go with K = 0 is expected
-  to leave bit 1 set and set bit 3, but ``itz_host_glob`` clears bits 1 and
-  2 as well (a reading of the RTL). The ``host`` unit test checks the clear
-  on a go that its stub never accepts.
-- A refused ``SNAP_CTRL`` go clears ``SNAP_STATUS[1]`` although the
-  snapshot is kept, as the interface specification now states.
 - These rules of the interface specification for requests that meet are
   stated from a reading of the RTL, and no top-level test exercises them: a
   read returning the value of the first access cycle, a ``RING_RD`` write
@@ -242,15 +234,14 @@ Weaknesses found by reasoning or probes
   record in the same cycle, a code write accepted before a channel becomes
   active on the slot, the generator filling a slot that a channel or search
   starts on, a search go and abort in one write, an abort in the last cycle
-  of a search, the refused ``SNAP_CTRL`` go clearing ``SNAP_STATUS[1]``, the
-  epoch mask against a start or stop pending at the tick, a time mark record
-  going ahead of a waiting epoch record (the ``meas`` unit test accepts any
-  interleaving of the two), the round robin order of navigation records
-  across channels, an update meeting a write to its loop coefficient set,
-  and a committed field replacing the loop's own value in a closed-loop mode
-  (``top:track_commit_race`` uses hold mode). Unit tests that may reach some
-  of them (``trk`` epoch posts around starts and stops, ``loop`` commits
-  merged with an update) were not read for this list.
+  of a search, the epoch mask against a start or stop pending at the tick, a
+  time mark record going ahead of a waiting epoch record (the ``meas`` unit
+  test accepts any interleaving of the two), the round robin order of
+  navigation records across channels, an update meeting a write to its loop
+  coefficient set, and a committed field replacing the loop's own value in a
+  closed-loop mode (``top:track_commit_race`` uses hold mode). Unit tests
+  that may reach some of them (``trk`` epoch posts around starts and stops,
+  ``loop`` commits merged with an update) were not read for this list.
 - ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
 - At 4 ms dumps the loop model's steady Doppler jitter is 1.02 Hz against
   the specification's ``s_f`` of 0.82 Hz, so the 5-sigma Doppler bound of

@@ -833,6 +833,9 @@ are stated from a reading of the RTL, and the known issues list them.
        high)
    * - search abort meeting the candidate queue push
      - ``cacq`` case ``abort_dedup``
+   * - refused and accepted go against the sticky status of the last search
+       or capture
+     - ``host`` (command pulses and interrupts)
 
 Not covered yet
 ---------------

@@ -89,8 +89,11 @@ Command and status registers
 
 ``SRCH_CTRL`` go and abort and ``SNAP_CTRL`` go become one-cycle pulses in the
 cycle after the first access cycle. ``SRCH_STATUS`` bits 1 to 3 and
-``SNAP_STATUS`` bit 1 are sticky copies of the unit events, cleared by the
-next go. Reading ``SAMPLE_LO`` captures ``smp_count[47:32]`` for
+``SNAP_STATUS`` bit 1 are sticky copies of the unit events. They are cleared
+in the first cycle of ``srch_busy`` or ``snap_busy``, when the next search or
+capture starts, so a refused go leaves them. A go cannot clear them, because
+the ``aborted`` level of ``itz_cacq`` stays high until the cycle after the go
+and would set bit 2 again. Reading ``SAMPLE_LO`` captures ``smp_count[47:32]`` for
 ``SAMPLE_HI``.
 
 AGC and error counts
@@ -300,8 +303,9 @@ through APB and compares every record with the injected one. The checkers
      - pass, three passes over every RW register
    * - 26 unmapped addresses (read and write), 27 read-only registers
      - pass
-   * - go pulses with and without their byte strobe, sticky status, IRQ raw,
-       enable, status, level, clear racing an event
+   * - go pulses with and without their byte strobe, sticky status kept by
+       a refused go and cleared by the start of a search or capture, IRQ
+       raw, enable, status, level, clear racing an event
      - pass
    * - every source 0 to 17 swept against a write of one to ``IRQ_RAW`` and
        to ``IRQ_STATUS``, and an overrun of one channel swept against the

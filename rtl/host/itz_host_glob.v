@@ -309,6 +309,8 @@ module itz_host_glob #(
   reg srch_done_reg;
   reg srch_aborted_reg;
   reg srch_refused_reg;
+  reg snap_busy_last_reg;
+  reg srch_busy_last_reg;
   reg [5:0] code_slot_reg;
   reg [6:0] code_ptr_reg;
   reg [31:0] code_len_reg;
@@ -553,6 +555,11 @@ module itz_host_glob #(
   wire srch_go = glob_write && (offset == A_SRCH_CTRL) && strb[0] && wdata[0];
   wire srch_stop = glob_write && (offset == A_SRCH_CTRL) && strb[0] && wdata[1];
 
+  // Clear the sticky status when a capture or search starts, not on its go, so that a refused go
+  // keeps the status of the last one. The aborted level of the unit is low from that cycle on.
+  wire snap_start = snap_busy && !snap_busy_last_reg;
+  wire srch_start = srch_busy && !srch_busy_last_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sample_hi_reg <= 16'd0;
@@ -564,7 +571,11 @@ module itz_host_glob #(
       srch_done_reg <= 1'b0;
       srch_aborted_reg <= 1'b0;
       srch_refused_reg <= 1'b0;
+      snap_busy_last_reg <= 1'b0;
+      srch_busy_last_reg <= 1'b0;
     end else begin
+      snap_busy_last_reg <= snap_busy;
+      srch_busy_last_reg <= srch_busy;
       if (glob_read && (offset == A_SAMPLE_LO)) begin
         sample_hi_reg <= smp_count[47:32];
       end
@@ -576,13 +587,13 @@ module itz_host_glob #(
       srch_go_reg <= srch_go;
       srch_abort_reg <= srch_stop;
 
-      if (snap_go) begin
+      if (snap_start) begin
         snap_valid_reg <= 1'b0;
       end else if (snap_done) begin
         snap_valid_reg <= 1'b1;
       end
 
-      if (srch_go) begin
+      if (srch_start) begin
         srch_done_reg <= 1'b0;
         srch_aborted_reg <= 1'b0;
         srch_refused_reg <= 1'b0;

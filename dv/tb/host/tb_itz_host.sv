@@ -1226,8 +1226,35 @@ module tb_itz_host;
     irq_events = 0;
     rd_expect(R_SRCH_STATUS, 32'h00AB_0502, "SRCH_STATUS done");
     rd_expect(R_SNAP_STATUS, 32'h2, "SNAP_STATUS valid");
+
+    // A refused go keeps the status of the last search, the unit's aborted level included
+    srch_aborted = 1;
+    @(negedge clk) srch_done = 1;
+    @(negedge clk) srch_done = 0;
+    rd_expect(R_SRCH_STATUS, 32'h00AB_0506, "SRCH_STATUS done and aborted");
     wr32(R_SRCH_CTRL, 32'h1);
-    rd_expect(R_SRCH_STATUS, 32'h00AB_0500, "SRCH_STATUS cleared by go");
+    @(negedge clk) srch_refused = 1;
+    @(negedge clk) srch_refused = 0;
+    rd_expect(R_SRCH_STATUS, 32'h00AB_050E, "SRCH_STATUS after a refused go");
+
+    // An accepted go clears it when the search starts, as the unit drops its aborted level
+    wr32(R_SRCH_CTRL, 32'h1);
+    @(negedge clk);
+    srch_busy = 1;
+    srch_aborted = 0;
+    rd_expect(R_SRCH_STATUS, 32'h00AB_0501, "SRCH_STATUS cleared by the search start");
+    @(negedge clk) srch_done = 1;
+    srch_busy = 0;
+    @(negedge clk) srch_done = 0;
+    rd_expect(R_SRCH_STATUS, 32'h00AB_0502, "SRCH_STATUS after a search that was not aborted");
+
+    // The same for the snapshot valid flag
+    wr32(R_SNAP_CTRL, 32'h8000_0010);
+    rd_expect(R_SNAP_STATUS, 32'h2, "SNAP_STATUS after a refused go");
+    wr32(R_SNAP_CTRL, 32'h8000_0010);
+    @(negedge clk) snap_busy = 1;
+    rd_expect(R_SNAP_STATUS, 32'h1, "SNAP_STATUS cleared by the capture start");
+    snap_busy = 0;
 
     // Raw, enable, status, level
     wr32(R_IRQ_RAW, 32'hFFFF);
