@@ -335,14 +335,14 @@ through APB and compares every record with the injected one. The checkers
    * - DMA, 300/120/120 records, rings of 8, 4 and 16, slow software so that
        every ring fills, error response with at least two later navigation
        records outstanding, restart
-     - pass, 73 measurement records written and 227 dropped and counted
+     - pass, 55 measurement records written and 245 dropped and counted
    * - reset with four records outstanding and an APB access open, then
        traffic again
      - pass
    * - measurement and navigation rings disabled 16 times while their
        source offers a record every cycle
      - pass, records accepted equal ``RING_WR`` plus the drop count after
-       every disable, 10 disables meet a record that the ring could
+       every disable, 14 disables meet a record that the ring could
        otherwise take, and all 16 have writes outstanding
 
 Seeds 1 to 12 also pass (``build/host/obj/Vtb_itz_host +seed=N``). The
