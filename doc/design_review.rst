@@ -280,9 +280,9 @@ open, and stands in the known issues of the README.
      - A ring disabled while its source offered a record took that record in the cycle of the disable and then emptied its buffer, so the record was neither written nor counted in ``RING_STATUS[31:16]``, and a navigation or acquisition source saw it accepted.
      - minor
      - The ring stores no record in the cycle of the disable, and a measurement record dropped by a full ring in that cycle is added to the new drop count.
-     - ``host`` unit test (16 disables while records arrive, records accepted against ``RING_WR`` plus the drop count), which fails on the old design (ring 0: 10 records accepted, 2 written and 7 dropped).
+     - ``host`` unit test (16 disables while records arrive, records accepted against ``RING_WR`` plus the drop count), which fails on the old design (ring 0: 10 records accepted, 2 written and 7 dropped), and ``top:ring_full``, which passes with the fix.
    * - C28
      - ``SRCH_STATUS`` bits 1 to 3 and ``SNAP_STATUS[1]`` were cleared by every go, so a refused go lost the done flag of the last search, which the interface specification keeps until the next accepted search, and the valid flag of a snapshot that was kept. After an aborted search the ``aborted`` level of ``itz_cacq`` was still high in the cycle after the go and set bit 2 again, so ``SRCH_STATUS[2]`` read one through the next search and after it (a reading of the RTL).
      - major
      - The sticky bits are cleared in the first cycle of ``srch_busy`` or ``snap_busy``, when the search or capture starts and ``itz_cacq`` has dropped its ``aborted`` level.
-     - ``host`` unit test (a refused go after an aborted search, then an accepted search that ends normally, and the same for a capture), which fails on the old design at the refused go (``SRCH_STATUS`` 0x00AB050C against 0x00AB050E). The check after the next search was not reached on the old design. No top-level test was run with this change.
+     - ``host`` unit test (a refused go after an aborted search, then an accepted search that ends normally, and the same for a capture), which fails on the old design at the refused go (``SRCH_STATUS`` 0x00AB050C against 0x00AB050E). The check after the next search was not reached on the old design. ``top:regs`` and ``top:acq_r8`` pass with the change.
