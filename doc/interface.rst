@@ -676,6 +676,13 @@ Commands:
 - Commit (2) sends the masked fields. They take effect together at one dump
   boundary, reported in ``CH_COMMIT_AT``. Code phase and carrier phase
   fields in a commit are applied as steps added to the tracked values.
+  The integration that starts at the boundary of a code phase step of ``s``
+  chips holds the integration length less ``s`` chips of code, so a step
+  of -0.5 chip lengthens it by half a chip and a step of +0.5 chip shortens
+  it by half a chip. The next boundary is the code period end that
+  completes that integration, and the secondary index follows the code back
+  into the previous period when the step crosses the period end. The
+  ``itz_trk`` unit document gives the exact rule.
 - Stop (3) stops the channel at its next block boundary.
 
 Every command (start, commit, stop) is pending until the loop engine has

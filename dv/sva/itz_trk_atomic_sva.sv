@@ -112,7 +112,8 @@ module itz_trk_atomic_sva #(
   assign adv_g = ref_g + {{32{ref_t[63]}}, ref_t[63:32]};
   assign adv_t = JERK_ON ? ref_t + {{32{ref_jc[31]}}, ref_jc} : ref_t;
   assign adv_wrap = adv_q_sum[64] && ({1'b0, ref_k} == ref_len - 13'd1);
-  assign adv_last_period = ({1'b0, ref_period} + 6'd1 >= {1'b0, ref_int_len});
+  // A count of 31 stands for -1, left by a step back across the period end, and is never the last
+  assign adv_last_period = (ref_period != 5'd31) && ({1'b0, ref_period} + 6'd1 >= {1'b0, ref_int_len});
   assign adv_k = adv_q_sum[64] ? (adv_wrap ? 12'd0 : ref_k + 12'd1) : ref_k;
   assign adv_period = adv_wrap ? (adv_last_period ? 5'd0 : ref_period + 5'd1) : ref_period;
   assign adv_sec = (adv_wrap && ref_sec_len != 7'd0) ?
@@ -125,6 +126,7 @@ module itz_trk_atomic_sva #(
   logic [32:0] frac_sum;
   logic signed [15:0] chip_total;
   logic signed [15:0] chip_wrapped;
+  logic step_back;
   logic [95:0] new_p;
   logic [63:0] new_f;
   logic [63:0] new_r;
@@ -160,6 +162,8 @@ module itz_trk_atomic_sva #(
       {3'd0, ref_len}
   ) : chip_total;
 
+  assign step_back = mask[`ITZ_FLD_CODE_PHASE] && (chip_total < 0);
+
   always_comb begin
     new_p = adv_p;
     new_f = adv_f;
@@ -194,9 +198,11 @@ module itz_trk_atomic_sva #(
         new_q[63:32] = frac_sum[31:0];
         new_k = chip_wrapped[11:0];
       end
+      if (step_back && ref_sec_len != 7'd0)
+        new_sec = (adv_sec == 7'd0) ? ref_sec_len - 7'd1 : adv_sec - 7'd1;
       if (mask[`ITZ_FLD_SEC_INDEX]) new_sec = ref_mb[`ITZ_TRK_MB_SEC_LSB+:7];
       if (mask[`ITZ_FLD_INT_LEN]) new_int_len = ref_mb[`ITZ_TRK_MB_INT_LEN_LSB+:5];
-      new_period = 5'd0;
+      new_period = step_back ? 5'd31 : 5'd0;
       if (mask[`ITZ_FLD_MODE]) new_mode = ref_mb[`ITZ_TRK_MB_MODE_LSB+:2];
       if (mask[`ITZ_FLD_SLOT]) begin
         new_slot = ref_mb[`ITZ_TRK_MB_SLOT_LSB+:6];

@@ -252,7 +252,8 @@ module itz_trk_lane #(
   // Compare the chips left in the period with the reach of one block
   wire [12:0] chips_left = len_reg - 13'd1 - {1'b0, chip};
   wire [12:0] block_chips = {4'd0, code_freq[63:55]} + 13'd2;
-  wire last_period = ({1'b0, period} + 6'd1 >= {1'b0, int_len});
+  wire [4:0] period_next = period + 5'd1;
+  wire last_period = (period_next >= int_len);
 
   // Step the lane
   always @(posedge clk) begin

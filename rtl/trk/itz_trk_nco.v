@@ -70,8 +70,11 @@ module itz_trk_nco #(
   wire        chip_carry = code_phase_sum[64];
   wire        last_chip = ({1'b0, code_chip_reg} == code_len - 13'd1);
   wire        period_wrap = chip_carry && last_chip;
-  wire        last_period = (period_reg + 5'd1 >= int_len_reg);
+  // The count wraps from 31 (-1) to 0, which is never the last period
+  wire [ 4:0] period_next = period_reg + 5'd1;
+  wire        last_period = (period_next >= int_len_reg);
   wire        last_sec = ({1'b0, sec_reg} + 8'd1 >= {1'b0, sec_len});
+  wire        first_sec = (sec_reg == 7'd0);
 
   assign end_of_integration = advance && period_wrap && last_period;
 
@@ -113,7 +116,7 @@ module itz_trk_nco #(
         code_chip_reg <= last_chip ? 12'd0 : code_chip_reg + 12'd1;
       end
       if (period_wrap) begin
-        period_reg <= last_period ? 5'd0 : period_reg + 5'd1;
+        period_reg <= last_period ? 5'd0 : period_next;
         if (sec_len != 7'd0) begin
           sec_reg <= last_sec ? 7'd0 : sec_reg + 7'd1;
         end
@@ -151,6 +154,12 @@ module itz_trk_nco #(
       // Wrap the stepped chip index into the code length
       if (chip_total[13]) begin
         code_chip_reg <= chip_below[11:0];
+        // A step back across the period end repeats a crossing that was already counted. A period
+        // count of 31 (-1) lets it pass without a boundary, and the secondary index steps back with it.
+        period_reg <= 5'd31;
+        if (!upd_mask[`ITZ_FLD_SEC_INDEX] && sec_len != 7'd0) begin
+          sec_reg <= first_sec ? sec_len - 7'd1 : sec_reg - 7'd1;
+        end
       end else if (!chip_above[13]) begin
         code_chip_reg <= chip_above[11:0];
       end else begin

@@ -192,10 +192,40 @@ def scenario_corr(slots):
     sc.start(50, 5, 0, 6, 1, (100 << 8) | 50, t5, sec=7, updates={0: u5})
     t3 = nco_terms(fs, 800.0, chip=5)
     sc.start(55000, 3, 60000, 2, 2, (64 << 8) | 32, t3)
+    # Bump-jump steps of -0.5 and +0.5 chip, the last one with a written secondary index
+    t4 = nco_terms(fs, 1900.0, chip=1015, frac=0.6)
+    back = dict(code_chip=0xFFF, code_frac=0x8000_0000)
+    u4 = {0: update([tm.FLD_CODE_PHASE], **back),
+          2: update([tm.FLD_CODE_PHASE], code_chip=0, code_frac=0x8000_0000),
+          4: update([tm.FLD_CODE_PHASE, tm.FLD_SEC_INDEX], sec=11, **back)}
+    sc.start(150, 4, 2000, 7, 1, (128 << 8) | 64, t4, sec=20, updates=u4)
     sc.epoch = (40000, 40002)
     for chan in sc.channels:
         chan["in_mask"] = chan["ch"] != 3
     return sc
+
+
+def check_step_spans(sc, samples, slots):
+    """Stop unless the integration after every code phase step holds int_len periods less the step."""
+    for chan in sc.channels:
+        dumps, _ = tm.run_channel(chan["st"], chan["start"], sc.count, samples, slots, chan["updates"],
+                                  high_dynamic=sc.high_dynamic)
+        for index, upd in sorted(chan["updates"].items()):
+            if not upd["mask"] >> tm.FLD_CODE_PHASE & 1 or index + 2 >= len(dumps):
+                continue
+            if upd["mask"] >> tm.FLD_SLOT & 1 or upd["mask"] >> tm.FLD_CODE_FREQ & 1:
+                continue
+            step = (tm.sext(upd["code_chip"], 12) << 32 | upd["code_frac"]) / 2.0 ** 32
+            length = slots[chan["st"].slot].length
+            int_len = upd["int_len"] if upd["mask"] >> tm.FLD_INT_LEN & 1 else chan["st"].int_len
+            span = dumps[index + 2]["sample"] - dumps[index + 1]["sample"]
+            per_sample = chan["st"].cfreq / 2.0 ** 64
+            want = (int_len * length - step) / per_sample
+            print("%s: ch %d step %+.3f chip at sample %d, next dump %d samples (%.1f expected)" % (
+                sc.name, chan["ch"], step, dumps[index + 1]["sample"], span, want))
+            if abs(span - want) > 2.0:
+                raise SystemExit("%s: ch %d dump after the step holds %d samples, %.1f expected" % (
+                    sc.name, chan["ch"], span, want))
 
 
 def scenario_secedge(slots, samples):
@@ -347,7 +377,10 @@ def main(out):
     samples = make_samples(rng, 180000, fs, signals, slots)
     with open(os.path.join(out, "samples.txt"), "w") as f:
         f.write("\n".join("%02x" % s for s in samples) + "\n")
-    for build in (scenario_corr, scenario_control, scenario_overrun, scenario_fullload):
+    corr = scenario_corr(slots)
+    check_step_spans(corr, samples, slots)
+    write_scenario(out, corr, samples, slots)
+    for build in (scenario_control, scenario_overrun, scenario_fullload):
         write_scenario(out, build(slots), samples, slots)
     write_scenario(out, scenario_misc(slots, samples), samples, slots)
     write_scenario(out, scenario_secedge(slots, samples), samples, slots)

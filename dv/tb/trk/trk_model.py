@@ -112,9 +112,11 @@ class Segment:
             self.sec = np.full(m, st.sec, dtype=np.int64)
 
         # Boundaries: first sample of a new integration
+        # A period counter of -1, left by a step back across the period end, reaches 0 without a boundary
         wrap = np.zeros(m, dtype=bool)
         wrap[1:] = self.periods[1:] > self.periods[:-1]
-        full = ((st.period + self.periods) % st.int_len) == 0
+        counted = st.period + self.periods
+        full = ((counted % st.int_len) == 0) & (counted > 0)
         self.boundaries = np.nonzero(wrap & full)[0]
 
         # Correlator terms
@@ -166,7 +168,8 @@ class Segment:
         st.cphase = (int(self.code_hi[k]) << 32) | int(self.code_lo[k])
         st.chip = int(self.chips[k] % self.slot.length)
         st.sec = int(self.sec[k])
-        st.period = int((st.period + int(self.periods[k])) % st.int_len)
+        counted = st.period + int(self.periods[k])
+        st.period = counted % st.int_len if counted >= 0 else -1
         return st
 
 
@@ -185,6 +188,7 @@ def apply_update(st, upd, slots, high_dynamic=True):
         st.cfreq = upd["code_freq"] & M64
         st.crate = (upd["code_rate"] & M32) << 32
         st.cjerk = sext(upd["code_jerk"], 32) if high_dynamic else 0
+    back = False
     if mask >> FLD_CODE_PHASE & 1:
         if "code_step" in upd:
             # Split the loop engine's 44-bit step into the chip and fraction of the lane command
@@ -195,11 +199,16 @@ def apply_update(st, upd, slots, high_dynamic=True):
         step = upd["code_chip"] - 4096 if upd["code_chip"] & 0x800 else upd["code_chip"]
         chip = st.chip + step + carry
         length = slots[st.slot].length
-        if chip < 0:
+        back = chip < 0
+        if back:
             chip += length
         elif chip >= length:
             chip -= length
         st.chip = chip
+
+    # A step back across the period end returns to the previous period, which has already been counted
+    if back and slots[st.slot].sec_len:
+        st.sec = (st.sec - 1) % slots[st.slot].sec_len
     if mask >> FLD_SEC_INDEX & 1:
         st.sec = upd["sec"]
     if mask >> FLD_INT_LEN & 1:
@@ -210,7 +219,7 @@ def apply_update(st, upd, slots, high_dynamic=True):
         st.mode = upd["mode"]
     if mask >> FLD_SLOT & 1:
         st.slot = upd["slot"]
-    st.period = 0
+    st.period = -1 if back else 0
     return st
 
 
