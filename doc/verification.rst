@@ -228,13 +228,18 @@ Tests
        steps it back by 0.5 chip. ``CH_COMMIT_AT`` against the boundary of
        the model, and four epochs (before both steps, between the commit
        and its boundary, and two after) against the closed-loop model bit
-       for bit, with PLL lock and slip flags as the model has them
+       for bit, with PLL lock and slip flags as the model has them. Every
+       dump that the loop engine takes on both channels is at the sample of
+       the model, and none is shorter than 1,022 chips (8,176 samples). The
+       generator stops unless the model itself has no short dump, no slip
+       and no PLL lock lost after it was first declared
      - code phase steps with a negative chip count, from the host and from
-       a bump-jump
-     - passes in one run with the second epoch at 3.8 ms, before the
-       commit write (every record equal to the model, ``CH_COMMIT_AT``
-       48,693 as in the model, 1.14 million cycles). The case with the
-       second epoch after the write has not been run
+       a bump-jump, leave whole dumps
+     - passes with the second epoch at 5.6 ms, between the commit write
+       (sample 36,419) and its boundary (every record equal to the model,
+       ``CH_COMMIT_AT`` 48,693 as in the model, the dumps after the steps
+       8,186 and 8,188 samples long, 11 dumps of each channel at the
+       samples of the model, 1.14 million cycles)
    * - ``track_cn0_35``
      - one C/A channel at 35 dB-Hz (PRN 23, 1,100 Hz, 25 Hz/s) at
        8.184 Msps on a 30 Hz PLL, 5 Hz FLL and 5 Hz DLL with 1 ms
@@ -259,10 +264,12 @@ all six, and the 0.3 threshold with shift 3 in two (seed 30 lost it for the
 last 10 ms). The case uses seed 31, whose lock holds at both epochs.
 
 A code phase step that moves the code back across a code period end, as
-every step applied at a boundary does, ends another period a few samples
-later. The lanes dump there, and the loop engine takes that dump of two to
-four samples as a whole one. The model of ``track_code_step`` does the same,
-and the test compares the lock and slip flags with it.
+every negative step applied at a boundary does, makes the NCO cross that
+period end a second time. The lanes do not count the second crossing (see
+the ``itz_trk`` unit document), so the dump after the step of
+``track_code_step`` holds 8,186 samples on channel 11 (-0.3 chip) and 8,188
+on channel 38 (-0.5 chip) in the model, where the old design dumped after 2
+and 4 samples.
 
 The tracking vectors come from ``dv/tb/top/gen_track.py``, which writes the
 samples of ``dv/model/itz_model/siggen.py``, the register scripts and the
@@ -280,7 +287,7 @@ near 5 minutes of CPU time. The loops are wider (30 Hz PLL, 5 Hz DLL), the
 C/N0 higher and the runs shorter (12 to 50 ms) than in service for the same
 reason. The probe ``dv/tb/top/track_probe.sv`` is bound to ``itz_trk`` and
 counts dumps pushed and taken and updates sent, with the channel of each
-update.
+update and the channel and sample of each dump taken.
 
 End-to-end tests
 ----------------

@@ -353,7 +353,10 @@ def main(out_dir, name):
             if len(exact[channels[0].number].steps) != 1 or not exact[channels[1].number].steps:
                 print("gen_track: the model shows no host step on the first channel or no jump on the second")
                 return 1
+            if not step_dumps_whole(channels, exact, rate):
+                return 1
             lines += code_step_lines(channels[0], step_commit, exact[channels[0].number])
+            lines += dump_lines(channels, exact, rate)
         if case.get("flags"):
             # The accuracy bounds hold only for a channel that reports PLL lock
             for channel in channels:
@@ -474,6 +477,38 @@ def flag_lines(channels, epochs, exact):
             slips = [word for sample, word in exact[channel.number].status if previous < sample <= epoch and word >> 5 & 1]
             lines.append(f"flags {index} {channel.number} {status[-1] >> 3 & 1 if status else 0} {int(bool(slips))}\n")
             previous = epoch
+    return lines
+
+
+def shortest_dump(rate):
+    """Fewest samples of a whole 1-period C/A dump: one period less one chip, which a +1/2 chip step never reaches."""
+    return int((1023 - 1) / siggen.CHIP_RATE * rate)
+
+
+def step_dumps_whole(channels, exact, rate):
+    """True when no step of the model leaves a short dump, raises a slip or drops PLL lock."""
+    whole = True
+    for channel in channels:
+        status = exact[channel.number].status
+        spans = [(a, b - a) for (a, _), (b, _) in zip(status, status[1:])]
+        short = [(sample, span) for sample, span in spans if span < shortest_dump(rate)]
+        locked = [k for k, (_, word) in enumerate(status) if word >> 3 & 1]
+        dropped = [sample for sample, word in status[locked[0]:] if not word >> 3 & 1] if locked else []
+        slips = [sample for sample, word in status if word >> 5 & 1]
+        after = [span for sample, span in spans if sample in exact[channel.number].steps]
+        print(f"gen_track: channel {channel.number} dumps after its steps hold {after} samples")
+        if short or dropped or slips:
+            print(f"gen_track: channel {channel.number} model has short dumps {short}, lock dropped at {dropped}, "
+                  f"slips at {slips}")
+            whole = False
+    return whole
+
+
+def dump_lines(channels, exact, rate):
+    """Every dump sample of the closed-loop model and the shortest whole dump."""
+    lines = [f"param min_dump {shortest_dump(rate)}\n"]
+    for channel in channels:
+        lines += [f"dump {channel.number} {sample}\n" for sample, _ in exact[channel.number].status]
     return lines
 
 

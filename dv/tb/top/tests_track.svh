@@ -40,6 +40,8 @@
   longint track_edge_sample[$];
   int track_edge_bit[$];
   longint track_boundaries[$];
+  int track_dump_ch[$];
+  longint track_dump_sample[$];
   longint track_lock_sample[int];
   logic [1:0] track_flags[int];
   int track_meas_count = 0;
@@ -94,6 +96,12 @@
           end else $fatal(1, "unparsed line in track.txt: %s", line);
         end
         "boundary": if ($sscanf(line, "boundary %d %d", ch, sample) == 2) track_boundaries.push_back(sample);
+        "dump": begin
+          if ($sscanf(line, "dump %d %d", ch, sample) == 2) begin
+            track_dump_ch.push_back(ch);
+            track_dump_sample.push_back(sample);
+          end else $fatal(1, "unparsed line in track.txt: %s", line);
+        end
         "flags": begin
           int epoch, lock, slip;
           if ($sscanf(line, "flags %d %d %d %d", epoch, ch, lock, slip) == 4) track_flags[epoch * 64 + ch] = {1'(lock), 1'(slip)};
@@ -792,6 +800,42 @@
     disable fork;
   endtask
 
+  // Dumps taken by the loop engine: no short one, and the samples of the model
+  task automatic track_check_dumps(input int chans[$]);
+    longint min_dump = track_get("min_dump");
+    foreach (chans[k]) begin
+      longint want[$];
+      longint got[$];
+      longint last;
+      foreach (track_dump_ch[d]) if (track_dump_ch[d] == chans[k]) want.push_back(track_dump_sample[d]);
+      if (want.size() == 0) begin
+        fail($sformatf("channel %0d: no model dumps", chans[k]));
+        continue;
+      end
+      last = want[want.size()-1];
+      foreach (track_probe_pkg::taken_ch[d])
+        if (track_probe_pkg::taken_ch[d] == chans[k]) got.push_back(track_probe_pkg::taken_sample[d]);
+      for (int d = 1; d < got.size(); d++) begin
+        if (got[d] - got[d-1] < min_dump) begin
+          fail($sformatf("channel %0d: dump at sample %0d holds %0d samples, a whole one at least %0d", chans[k],
+                         got[d], got[d] - got[d-1], min_dump));
+        end
+      end
+      // Compare up to the last dump that both have, the run ends before the model
+      if (got.size() > 0 && got[got.size()-1] < last) last = got[got.size()-1];
+      while (got.size() > 0 && got[got.size()-1] > last) void'(got.pop_back());
+      while (want.size() > 0 && want[want.size()-1] > last) void'(want.pop_back());
+      if (got != want) begin
+        int d = 0;
+        while (d < got.size() && d < want.size() && got[d] == want[d]) d++;
+        fail($sformatf("channel %0d: %0d dumps, model %0d, first difference at dump %0d (sample %0d, model %0d)",
+                       chans[k], got.size(), want.size(), d, d < got.size() ? got[d] : -1,
+                       d < want.size() ? want[d] : -1));
+      end else
+        $display("[%0t] track: channel %0d, %0d dumps at the samples of the model", $time, chans[k], got.size());
+    end
+  endtask
+
   // Code phase steps back by a host commit and by a bump-jump of the loop
   task automatic test_track_code_step();
     bit done = 1'b0;
@@ -835,6 +879,7 @@
           track_poll_until(track_epochs[k], track_chans);
           track_epoch(k, track_chans);
         end
+        track_check_dumps(track_chans);
         track_check_no_overrun(track_chans);
         done = 1'b1;
       end

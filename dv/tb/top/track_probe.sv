@@ -1,4 +1,4 @@
-// Dump and update counters of the tracking tests
+// Dump and update log of the tracking tests
 
 `timescale 1ns / 1ps
 
@@ -11,6 +11,8 @@ package track_probe_pkg;
   longint unsigned probe_cycle = 0;
   int dispatch_ch = -1;
   int update_ch[$];
+  int taken_ch[$];
+  longint taken_sample[$];
 endpackage
 
 module track_probe (
@@ -19,6 +21,8 @@ module track_probe (
     input logic       dump_push,
     input logic       dump_valid,
     input logic       dump_ready,
+    input logic [5:0] dump_ch,
+    input logic [47:0] dump_sample,
     input logic       cmd_valid,
     input logic       cmd_ready,
     input logic [1:0] cmd_kind,
@@ -35,6 +39,8 @@ module track_probe (
       if (dump_valid && dump_ready) begin
         dump_pops++;
         last_pop_cycle = probe_cycle;
+        taken_ch.push_back(int'(dump_ch));
+        taken_sample.push_back(longint'(dump_sample));
       end
       if (cmd_valid && cmd_ready && cmd_kind == 2'd2) begin
         updates++;
