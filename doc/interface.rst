@@ -677,9 +677,9 @@ Commands:
   boundary, reported in ``CH_COMMIT_AT``. Code phase and carrier phase
   fields in a commit are applied as steps added to the tracked values.
   The integration that starts at the boundary of a code phase step of ``s``
-  chips holds the integration length less ``s`` chips of code, so a step
-  of -0.5 chip lengthens it by half a chip and a step of +0.5 chip shortens
-  it by half a chip. The next boundary is the code period end that
+  chips holds its code periods less ``s`` chips, so a step of -0.5 chip
+  lengthens it by half a chip and a step of +0.5 chip shortens it by half a
+  chip. The next boundary is the code period end that
   completes that integration, and the secondary index follows the code back
   into the previous period when the step crosses the period end. The
   ``itz_trk`` unit document gives the exact rule.

@@ -140,11 +140,12 @@ Weaknesses found by reasoning or probes
   2^10), so no test exercises the saturation.
 - The rounded spectrum product can reach exactly 2^14 in theory, which is
   outside the FFT input bound. An assertion flags it and it was never seen.
-- A code phase step back across a code period end (every -0.5 chip
-  bump-jump, and a negative host step applied at a boundary) ends a dump of 2
-  to 4 samples a few samples later, which the loop engine takes as a whole
-  one. In the model of ``top:track_code_step`` this can raise a slip and drop
-  lock for one update.
+- A code phase step forward past the next code period end, which takes a
+  step of nearly a whole period, neither counts that period end nor moves
+  the secondary index, so the integration after it holds one period more
+  than the step suggests. No test applies such a step. A -0.5 chip
+  bump-jump with a secondary code is tested in the ``trk`` unit test only,
+  because ``top:track_boc_lock`` makes no jump.
 - A code step is given by a 12-bit chip field, so a step of more than 2,047
   chips either way cannot be written for a 4,092-chip slot.
 - The exact handover switch assumes that no host commit changed the code
