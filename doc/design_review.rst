@@ -280,4 +280,4 @@ open, and stands in the known issues of the README.
      - A code phase step that moved the code back across a code period end, which every -0.5 chip bump-jump and every negative host step applied at a boundary does, made the NCO cross that period end again a few samples later. The lane counted it a second time and ended a dump of 2 to 4 samples, which the loop engine took as a whole one, and the secondary index ran one period ahead of the code from then on.
      - major
      - A step that takes the chip below 0 sets the period counter to -1 and moves the secondary index back by one, so the repeated crossing ends no dump. The integration after a step of ``s`` chips holds ``int_len len - s`` chips, as written in ``itz_trk.rst`` and the interface specification.
-     - ``trk`` unit test (``corr``: steps of -1.75, -0.5, +0.5 and -0.5 chip, on codes with secondary codes), which fails on the old design (channel 4 dumps at sample 10,248 against the model's 18,432, and the atomicity checker reports the write-back state), and ``top:track_code_step``, which fails on the old design (dumps of 2 and 4 samples after the steps on channels 11 and 38, records off the model from epoch 1 on channel 38 and from epoch 2 on channel 11) and passes with dumps of 8,186 and 8,188 samples and no slip or lock loss. The bounded proof ``dv/formal/trk_atomic`` passes with the new reference.
+     - ``trk`` unit test (``corr``: steps of -1.75, -0.5, +0.5 and -0.5 chip, on codes with secondary codes), which fails on the old design (channel 4 dumps at sample 10,248 against the model's 18,432, and the atomicity checker reports the write-back state), and ``top:track_code_step``, which fails on the old design (dumps of 2 and 4 samples after the steps on channels 11 and 38, records off the model from epoch 1 on channel 38 and from epoch 2 on channel 11) and passes with dumps of 8,186 and 8,188 samples and no slip or lock loss. The bounded proof ``dv/formal/trk_atomic`` passes with the new reference, and ``make synth-unit U=trk`` gives 293 ps at WC on the ``cmd_ready`` path, which the change does not touch.

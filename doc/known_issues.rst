@@ -35,7 +35,7 @@ Targets and tests not met
   and keeps 924 ps in the unit run. Earlier full-size attempts gave -264 and
   -295 ps (APB address decode, since registered), -299 ps (flat) and -133
   ps (hierarchical).
-- The worst unit paths of ``itz_trk`` (316 ps), ``itz_loop`` (304 ps) and
+- The worst unit paths of ``itz_trk`` (293 ps), ``itz_loop`` (304 ps) and
   ``itz_meas`` (1,057 ps) start or end at a port
   and are timed against an assumed external delay, so their slack in the
   whole design is known only from ``make synth``. The slack of the same

@@ -186,11 +186,11 @@ expected at this stage.
      - -39
      - twiddle register into a butterfly product
    * - ``itz_trk``
-     - 243,379
-     - 36,792
-     - 316
-     - 619
-     - -16
+     - 243,562
+     - 36,866
+     - 293
+     - 601
+     - -15
      - ``cmd_ch`` input through the lane select to ``cmd_ready``
    * - ``itz_loop``
      - 65,108
@@ -262,8 +262,9 @@ the margin was left unchanged, and its one run gives both columns.
      - low product word negated as it shifts in
    * - ``itz_trk``
      - 316
-     - 316
-     - none
+     - 293
+     - none on the worst path (the period count of a code step back is
+       set in the update cycles)
    * - ``itz_cacq``
      - 298
      - 570
