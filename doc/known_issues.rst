@@ -35,7 +35,7 @@ Targets and tests not met
   and keeps 924 ps in the unit run. Earlier full-size attempts gave -264 and
   -295 ps (APB address decode, since registered), -299 ps (flat) and -133
   ps (hierarchical).
-- The worst unit paths of ``itz_trk`` (316 ps), ``itz_loop`` (304 ps) and
+- The worst unit paths of ``itz_trk`` (293 ps), ``itz_loop`` (304 ps) and
   ``itz_meas`` (1,057 ps) start or end at a port
   and are timed against an assumed external delay, so their slack in the
   whole design is known only from ``make synth``. The slack of the same
@@ -166,11 +166,12 @@ Weaknesses found by reasoning or probes
   2^10), so no test exercises the saturation.
 - The rounded spectrum product can reach exactly 2^14 in theory, which is
   outside the FFT input bound. An assertion flags it and it was never seen.
-- A code phase step back across a code period end (every -0.5 chip
-  bump-jump, and a negative host step applied at a boundary) ends a dump of 2
-  to 4 samples a few samples later, which the loop engine takes as a whole
-  one. In the model of ``top:track_code_step`` this can raise a slip and drop
-  lock for one update.
+- A code phase step forward past the next code period end, which takes a
+  step of nearly a whole period, neither counts that period end nor moves
+  the secondary index, so the integration after it holds one period more
+  than the step suggests. No test applies such a step. A -0.5 chip
+  bump-jump with a secondary code is tested in the ``trk`` unit test only,
+  because ``top:track_boc_lock`` makes no jump.
 - A code step is given by a 12-bit chip field, so a step of more than 2,047
   chips either way cannot be written for a 4,092-chip slot.
 - The exact handover switch assumes that no host commit changed the code
