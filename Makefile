@@ -23,7 +23,7 @@ TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 # Units whose mutants run in CI
 MUTANT_UNITS ?= fe rsmp code fft cacq facq trk loop sync meas host
 
-.PHONY: coverage all ci lint elab test unit models models-full formal mutants mutants-draw synth pnr gls gls-rtl clean
+.PHONY: coverage all ci lint elab reset-x test unit models models-full formal mutants mutants-draw synth pnr gls gls-rtl clean
 
 all: lint elab test
 
@@ -50,6 +50,10 @@ lint:
 # Yosys elaboration checks of both builds
 elab:
 	@scripts/elab.sh
+
+# One reset edge from an unknown state, Yosys three-valued simulation of both builds
+reset-x:
+	@scripts/reset_x.sh
 
 # Unit and top-level tests
 test:
