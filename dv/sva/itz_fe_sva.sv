@@ -42,9 +42,9 @@ module itz_fe_sva (
   a_ring_write :
   assert property (ring_write |-> smp_valid && smp_count[2:0] == 3'd7);
 
-  // AGC histograms change only with their strobe
+  // AGC histograms change only with their strobe, or by a reset
   a_agc_hold :
-  assert property (!agc_valid |-> $stable(agc_i_hist) && $stable(agc_q_hist));
+  assert property ($past(rst_n) && !agc_valid |-> $stable(agc_i_hist) && $stable(agc_q_hist));
 
   // Windows are at least 256 samples long
   a_agc_gap :

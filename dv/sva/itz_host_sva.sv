@@ -59,8 +59,10 @@ module itz_host_sva (
   else $error("host: revoked channel still in the fine state");
 
   // Level interrupt follows enabled status
+  // A past value taken at a reset edge is the state before reset, so the check starts a cycle after reset.
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(irq_raw & irq_enable)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> irq == $past(|(irq_raw & irq_enable)))
   else $error("host: irq does not follow IRQ_STATUS");
 
   // DMA occupancy limits

@@ -20,7 +20,7 @@ module itz_rsmp_sva (
   a_busy_start :
   assert property ($rose(snap_busy) |-> $past(snap_cmd_valid && !search_busy));
   a_busy_end :
-  assert property ($fell(snap_busy) |-> snap_done);
+  assert property ($past(rst_n) && $fell(snap_busy) |-> snap_done);
   a_done_idle :
   assert property (snap_done |-> !snap_busy);
   a_done_pulse :
