@@ -32,6 +32,7 @@ module itz_cover_top (
   bit mark_seen = 0;
   logic mark_prev = 0;
   logic rst_prev = 0;
+  logic rst_prev2 = 0;
 
   // An edge is a high sample after a low one taken with rst_n high. It is counted unless it comes less than
   // four cycles after the last counted edge since reset.
@@ -40,6 +41,7 @@ module itz_cover_top (
 
   always @(posedge clk) begin
     rst_prev <= rst_n;
+    rst_prev2 <= rst_prev;
     strobe_gap <= fe_strobe ? 1 : strobe_gap + 1;
     if (fe_strobe) strobe_seen <= 1;
     mark_prev <= time_mark;
@@ -94,6 +96,8 @@ module itz_cover_top (
   cov_reset_apb_access: cover property (@(posedge clk) !rst_n && s_apb_psel && s_apb_penable);
   cov_reset_axi_outstanding: cover property (@(posedge clk) !rst_n && outstanding != 0);
   cov_epoch_tick_in_reset: cover property (@(posedge clk) !rst_n && epoch_tick);
+  cov_reset_one_cycle: cover property (@(posedge clk) rst_n && !rst_prev && rst_prev2);
+  cov_reset_mid_burst: cover property (@(posedge clk) !rst_n && rst_prev && !first_beat);
 
   // Sample strobes and time marks
   cov_strobe_gap_12: cover property (@(posedge clk) rst_n && fe_strobe && strobe_seen && strobe_gap == 12);

@@ -102,6 +102,12 @@ FA_RATE_THR = 0x0B4
 FA_RES_THR = 0x0B8
 CTRL = 0x008
 
+# Short search of the minimum-reset case, repeated after every reset: 8 blocks of 64 points, 41 hypotheses,
+# no threshold and no deduplication
+RESET_RATE = 8.184e6
+RESET_SEED = 7
+RESET_FINE = {"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}
+
 # Fine records of the abort case: T = 20 ms, N_B = 1, N_B0 = 1, N_f = 64
 ABORT_FINE = {"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}
 ABORT_RATE = 8.184e6
@@ -276,7 +282,26 @@ def fine_abort_vectors(out_dir):
     return 0
 
 
+def reset_vectors(out_dir):
+    """The search that follows each reset, its candidates and coarse-only records, and the fine settings of the
+    search that runs while a reset arrives."""
+    import gen_vectors
+    for key, value in gen_vectors.SETTINGS["many"].items():
+        setattr(gen_top_acq, key, value)
+    gen_top_acq.SEARCH_ID = 1
+    status = gen_top_acq.make_vectors(out_dir, rate=RESET_RATE, seed=RESET_SEED, prns=1)
+    if status:
+        return status
+    gen_vectors.write_expectations(out_dir, RESET_RATE)
+    fa_cfg = facq.fa_cfg_word(RESET_FINE["t"], RESET_FINE["nb"], RESET_FINE["nb0"], RESET_FINE["log2_nf"])
+    gen_top_acq.write_apb(os.path.join(out_dir, "fine.apb"), [(FA_CFG, fa_cfg), (CTRL, 3)])
+    print(f"gen_obs: fine acquisition T = {RESET_FINE['t']} ms for the search cut by a reset, FA_CFG {fa_cfg:08x}")
+    return 0
+
+
 def main(out_dir, name):
+    if name == "obs_reset_min":
+        return reset_vectors(out_dir)
     if name == "obs_fine_abort":
         return fine_abort_vectors(out_dir)
     if name in SEARCHES:

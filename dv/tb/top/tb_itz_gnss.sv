@@ -197,12 +197,10 @@ module tb_itz_gnss;
   int known_issues = 0;
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = 64'd50_000_000;
-  int reset_cycles = 0;
   longint unsigned samples_sent = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    reset_cycles <= rst_n ? 0 : reset_cycles + 1;
   end
 
   // Stop a hung test, report progress

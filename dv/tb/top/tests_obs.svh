@@ -497,6 +497,259 @@
     $display("[%0t] obs_reset done", $time);
   endtask
 
+  // Minimum reset length of the interface specification, in clock edges with rst_n low
+  localparam int ResetMin = 1;
+  localparam logic [39:0] RminAcqBase = 40'h10_0000;
+  localparam logic [39:0] RminMeasBase = 40'h02_0000;
+
+  int obs_fft_open = 0;
+  int obs_fft_at_reset = 0;
+  int rmin_search_cycles = 0;
+
+  // Bursts addressed, bursts finished and beats of the open burst
+  int rmin_aw = 0;
+  int rmin_wlast = 0;
+  int rmin_beats = 0;
+  bit rmin_in_reset = 1'b0;
+  bit rmin_burst_at_reset = 1'b0;
+  bit rmin_apb_at_reset = 1'b0;
+  always @(posedge clk) begin
+    // Note what was open at the first edge of each reset
+    if (!rst_n && !rmin_in_reset) begin
+      rmin_burst_at_reset <= (rmin_aw > rmin_wlast) && (rmin_beats > 0);
+      rmin_apb_at_reset <= s_apb_psel && s_apb_penable && !s_apb_pready;
+    end
+    rmin_in_reset <= !rst_n;
+    if (!rst_n) begin
+      rmin_aw <= 0;
+      rmin_wlast <= 0;
+      rmin_beats <= 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) rmin_aw <= rmin_aw + 1;
+      if (m_axi_wvalid && m_axi_wready) begin
+        rmin_wlast <= rmin_wlast + int'(m_axi_wlast);
+        rmin_beats <= m_axi_wlast ? 0 : rmin_beats + 1;
+      end
+    end
+  end
+
+  // From the first reset edge until software enables a ring again, no request, no irq and quiet AGC ports
+  bit rmin_quiet = 1'b0;
+  bit rmin_armed = 1'b0;
+  always @(posedge clk) begin
+    if (rmin_quiet && rmin_armed) begin
+      if (m_axi_awvalid || m_axi_wvalid) fail("AXI request after a reset before any ring was enabled");
+      if (irq) fail("irq high after a reset before any interrupt was enabled");
+      if (agc_valid || agc_i_hist !== '0 || agc_q_hist !== '0)
+        fail("AGC ports away from their reset value after a reset");
+    end
+    rmin_armed <= rmin_quiet && (rmin_armed || !rst_n);
+  end
+
+  // Hold rst_n low for exactly the minimum, from one rising edge to the next
+  // An APB transfer left open by the caller is dropped as reset ends, as a master reset with the block would.
+  task automatic rmin_reset(input string what, input bit apb_open, input bit tick);
+    @(posedge clk);
+    $display("[%0t] %s: reset for %0d cycle(s)", $time, what, ResetMin);
+    obs_fft_at_reset = 0;
+    rmin_quiet = 1'b1;
+    rst_n <= 1'b0;
+    if (tick) epoch_tick <= 1'b1;
+    repeat (ResetMin) @(posedge clk);
+    rst_n <= 1'b1;
+    epoch_tick <= 1'b0;
+    if (apb_open) begin
+      #0.1;
+      s_apb_psel = 1'b0;
+      s_apb_penable = 1'b0;
+    end
+  endtask
+
+  // Read a register in the first cycle after reset and compare it with its reset value
+  task automatic rmin_first_read(input string what, input logic [15:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    longint unsigned from = cycle;
+    obs_read(addr, data);
+    if (data !== want)
+      fail($sformatf("%s: first access after reset read %h at %h, reset value %h", what, data, addr, want));
+    else $display("[%0t] %s: read of %h in the first cycle after reset returned %h after %0d cycles", $time, what, addr,
+                  data, cycle - from);
+  endtask
+
+  // Reset values, then the short search against the model
+  task automatic rmin_recover(input string what);
+    repeat (20) @(posedge clk);
+    op_reset_values();
+    op_check(REG_AGC_CFG, 32'd16, 32'hFFFF_FFFF);
+    op_check(REG_AGC_STATUS, 32'h0, 32'hFFFF_FFFF);
+    op_check(REG_OWN_FINE_HI, 32'h0, 32'h0000_FFFF);
+    obs_apply(what);
+    rmin_quiet = 1'b0;
+    rmin_search(what);
+  endtask
+
+  // The generator's short search from a reset state: snapshot tag, status, candidates and coarse-only records
+  task automatic rmin_search(input string what);
+    logic [31:0] data;
+    logic [31:0] index;
+    int candidates = int'(expected("candidates"));
+    obs_cand_count = 0;
+    mem.clear_region(RminAcqBase, 32 * 64);
+    load_samples({vec_dir, "/samples.hex"});
+    obs_script({vec_dir, "/setup.apb"});
+    samples_sent = 0;
+    fork
+      drive_samples(sample_i.size());
+      begin
+        obs_script({vec_dir, "/capture.apb"});
+        do begin
+          repeat (200) @(posedge clk);
+          obs_read(REG_SNAP_STATUS, data);
+        end while (data[0] || !data[1]);
+        obs_check(REG_SNAP_TAG_SAMPLE_LO, 32'(expected("tag_sample")), 32'hFFFF_FFFF, {"SNAP_TAG_SAMPLE_LO ", what});
+        obs_check(REG_SNAP_TAG_PHASE, 32'(expected("tag_phase")), 32'hFFFF_FFFF, {"SNAP_TAG_PHASE ", what});
+        obs_script({vec_dir, "/search.apb"});
+        obs_search_wait(data);
+      end
+    join
+    if (!data[1] || data[2] || data[3] || data[15:8] != 8'(candidates) || data[31:16] != 16'd1)
+      fail($sformatf("%s: SRCH_STATUS %h, expected done with %0d candidates and id 1", what, data, candidates));
+    obs_read(REG_SRCH_CYCLES, data);
+    rmin_search_cycles = int'(data);
+    obs_ring_wait(2, candidates, 200_000, index);
+    if (index[16:0] != 17'(candidates))
+      fail($sformatf("%s: acquisition ring write index %0d, expected %0d", what, index[16:0], candidates));
+    obs_check_candidates(candidates);
+    check_acq_records(RminAcqBase, candidates);
+    $display("[%0t] %s: search of %0d cycles equal to the model", $time, what, rmin_search_cycles);
+  endtask
+
+  // Replay the search script with another fine start
+  task automatic rmin_search_from(input longint fine_start);
+    int fd;
+    int code;
+    int addr, data;
+    fd = $fopen({vec_dir, "/search.apb"}, "r");
+    if (fd == 0) $fatal(1, "cannot open search.apb");
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%h %h\n", addr, data);
+      if (code != 2) continue;
+      if (addr == 32'h07C) data = int'(fine_start);
+      if (addr == 32'h080) data = int'(fine_start >> 32);
+      obs_write(addr[15:0], data);
+    end
+    $fclose(fd);
+  endtask
+
+  // Reset of the minimum length during a search, a record burst, tracking with a fine collection and an APB write
+  task automatic obs_reset_min();
+    logic [31:0] data;
+    logic [31:0] fine;
+    longint fine_start;
+    longint unsigned first_cycle = cycle;
+    string what;
+    load_expect({vec_dir, "/expect.txt"});
+    rmin_quiet = 1'b1;
+    do_reset(ResetMin);
+    rmin_first_read("power-up", REG_AGC_CFG, 32'd16);
+    rmin_recover("after the power-up reset");
+
+    for (int point = 0; point < 4; point++) begin
+      mem.aw_stall_pct = 0;
+      mem.w_stall_pct = 0;
+      mem.b_stall_pct = 0;
+      obs_strobes_on = 1'b1;
+      fork
+        obs_strobe_loop(13);
+        begin
+          case (point)
+            0: begin
+              // Search again on the held snapshot, reset with a search FFT job open
+              what = "reset during a search";
+              obs_script({vec_dir, "/search.apb"});
+              wait (obs_fft_open > 0);
+              repeat ($urandom_range(30)) @(posedge clk);
+              wait (obs_fft_open > 0);
+              rmin_reset(what, 1'b0, 1'b0);
+              rmin_first_read(what, REG_SRCH_STATUS, 32'h0);
+              $display("[%0t] %0d search FFT job(s) open at the reset edge", $time, obs_fft_at_reset);
+              if (obs_fft_at_reset == 0) fail("no search FFT job open at the reset edge, the reset point is void");
+            end
+            1: begin
+              // Epoch records into the measurement ring, reset inside a burst with its address taken
+              what = "reset during a record burst";
+              op_ring(0, RminMeasBase, 4);
+              op_write(REG_CTRL, 32'h5);
+              obs_apply("measurement ring");
+              mem.w_stall_pct = 95;
+              mem.b_stall_pct = 60;
+              for (int tick = 0; tick < 100 && !(rmin_aw > rmin_wlast && rmin_beats > 0); tick++) begin
+                pulse_epoch_tick();
+                for (int k = 0; k < 200 && !(rmin_aw > rmin_wlast && rmin_beats > 0); k++) @(posedge clk);
+              end
+              if (!(rmin_aw > rmin_wlast && rmin_beats > 0)) fail("no record burst open, the reset point is void");
+              $display("[%0t] %0d burst(s) addressed, %0d finished, %0d beat(s) of the open one taken", $time, rmin_aw,
+                       rmin_wlast, rmin_beats);
+              rmin_reset(what, 1'b0, 1'b1);
+              rmin_first_read(what, REG_RING0 + RING_WR, 32'h0);
+              if (!rmin_burst_at_reset) fail("no record burst open at the reset edge, the reset point is void");
+            end
+            2: begin
+              // Four host channels in hold mode and candidates collecting in fine mode
+              what = "reset during tracking and a fine collection";
+              obs_code_slot0();
+              op_write(REG_OWN_CLAIM_LO, 32'hF);
+              for (int ch = 0; ch < 4; ch++)
+                op_hold_start(ch, 64'(ch + 1) << 52, 100 * ch, longint'(samples_sent) + 600);
+              obs_apply("channel start");
+              obs_script({vec_dir, "/fine.apb"});
+              fine_start = longint'(samples_sent) + longint'(rmin_search_cycles / 13) + 3000;
+              rmin_search_from(fine_start);
+              wait (longint'(samples_sent) >= fine_start + 2000);
+              obs_read(REG_OWN_FINE_LO, fine);
+              if (fine == 0) fail("no channel claimed by fine acquisition, the reset point is void");
+              for (int ch = 0; ch < 32; ch++) begin
+                if (fine[ch]) begin
+                  obs_read(ch_reg(ch, CH_STATUS), data);
+                  if (!data[5] || data[7:6] != 2'd1)
+                    fail($sformatf("fine channel %0d status %h, expected active in fine mode", ch, data));
+                  break;
+                end
+              end
+              obs_read(ch_reg(0, CH_STATUS), data);
+              if (!data[5]) fail($sformatf("channel 0 status %h, expected active", data));
+              $display("[%0t] OWN_FINE_LO %h at sample %0d, fine start %0d", $time, fine, samples_sent, fine_start);
+              rmin_reset(what, 1'b0, 1'b0);
+              rmin_first_read(what, REG_OWN_FREE_LO, 32'hFFFF_FFFF);
+            end
+            default: begin
+              // A code write waiting for the code memory, reset in the cycle after its access was taken
+              what = "reset during an APB write";
+              obs_write(REG_CODE_SLOT, 32'd5);
+              @(negedge clk);
+              s_apb_psel = 1'b1;
+              s_apb_pwrite = 1'b1;
+              s_apb_paddr = 16'h204;
+              s_apb_pwdata = 32'hA5A5_5A5A;
+              s_apb_pstrb = 4'hF;
+              s_apb_penable = 1'b0;
+              @(negedge clk);
+              s_apb_penable = 1'b1;
+              rmin_reset(what, 1'b1, 1'b0);
+              rmin_first_read(what, REG_CODE_STATUS, 32'h0);
+              if (!rmin_apb_at_reset)
+                fail("no APB write waiting in its access phase at the reset edge, the reset point is void");
+            end
+          endcase
+          obs_strobes_on = 1'b0;
+        end
+      join
+      rmin_recover({"after the ", what});
+    end
+    $display("MEASURE obs_reset_min_cycles %0d", cycle - first_cycle);
+    $display("[%0t] obs_reset_min done", $time);
+  endtask
+
   // Raise one interrupt source and check raw, masked and enabled behaviour and the clear
   task automatic obs_irq_check(input int source, input string what);
     logic [31:0] data;
@@ -1383,6 +1636,7 @@
       "obs_ca_r32", "obs_boc_r8", "obs_boc_r32":
       obs_search();
       "obs_reset": obs_reset();
+      "obs_reset_min": obs_reset_min();
       "obs_irq": obs_irq();
       "obs_irq_sync": obs_irq_nav(1'b0);
       "obs_irq_drop": obs_irq_nav(1'b1);

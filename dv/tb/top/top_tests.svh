@@ -1,12 +1,14 @@
 // Top-level test cases
 
-  // Keep every output quiet while reset is held
-  always @(negedge clk) begin
-    if (!rst_n && reset_cycles >= 2) begin
-      if (m_axi_awvalid || m_axi_wvalid) fail("AXI valid asserted during reset");
-      if (s_apb_pready) fail("PREADY high during reset");
-      if (irq) fail("irq high during reset");
+  // Keep every output quiet in each cycle after a clock edge with rst_n low, the first cycle after reset included
+  logic reset_edge = 1'b0;
+  always @(posedge clk) begin
+    if (reset_edge) begin
+      if (m_axi_awvalid || m_axi_wvalid) fail("AXI valid asserted after a reset edge");
+      if (s_apb_pready) fail("PREADY high after a reset edge");
+      if (irq) fail("irq high after a reset edge");
     end
+    reset_edge <= !rst_n;
   end
 
   // Check the fixed AXI id
