@@ -5,8 +5,9 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 out=${BUILD:-build}/reset_x
 cycles=${RESET_X_CYCLES:-200}
+rtl_root=${RTL_ROOT:-rtl}
 mkdir -p "$out"
-mapfile -t files < <(scripts/filelist.sh rtl/itz_gnss.f)
+mapfile -t files < <(scripts/filelist.sh rtl/itz_gnss.f | sed "s#^rtl/#$rtl_root/#")
 
 # Registers with a reset that load RAM read data or pipeline data in every cycle. Each is read only under a
 # valid or active bit that holds its reset value while the inputs are idle.
@@ -53,7 +54,7 @@ fail=0
 for hd in 1 0; do
   echo "== reset_x: HIGH_DYNAMIC=$hd, one reset edge, then $((cycles - 1)) idle cycles"
   log=$out/reset_x_hd$hd.log
-  if ! yosys -q -l "$log" -p "read_slang -Irtl -G HIGH_DYNAMIC=$hd --top itz_reset_tie ${files[*]} dv/reset/itz_reset_tie.v; \
+  if ! yosys -q -l "$log" -p "read_slang -I$rtl_root -G HIGH_DYNAMIC=$hd --top itz_reset_tie ${files[*]} dv/reset/itz_reset_tie.v; \
       hierarchy -check -top itz_reset_tie; proc; flatten; opt_clean; opt_dff -nodffe; opt_clean; \
       memory -nomap; memory_nordff; opt_clean; write_json $out/design_hd$hd.json; \
       sim -clock clk -resetn rst_n -rstlen 1 -n $cycles -vcd $out/reset_hd$hd.vcd itz_reset_tie" > /dev/null 2>&1; then
