@@ -17,8 +17,8 @@ TOP_TESTS += top:acq_r32 top_terr:acq_r8 top:acq_r8 top:obs_boc16k_width top:obs
 TOP_TESTS += top:obs_irq_sync top:obs_irq top:stop_restart top:load top:obs_boc_dsb top:obs_boc_ssb_hi \
              top:obs_boc_ssb_lo top_terr:obs_boc_r8 top:obs_ring_nav top:cmd_wait top:cancel top:obs_boc_r8 \
              top:obs_fine_boc_r2 top:ring_full \
-             top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top:obs_overrun top:regs top_terr:regs \
-             top:obs_time_mark
+             top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \
+             top:regs top_terr:regs top:obs_time_mark
 TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 
 # Units whose mutants run in CI

@@ -96,16 +96,57 @@ Ports
 Reset
 -----
 
-While ``rst_n`` is low, ``s_apb_pready`` is low, ``fe_strobe`` is ignored,
-``m_axi_awvalid`` and ``m_axi_wvalid`` are low and ``irq`` is low. All
-control state and all registers return to their reset values. RAM contents
-are not reset and no behaviour depends on them after reset. A read of an entry
-that was not written since reset never reaches a register, a decision or a
-record, and the unit documents list such reads. The first APB access and the
-first sample in the cycle after ``rst_n`` rises are accepted. The block has
-one reset, so there is no reset of a single domain. The interconnect and the
-memory are expected to be reset with the block. Outstanding AXI writes are
-abandoned by a reset.
+``rst_n`` is sampled at the rising edge of ``clk``, and one rising edge
+with ``rst_n`` low resets the block. The minimum reset is therefore one clock
+cycle. Hold ``rst_n`` low for at least one period of ``clk``, with the setup
+and hold times of the reset input met at that edge. A longer reset has the
+same effect. Every control register takes its reset value at that edge. The
+block has no reset synchronizer, no registered reset and no RAM clear after
+reset, so no port holds off after reset ends.
+
+RAM contents are not reset and no behaviour depends on them after reset. A
+read of an entry that was not written since reset never reaches a register, a
+decision or a record, and the unit documents list such reads. The block has
+one reset, so there is no reset of a single domain. The APB master, the
+interconnect and the memory are expected to be reset with the block, and
+transfers in progress when reset is asserted are abandoned.
+
+Every output is driven from a flip-flop or a constant, so in the cycle in
+which ``rst_n`` first goes low the outputs still show the state before
+reset. From the first rising edge with ``rst_n`` low up to and including the
+first cycle after reset, the ports behave as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - During reset and in the first cycle after it
+     - First transfer after reset
+   * - ``s_apb_*``
+     - ``pready`` and ``pslverr`` low, so no transfer completes.
+     - A transfer whose setup phase is in the first cycle after reset is
+       accepted and completes like any other access, with one wait state for
+       a register read.
+   * - ``m_axi_*``
+     - ``awvalid`` and ``wvalid`` low. ``bready`` is always high.
+     - Every ring is disabled by reset, so the first request follows the
+       first record after software enables a ring (``RING_CTRL``).
+   * - ``fe_strobe``, ``epoch_tick``
+     - Ignored at every edge with ``rst_n`` low.
+     - Sampled from the first cycle after reset. Reset clears ``CTRL``, so a
+       strobe counts once the front end is enabled and a tick once
+       measurement epochs are enabled.
+   * - ``time_mark``
+     - Ignored.
+     - The first edge counted is at least one cycle after the first cycle
+       with ``rst_n`` high (section Time mark record).
+   * - ``irq``
+     - Low.
+     - Low until an enabled source is raised after reset.
+   * - ``agc_valid``, ``agc_i_hist``, ``agc_q_hist``
+     - Low and zero.
+     - Zero until the first window after reset ends (section AGC
+       statistics).
 
 APB behaviour
 -------------

@@ -237,9 +237,13 @@ Weaknesses found by reasoning or probes
   phase up to the search, but ``SRCH_STATUS``, ``SRCH_CYCLES`` and
   ``IRQ_RAW`` bits 4 to 7 read X after the search and no acquisition record
   is written. No netlist of the changed RTL has been simulated.
-- The interface specification names no minimum reset length. The gate-level
-  test holds reset for 10 cycles, and one was enough in Icarus on the RTL
-  and on the unit netlists.
+- The one-cycle minimum reset of the interface specification is checked on
+  the RTL only, by ``make reset-x`` with idle inputs and by
+  ``top:obs_reset_min`` at power-up and four points of traffic. The
+  gate-level test holds reset for 10 cycles (``GLS_RESET_CYCLES``), and no
+  netlist of the current RTL has been simulated with a reset of one cycle.
+  Earlier Icarus runs found one cycle enough on the RTL and on the unit
+  netlists.
 - The unit tests of ``trk`` (about 6 minutes) and ``facq`` (about 3 minutes)
   and the top-level tracking and end-to-end tests (4 to 14 minutes each)
   run longer than the other tests.

@@ -17,8 +17,9 @@ The testbench contains:
   average spacing, never closer than 12 cycles,
 - an AXI4 write slave memory (``itz_axi_mem``) with random AW, W and B
   backpressure and an error response on chosen burst addresses,
-- a check that ``PREADY``, ``irq``, ``AWVALID`` and ``WVALID`` stay low while
-  reset is held,
+- a check that ``PREADY``, ``irq``, ``AWVALID`` and ``WVALID`` are low in
+  every cycle that follows a clock edge with ``rst_n`` low, which includes
+  the first cycle after a reset of one cycle,
 - a cycle watchdog, progress lines every 500,000 cycles, and ``MEASURE``
   lines for figures.
 
@@ -470,6 +471,27 @@ free channel a claim is granted.
        search with id 1
      - reset of the interface specification
      - passes, with the known reads of the RAM checker
+   * - ``obs_reset_min``
+     - resets of exactly one cycle, the minimum of the interface
+       specification: at power-up, during a search of 41 hypotheses with a
+       search FFT job open, inside an epoch record burst whose address was
+       taken and whose data beats are held back by 95 % W backpressure (an
+       epoch tick in the reset cycle), while four host channels track in hold
+       mode and eight candidates collect in fine mode (T = 20 ms), and in the
+       cycle after a code write was taken, with the APB transfer left open.
+       Strobes run through every reset, and each reset point is confirmed at
+       the reset edge. After each reset an APB read in the first cycle
+       returns the reset value (``AGC_CFG``, ``SRCH_STATUS``, ``RING_WR``,
+       ``OWN_FREE_LO``, ``CODE_STATUS``), there is no AXI request, no ``irq``
+       and no AGC port activity until a ring is enabled, and every status,
+       ring and owner register and the first four channels read their reset
+       values. Then the generator's short search (8 blocks of 64 points, 41
+       hypotheses, no threshold, seed 7) is run again from reset, with the
+       snapshot tag, ``SRCH_STATUS``, the 21 candidates and the coarse-only
+       records equal to the model
+     - minimum reset length, resets in mid-traffic
+     - passes in both builds, 596,708 cycles (53 and 61 s of wall time on a
+       loaded machine)
    * - ``obs_irq``
      - every interrupt source that the ports can raise, each raised by its
        own cause, read masked, enabled (``irq`` and ``IRQ_STATUS``) and
@@ -581,8 +603,8 @@ free channel a claim is granted.
        of the released use may arrive after the new claim. That order is
        not visible at the ports. About 2.37 million cycles
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``
-and ``obs_reset`` are listed for it as well.
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``,
+``obs_reset`` and ``obs_reset_min`` are listed for it as well.
 
 Every top-level test also runs the read-before-write checker
 (``dv/sva/itz_ram_rbw_sva.sv``), bound to every ``itz_ram_1rw`` and
@@ -707,6 +729,12 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
    * - epoch tick during reset
      - ``cov_epoch_tick_in_reset``
      - ``regs``
+   * - reset of one cycle after traffic
+     - ``cov_reset_one_cycle``
+     - ``obs_reset_min``
+   * - reset inside an AXI burst, after some of its data beats
+     - ``cov_reset_mid_burst``
+     - ``obs_reset_min``
    * - strobes 12 cycles apart, and closer than 12 cycles
      - ``cov_strobe_gap_12``, ``cov_strobe_gap_short``
      - ``acq_r32``, ``load``, ``regs``
@@ -812,6 +840,35 @@ the unit tests named:
 - A mark rising in the first cycle out of reset (``meas``), which depends on
   the cycle in which an asynchronous input is sampled.
 
+Reset length
+------------
+
+The interface specification resets the block with one clock edge. The RTL
+distributes ``rst_n`` straight to every unit and has no reset synchronizer,
+no registered reset tree and no RAM clear, so the rule rests on every
+control register taking its reset value at that edge and on no register
+without a reset reaching a decision afterwards. Two checks test it.
+
+``make reset-x`` (``scripts/reset_x.sh``) simulates both builds in Yosys with
+three-valued logic. Every flip-flop and RAM word starts unknown, ``rst_n`` is
+low for one clock edge, and the inputs are held idle for the next 199
+cycles. The check fails when an output, or a register that ``rst_n`` resets,
+holds an unknown bit after the reset edge. Of the 894 registers reset by
+``rst_n``, 54 are allowed to: the data registers of the fine-acquisition
+buffer and engine pipelines, ``latch_ch`` of ``itz_trk`` and two flags of the
+dispatch scheduler. Each loads RAM read data or pipeline data in every cycle
+and is read only under a valid or active bit, which the check sees at its
+reset value. Both builds pass. Unknown values propagate pessimistically, so
+a pass holds for every state before reset, but only with idle inputs. On a
+copy of the RTL in which the W channel of ``itz_host_dma`` takes its reset
+from a flip-flop copy of ``rst_n`` (``RTL_ROOT=<copy> scripts/reset_x.sh``),
+the check fails in both builds on ``wvalid`` and ``wlast`` after the reset
+edge.
+
+``obs_reset_min`` (table Tests) resets the block for exactly one cycle at
+power-up and at four points of traffic, with every unit checker and the RAM
+read-before-write checker on.
+
 Gate-level simulation
 ---------------------
 
@@ -856,9 +913,9 @@ and both AGC histograms. ``m_axi_awaddr`` is checked while ``AWVALID`` is
 high, ``m_axi_wdata`` and ``m_axi_wstrb`` while ``WVALID`` is high, and
 ``s_apb_prdata`` and ``s_apb_pslverr`` when an access completes. At the end
 of reset ``pready``, ``awvalid``, ``wvalid`` and ``irq`` must be low and the
-AGC ports zero. The interface specification names no minimum reset length,
-so the testbench prints the number of reset cycles after which every
-control output was known (``gls_reset_cycles_to_known``).
+AGC ports zero. The testbench prints the number of reset cycles after which
+every control output was known (``gls_reset_cycles_to_known``), which must
+be 1 for the one-cycle minimum of the interface specification.
 
 The test then runs through the ports, with expected values from the
 interface specification and, for the search, from the bit-accurate model.
