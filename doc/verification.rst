@@ -491,7 +491,9 @@ free channel a claim is granted.
        records equal to the model
      - minimum reset length, resets in mid-traffic
      - passes in both builds, 596,708 cycles (53 and 61 s of wall time on a
-       loaded machine)
+       loaded machine). With coverage (``scripts/coverage.sh
+       top:obs_reset_min``) it reaches ``cov_reset_one_cycle`` four times and
+       ``cov_reset_mid_burst`` once
    * - ``obs_irq``
      - every interrupt source that the ports can raise, each raised by its
        own cause, read masked, enabled (``irq`` and ``IRQ_STATUS``) and
@@ -719,16 +721,16 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
      - Test that aims at it
    * - APB access in the first cycle after reset
      - ``cov_apb_after_reset``
-     - ``regs``
+     - ``regs``, ``obs_reset_min``
    * - reset with an APB access in its access phase
      - ``cov_reset_apb_access``
-     - ``regs``
+     - ``regs``, ``obs_reset_min``
    * - reset with AXI bursts addressed and their responses outstanding
      - ``cov_reset_axi_outstanding``
-     - ``regs``
+     - ``regs``, ``obs_reset_min``
    * - epoch tick during reset
      - ``cov_epoch_tick_in_reset``
-     - ``regs``
+     - ``regs``, ``obs_reset_min``
    * - reset of one cycle after traffic
      - ``cov_reset_one_cycle``
      - ``obs_reset_min``
