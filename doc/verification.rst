@@ -483,9 +483,9 @@ free channel a claim is granted.
        the reset edge. After each reset an APB read in the first cycle
        returns the reset value (``AGC_CFG``, ``SRCH_STATUS``, ``RING_WR``,
        ``OWN_FREE_LO``, ``CODE_STATUS``), there is no AXI request, no ``irq``
-       and no AGC port activity until a ring is enabled, and every status,
-       ring and owner register and the first four channels read their reset
-       values. Then the generator's short search (8 blocks of 64 points, 41
+       and no AGC port activity until a ring is enabled, and 24 global
+       registers (control, status, owner and AGC), the 21 ring registers and
+       the 60 registers of channels 0 to 3 read their reset values. Then the generator's short search (8 blocks of 64 points, 41
        hypotheses, no threshold, seed 7) is run again from reset, with the
        snapshot tag, ``SRCH_STATUS``, the 21 candidates and the coarse-only
        records equal to the model
