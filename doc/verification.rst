@@ -869,7 +869,11 @@ edge.
 
 ``obs_reset_min`` (table Tests) resets the block for exactly one cycle at
 power-up and at four points of traffic, with every unit checker and the RAM
-read-before-write checker on.
+read-before-write checker on. On the same copy of the RTL it fails at the
+reset inside a record burst, on ``a_quiet_in_reset`` of the AXI checker.
+``obs_reset`` fails on that copy as well, because the checker sees
+``wvalid`` high after the first edge of its longer reset
+(``RTL_ROOT=<copy> scripts/run_tests.sh top:obs_reset_min top:obs_reset``).
 
 Gate-level simulation
 ---------------------
