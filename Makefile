@@ -17,13 +17,15 @@ TOP_TESTS += top:acq_r32 top_terr:acq_r8 top:acq_r8 top:obs_boc16k_width top:obs
 TOP_TESTS += top:obs_irq_sync top:obs_irq top:stop_restart top:load top:obs_boc_dsb top:obs_boc_ssb_hi \
              top:obs_boc_ssb_lo top_terr:obs_boc_r8 top:obs_ring_nav top:cmd_wait top:cancel top:obs_boc_r8 \
              top:obs_fine_boc_r2 top:ring_full \
-             top_terr:obs_reset top:dma_err top:obs_reset top:obs_overrun top:regs top_terr:regs top:obs_time_mark
+             top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \
+             top:regs top_terr:regs top:obs_time_mark
 TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= fe rsmp code fft cacq facq trk loop sync meas host
 
-.PHONY: coverage all ci lint elab header test unit models models-full formal mutants mutants-draw synth pnr gls gls-rtl clean
+.PHONY: coverage all ci lint elab header reset-x test unit models models-full formal mutants mutants-draw synth pnr gls \
+        gls-rtl clean
 
 all: lint elab test
 
@@ -54,6 +56,10 @@ elab:
 # Register header against the interface specification
 header:
 	$(PYTHON) scripts/check_header.py --build $(BUILD)/header
+
+# One reset edge from an unknown state, Yosys three-valued simulation of both builds
+reset-x:
+	@scripts/reset_x.sh
 
 # Unit and top-level tests
 test:
