@@ -560,6 +560,7 @@ module tb_itz_host;
   int failures_sent = 0;
   bit b_taken = 0;
   bit b_hold = 0;
+  int b_ring_sent = -1;
   int error_ring = -1;
   int later_at_error = 0;
   bit [AW-1:0] ring_base[3];
@@ -642,6 +643,7 @@ module tb_itz_host;
       if (bvalid && bready) begin
         burst_t b;
         b = b_q.pop_front();
+        b_ring_sent = b.ring;
         if (b.resp == 2'b00) begin
           for (int k = 0; k < 4; k++) mem[b.addr+AW'(8*k)] = b.beats[k];
         end else begin
@@ -1958,6 +1960,270 @@ module tb_itz_host;
     $display("[%0d] overrun kept in %0d meeting clears", cycle, met);
   endtask
 
+  // ---------------------------------------------------------------- requests that meet
+  int known_count = 0;
+
+  // Print a check that disagrees with the specification without failing the run
+  function automatic void check_known(bit ok, string name, string what);
+    if (!ok) begin
+      $display("KNOWN %s: %s (cycle %0d)", name, what, cycle);
+      known_count++;
+    end
+  endfunction
+
+  // Sample the first access cycle of every APB access and the handshakes of the measurement ring
+  longint access_at = -1;
+  bit [15:0] access_addr;
+  bit access_prev = 0;
+  longint meas_take_at[$];
+  longint meas_b_at[$];
+  int meas_aw_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (psel && penable && !access_prev) begin
+        access_at   <= cycle;
+        access_addr <= paddr;
+      end
+      access_prev <= psel && penable;
+      if (rec_valid[0] && rec_ready[0]) meas_take_at.push_back(cycle);
+      if (bvalid && bready && b_ring_sent == 0) meas_b_at.push_back(cycle);
+      if (awvalid && awready && ring_of(awaddr) == 0) meas_aw_count++;
+    end
+  end
+
+  // Sample count in the first access cycle of the last SAMPLE_LO read
+  bit [47:0] sample_at_access;
+
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && !access_prev && paddr == R_SAMPLE_LO) sample_at_access <= smp_count;
+  end
+
+  // Offer one measurement record and wait for its handshake
+  task automatic offer_meas(int seq, output longint taken_at);
+    int n = meas_take_at.size();
+    rec_valid[0] = 1;
+    rec_data[0]  = make_record(0, seq);
+    expected[0][seq] = rec_data[0];
+    for (int k = 0; k < 50 && meas_take_at.size() == n; k++) @(negedge clk);
+    check(meas_take_at.size() == n + 1, $sformatf("measurement record %0d not taken", seq));
+    rec_valid[0] = 0;
+    taken_at = meas_take_at[n];
+  endtask
+
+  task automatic dma_idle();
+    repeat (8) @(negedge clk);
+    while (b_q.size() != 0 || aw_q.size() != 0 || bvalid || awvalid || wvalid) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic meas_ring_state(output int wr_idx, output int drops, output bit full);
+    bit [31:0] d;
+    rd32(ring_reg(0, 'h0C), d);
+    wr_idx = int'(d);
+    rd32(ring_reg(0, 'h18), d);
+    drops = int'(d[31:16]);
+    full = d[1];
+  endtask
+
+  // Fill a measurement ring of two records through its own handshakes
+  task automatic meas_ring_fill(int seq_base);
+    longint at;
+    int wr_idx, drops;
+    bit full;
+    ring_setup(0, 40'h00_0009_0000, 1);
+    meas_take_at.delete();
+    for (int s = 0; s < 2; s++) begin
+      @(negedge clk);
+      offer_meas(seq_base + s, at);
+      @(negedge clk);
+    end
+    dma_idle();
+    meas_ring_state(wr_idx, drops, full);
+    check(wr_idx == 2 && full, $sformatf(
+          "ring of two after two records: RING_WR %0d, drops %0d, full %0d", wr_idx, drops, full));
+  endtask
+
+  // A RING_RD write that makes room in a full ring, swept against one record
+  task automatic test_ring_room_race();
+    int met_drop = 0, met_take = 0;
+    $display("[%0d] RING_RD write making room in a full measurement ring as a record arrives", cycle);
+    phase_id = 5;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 0;
+    for (int trial = 0; trial < 8; trial++) begin
+      longint done, taken_at, first;
+      int wr0, drops0, wr1, drops1;
+      bit full;
+      bit taken;
+      meas_ring_fill(100 * trial);
+      meas_ring_state(wr0, drops0, full);
+      fork
+        wr_at(ring_reg(0, 'h10), 32'h1, done);
+        begin
+          repeat (1 + trial % 5) @(negedge clk);
+          offer_meas(100 * trial + 2, taken_at);
+        end
+      join
+      first = access_at;
+      check(access_addr == ring_reg(0, 'h10), "access cycle sampled on RING_RD");
+      dma_idle();
+      meas_ring_state(wr1, drops1, full);
+
+      // Take from the cycle after the write takes effect (first access cycle plus one)
+      taken = taken_at >= first + 2;
+      if (taken_at == first + 1) met_drop++;
+      if (taken_at == first + 2) met_take++;
+      $display("[%0d] record %0d cycles after the first access cycle: RING_WR %0d to %0d, drops %0d to %0d",
+               cycle, taken_at - first, wr0, wr1, drops0, drops1);
+      check_known(wr1 == wr0 + (taken ? 1 : 0) && drops1 == drops0 + (taken ? 0 : 1),
+                  "host_ring_room_race", $sformatf(
+                  "record %0d cycles after the RING_RD access: expected %s, RING_WR %0d to %0d, drops %0d to %0d",
+                  taken_at - first, taken ? "written" : "dropped", wr0, wr1, drops0, drops1));
+    end
+    check(met_drop > 0 && met_take > 0, $sformatf(
+          "RING_RD write met no record in its effect cycle (%0d) or the cycle after (%0d)", met_drop,
+          met_take));
+    $display("[%0d] %0d records met the effect cycle, %0d the cycle after", cycle, met_drop, met_take);
+  endtask
+
+  // A disable of a full measurement ring, swept against one dropped record
+  task automatic test_disable_drop_race();
+    int met = 0;
+    $display("[%0d] disable of a full measurement ring meeting a dropped record", cycle);
+    for (int trial = 0; trial < 8; trial++) begin
+      longint done, taken_at, first;
+      int wr_idx, drops;
+      bit full;
+      int expect_drops;
+      meas_ring_fill(100 * trial);
+      fork
+        wr_at(ring_reg(0, 'h14), 32'h0, done);
+        begin
+          repeat (1 + trial % 5) @(negedge clk);
+          offer_meas(100 * trial + 2, taken_at);
+        end
+      join
+      first = access_at;
+      check(access_addr == ring_reg(0, 'h14), "access cycle sampled on RING_CTRL");
+      dma_idle();
+      meas_ring_state(wr_idx, drops, full);
+
+      // Before the effect cycle the drop is in the old count, from it on in the new one
+      expect_drops = taken_at >= first + 1 ? 1 : 0;
+      if (taken_at == first + 1) met++;
+      $display("[%0d] drop %0d cycles after the first access cycle of the disable: drops %0d, RING_WR %0d",
+               cycle, taken_at - first, drops, wr_idx);
+      check_known(drops == expect_drops && wr_idx == 2, "host_disable_drop_race", $sformatf(
+                  "drop %0d cycles after the disable access: expected drops %0d and RING_WR 2, read %0d and %0d",
+                  taken_at - first, expect_drops, drops, wr_idx));
+    end
+    check(met > 0, "no disable met a dropped record in its effect cycle");
+    $display("[%0d] %0d disables met a dropped record in their effect cycle", cycle, met);
+  endtask
+
+  // A restart written to a ring that is not halted, swept against responses and records
+  task automatic test_restart_not_halted();
+    int met_b = 0, met_take = 0;
+    $display("[%0d] restart written to a measurement ring that is not halted", cycle);
+    b_delay_max = 3;
+    for (int trial = 0; trial < 12; trial++) begin
+      longint done, first;
+      int wr_idx, drops, drops0;
+      bit full;
+      int sent = 0;
+      bit stop_source = 0;
+      ring_setup(0, 40'h00_0009_0000, 3);
+      meas_ring_state(wr_idx, drops0, full);
+      meas_take_at.delete();
+      meas_b_at.delete();
+      meas_aw_count = 0;
+      fork
+        begin
+          @(negedge clk);
+          while (sent < 6) begin
+            longint at;
+            offer_meas(1000 * trial + sent, at);
+            sent++;
+            @(negedge clk);
+          end
+        end
+        begin
+          repeat (2 + trial) @(negedge clk);
+          wr_at(ring_reg(0, 'h14), 32'h3, done);
+        end
+      join
+      first = access_at;
+      check(access_addr == ring_reg(0, 'h14), "access cycle sampled on RING_CTRL");
+      dma_idle();
+      foreach (meas_b_at[k]) if (meas_b_at[k] == first + 1) met_b++;
+      foreach (meas_take_at[k]) if (meas_take_at[k] == first + 1) met_take++;
+      meas_ring_state(wr_idx, drops, full);
+
+      // Expect every record written once at its own index
+      check_known(wr_idx == 6 && drops == drops0 && meas_aw_count == 6 && !full,
+                  "host_restart_not_halted", $sformatf(
+                  "restart while not halted: RING_WR %0d, drops %0d to %0d, %0d AW bursts for 6 records",
+                  wr_idx, drops0, drops, meas_aw_count));
+      for (int s = 0; s < 6; s++) begin
+        bit [255:0] got;
+        bit [AW-1:0] a = ring_base[0] + AW'(32 * s);
+        for (int k = 0; k < 4; k++) got[64*k+:64] = mem.exists(a + AW'(8 * k)) ? mem[a+AW'(8*k)] : 64'hX;
+        check_known(got === expected[0][1000 * trial + s], "host_restart_not_halted", $sformatf(
+                    "restart while not halted: index %0d holds the wrong record", s));
+      end
+    end
+    check(met_b > 0 && met_take > 0, $sformatf(
+          "restart met no response (%0d) or record (%0d) in its effect cycle", met_b, met_take));
+    $display("[%0d] restarts met %0d responses and %0d records in their effect cycle", cycle, met_b,
+             met_take);
+    aw_ready_pct = 70;
+    w_ready_pct  = 70;
+    b_delay_max  = 12;
+  endtask
+
+  // A read of SAMPLE_LO and SAMPLE_HI while the sample count moves every cycle
+  task automatic test_read_first_cycle();
+    bit [47:0] at_access;
+    bit [31:0] lo, hi;
+    int carried = 0;
+    $display("[%0d] reads of a sample count that moves during the access", cycle);
+    for (int trial = 0; trial < 8; trial++) begin
+      bit stop_count = 0;
+      fork
+        begin
+          smp_count = 48'h0000_FFFF_FFFE - 48'(trial);
+          while (!stop_count) begin
+            @(negedge clk);
+            smp_count = smp_count + 1;
+          end
+        end
+        begin
+          rd32(R_SAMPLE_LO, lo);
+          at_access = sample_at_access;
+          rd32(R_SAMPLE_HI, hi);
+          stop_count = 1;
+        end
+      join
+      check(access_addr == R_SAMPLE_HI, "access cycle sampled on SAMPLE_HI");
+      if (at_access[31:0] == 32'hFFFF_FFFF) carried++;
+      check_known(lo == at_access[31:0] && hi == 32'(at_access[47:32]), "host_read_first_cycle",
+                  $sformatf("SAMPLE_LO/HI read %h_%h, count in the first access cycle %h", hi[15:0], lo,
+                            at_access));
+    end
+    check(carried > 0, "no read met a carry into SAMPLE_HI during its access");
+    smp_count = 0;
+  endtask
+
+  task automatic test_meeting();
+    test_ring_room_race();
+    test_disable_drop_race();
+    test_restart_not_halted();
+    test_read_first_cycle();
+    $display("[%0d] requests that meet: %0d KNOWN lines", cycle, known_count);
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     int seed;
@@ -1967,6 +2233,11 @@ module tb_itz_host;
     build_rw_list();
     repeat (5) @(negedge clk);
     first_access_after_reset();
+    if ($test$plusargs("meet_only")) begin
+      test_meeting();
+      $display("TEST PASSED");
+      $finish;
+    end
     test_reset_values();
     test_rw();
     test_decode();
@@ -2038,6 +2309,7 @@ module tb_itz_host;
     test_ring_disable();
     test_clear_race();
     test_overrun_race();
+    test_meeting();
 
     $display("[%0d] all checks done", cycle);
     $display("TEST PASSED");
