@@ -17,6 +17,9 @@ MODE_ABORT = 2
 MODE_REFUSE = 3
 MODE_RESET = 4
 MODE_ABORT_DEDUP = 5
+MODE_GO_ABORT = 6
+MODE_GO_ABORT_BUSY = 7
+MODE_ABORT_LAST = 8
 
 
 def code_inc(chips, samples):
@@ -141,12 +144,22 @@ def cases(rng):
     # abort while the candidates of the noise search are queued
     cfg = dict(full[1], search_id=7)
     out.append(("abort_dedup", cfg, full[2], full[3], False, MODE_ABORT_DEDUP))
+
+    # go and abort in one write, idle and while a search runs
+    cfg = dict(small[1], search_id=8)
+    out.append(("go_abort", cfg, small[2], small[3], False, MODE_GO_ABORT))
+    cfg = dict(small[1], search_id=9)
+    out.append(("go_abort_busy", cfg, small[2], small[3], False, MODE_GO_ABORT_BUSY))
+
+    # abort around the last cycle of a search, each search after a reset
+    cfg = dict(small[1], search_id=1)
+    out.append(("abort_last", cfg, small[2], small[3], False, MODE_ABORT_LAST))
     return out
 
 
 def write_case(out_dir, index, name, cfg, snap, chips, boc, mode):
     result = cacq.coarse_search(snap, chips, len(chips), boc, cfg)
-    candidates = [] if mode == MODE_ABORT else result["candidates"]
+    candidates = [] if mode in (MODE_ABORT, MODE_GO_ABORT_BUSY) else result["candidates"]
     words = [0] * CFG_WORDS
     words[0] = cfg["slot"]
     words[1] = cfg["log2n"]

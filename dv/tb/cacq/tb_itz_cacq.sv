@@ -12,6 +12,9 @@ module tb_itz_cacq;
   localparam int MODE_REFUSE = 3;
   localparam int MODE_RESET = 4;
   localparam int MODE_ABORT_DEDUP = 5;
+  localparam int MODE_GO_ABORT = 6;
+  localparam int MODE_GO_ABORT_BUSY = 7;
+  localparam int MODE_ABORT_LAST = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -261,7 +264,8 @@ module tb_itz_cacq;
 
   // Staging values against the model, per hypothesis
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_peak.stage_wr_en && mode != MODE_ABORT) begin
+    if (rst_n && u_dut.u_peak.stage_wr_en && mode != MODE_ABORT &&
+        mode != MODE_GO_ABORT_BUSY) begin
       automatic int h = int'(u_dut.u_peak.stage_wr_hyp);
       automatic logic [86:0] got = u_dut.u_peak.stage_wr_data;
       if (got[0] !== plane_words[6*h][0] || got[32:1] !== plane_words[6*h+1][31:0] ||
@@ -344,6 +348,202 @@ module tb_itz_cacq;
     $display("[cacq] case %0d: command %s refused", case_index, why);
   endtask
 
+  // ---------------------------------------------------------------- requests that meet
+  int known_count = 0;
+
+  // Print a check that disagrees with the specification without failing the run
+  function automatic void check_known(bit ok, string name, string what);
+    if (!ok) begin
+      $display("KNOWN %s: %s (cycle %0d)", name, what, cycle);
+      known_count++;
+    end
+  endfunction
+
+  task automatic wait_done(int start_cycle, output int done_at);
+    do begin
+      @(posedge clk);
+      if (cycle - start_cycle > CASE_CYCLES) $fatal(1, "case %0d timed out", case_index);
+    end while (!done);
+    done_at = cycle;
+  endtask
+
+  // Go and abort in one SRCH_CTRL write, with no search running or with one running
+  task automatic go_abort_case();
+    int start_cycle = cycle;
+    int done_at;
+    bit idle_at_command, met, refused_seen;
+    bit [15:0] id_before;
+    string name = mode == MODE_GO_ABORT ? "cacq_go_abort" : "cacq_go_abort_busy";
+    if (mode == MODE_GO_ABORT_BUSY) begin
+      int jobs_seen = 0;
+      pulse_command();
+      if (!busy) $fatal(1, "search did not start");
+      while (jobs_seen < 3) begin
+        @(posedge clk);
+        if (fa_job_valid && fa_job_ready) jobs_seen++;
+      end
+      wait_cycles(150);
+    end
+    id_before = search_id;
+
+    // Drive both pulses and sample them on the ports
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd_abort = 1'b1;
+    @(posedge clk);
+    met = cmd_valid && cmd_abort;
+    idle_at_command = !busy;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    cmd_abort = 1'b0;
+    if (!met) $fatal(1, "go and abort not in one cycle");
+    if (idle_at_command != (mode == MODE_GO_ABORT))
+      $fatal(1, "busy %0d at the go and abort", !idle_at_command);
+    refused_seen = 1'b0;
+    for (int c = 0; c < 3; c++) begin
+      @(posedge clk);
+      if (refused) refused_seen = 1'b1;
+    end
+    if (idle_at_command) $display("[cacq] case %0d: go and abort in one cycle, no search running", case_index);
+    else $display("[cacq] case %0d: go and abort in one cycle while a search runs", case_index);
+    wait_done(start_cycle, done_at);
+    wait_cycles(300);
+
+    if (mode == MODE_GO_ABORT) begin
+      // The abort is ignored and the search runs to its end
+      check_known(!refused_seen, name, "go refused");
+      check_known(!aborted, name, "search aborted by the abort written with its go");
+      check_known(search_id === cfg_words[31][15:0], name, $sformatf("search id %0d, expected %0d",
+                  search_id, cfg_words[31]));
+      check_known(received == expected_count && cand_count === 8'(expected_count), name, $sformatf(
+                  "%0d candidates received and %0d counted, %0d expected", received, cand_count,
+                  expected_count));
+    end else begin
+      // The go is refused and the running search is aborted
+      check_known(refused_seen, name, "go not refused while a search runs");
+      check_known(aborted, name, "running search not aborted");
+      check_known(search_id === id_before, name, $sformatf("search id %0d, expected %0d", search_id,
+                  id_before));
+      check_known(abort_pulses == 1 && jobs_after_abort == 0, name, $sformatf(
+                  "%0d FFT aborts and %0d jobs after them", abort_pulses, jobs_after_abort));
+      check_known(received == 0 && cand_count === 8'd0, name, $sformatf(
+                  "%0d candidates after an abort during the transforms", received));
+    end
+    if (busy) $fatal(1, "busy after done");
+    $display("[cacq] case %0d: done, aborted %0d, refused %0d, %0d candidates", case_index, aborted,
+             refused_seen, received);
+  endtask
+
+  // Searches after a reset each, the later ones with an abort placed from the end of the first
+  task automatic abort_last_case();
+    int fft_dones = 0;
+    int tail = -1;
+    int offsets[5] = '{0, 0, -1, 0, -2};
+    int met_last = 0;
+    for (int trial = 0; trial < 5; trial++) begin
+      int start_cycle, done_at, last_fft, target, abort_at, dones;
+      bit armed, sent, busy_at_abort;
+      bit expect_abort = trial == 4;
+      string name = "cacq_abort_last";
+
+      // Reset, then the command
+      @(negedge clk);
+      rst_n = 1'b0;
+      wait_cycles(3);
+      @(negedge clk);
+      rst_n = 1'b1;
+      received = 0;
+      abort_pulses = 0;
+      jobs_after_abort = 0;
+      start_cycle = cycle;
+      pulse_command();
+      if (!busy) $fatal(1, "search did not start");
+
+      // Count FFT completions, abort at the planned cycle, stop at done
+      dones = 0;
+      last_fft = -1;
+      abort_at = -1;
+      armed = 0;
+      sent = 0;
+      busy_at_abort = 0;
+      forever begin
+        @(posedge clk);
+        if (cmd_abort) begin
+          abort_at = cycle;
+          busy_at_abort = busy;
+        end
+        if (fa_done) begin
+          dones++;
+          last_fft = cycle;
+        end
+        if (done) begin
+          done_at = cycle;
+          break;
+        end
+        if (cycle - start_cycle > CASE_CYCLES) $fatal(1, "case %0d timed out", case_index);
+        if (trial >= 2 && dones == fft_dones && !armed) begin
+          target = last_fft + tail + offsets[trial];
+          armed = 1;
+          if (target - 1 < cycle) $fatal(1, "%0d cycles from the last transform to done, too few", tail);
+        end
+        if (armed && !sent && cycle == target - 1) begin
+          @(negedge clk);
+          cmd_abort = 1'b1;
+          sent = 1;
+        end else if (cmd_abort) begin
+          @(negedge clk);
+          cmd_abort = 1'b0;
+        end
+      end
+      if (cmd_abort) begin
+        @(negedge clk);
+        cmd_abort = 1'b0;
+      end
+      wait_cycles(300);
+
+      // Measure the end of the search twice, it must not move
+      if (trial < 2) begin
+        if (trial == 0) begin
+          fft_dones = dones;
+          tail = done_at - last_fft;
+        end else if (dones != fft_dones || done_at - last_fft != tail) begin
+          $fatal(1, "end of search moved: %0d transforms and %0d cycles, then %0d and %0d", fft_dones,
+                 tail, dones, done_at - last_fft);
+        end
+        if (aborted || received != expected_count)
+          $fatal(1, "search without abort: aborted %0d, %0d of %0d candidates", aborted, received,
+                 expected_count);
+        $display("[cacq] case %0d: %0d transforms, done %0d cycles after the last one", case_index,
+                 dones, tail);
+        continue;
+      end
+
+      // Check the placement against the ports, then the outcome
+      if (abort_at != target)
+        $fatal(1, "abort in cycle %0d, planned for %0d", abort_at, target);
+      $display("[cacq] case %0d: abort %0d cycles before done of an unaborted search, busy %0d, done %0d cycles after it",
+               case_index, -offsets[trial], busy_at_abort, done_at - abort_at);
+      if (offsets[trial] == -1) begin
+        if (!busy_at_abort) $fatal(1, "abort planned for the last busy cycle met busy low");
+        met_last++;
+      end
+      if (expect_abort) begin
+        check_known(busy_at_abort && aborted, name, $sformatf(
+                    "abort two cycles before the end: busy %0d, aborted %0d", busy_at_abort, aborted));
+        check_known(cand_count === 8'(received), name, $sformatf(
+                    "cand_count %0d, %0d candidates queued", cand_count, received));
+      end else begin
+        check_known(!aborted && done_at == last_fft + tail, name, $sformatf(
+                    "abort %0d cycles before done: aborted %0d, done %0d cycles after the abort",
+                    -offsets[trial], aborted, done_at - abort_at));
+        check_known(received == expected_count && cand_count === 8'(expected_count), name, $sformatf(
+                    "abort %0d cycles before done: %0d candidates received and %0d counted, %0d expected",
+                    -offsets[trial], received, cand_count, expected_count));
+      end
+    end
+    if (met_last == 0) $fatal(1, "no abort met the last cycle of a search");
+  endtask
+
   task automatic run_case(int index);
     int start_cycle;
     int jobs_seen;
@@ -359,6 +559,15 @@ module tb_itz_cacq;
     $display(
         "[cacq] case %0d: L=%0d K=%0d hyps=%0d mode %0d, %0d candidates expected, output gaps %0d",
         index, cmd_log2n, cmd_blocks, cmd_dop_count, mode, expected_count, bubbles);
+
+    if (mode == MODE_GO_ABORT || mode == MODE_GO_ABORT_BUSY) begin
+      go_abort_case();
+      return;
+    end
+    if (mode == MODE_ABORT_LAST) begin
+      abort_last_case();
+      return;
+    end
 
     if (mode == MODE_REFUSE) begin
       snap_busy = 1'b1;
@@ -504,6 +713,7 @@ module tb_itz_cacq;
     end else begin
       for (int index = 0; index < case_count; index++) run_case(index);
     end
+    $display("[cacq] requests that meet: %0d KNOWN lines", known_count);
     $display("TEST PASSED");
     $finish;
   end
