@@ -255,20 +255,16 @@ Weaknesses found by reasoning or probes
   cleared only by reset.
 - These rules of the interface specification for requests that meet are
   stated from a reading of the RTL, and no top-level test exercises them: a
-  read returning the value of the first access cycle, a ``RING_RD`` write
-  that makes room in a full ring as a record arrives, a restart written to a
-  ring that is not halted, a disable with a full measurement ring dropping a
-  record in the same cycle, a code write accepted before a channel becomes
-  active on the slot, the generator filling a slot that a channel or search
-  starts on, a search go and abort in one write, an abort in the last cycle
-  of a search, the epoch mask against a start or stop pending at the tick, a
-  time mark record going ahead of a waiting epoch record (the ``meas`` unit
-  test accepts any interleaving of the two), the round robin order of
+  code write accepted before a channel becomes active on the slot, the
+  generator filling a slot that a channel or search starts on, the epoch
+  mask against a start or stop pending at the tick, the round robin order of
   navigation records across channels, an update meeting a write to its loop
   coefficient set, and a committed field replacing the loop's own value in a
-  closed-loop mode (``top:track_commit_race`` uses hold mode). Unit tests
-  that may reach some of them (``trk`` epoch posts around starts and stops,
-  ``loop`` commits merged with an update) were not read for this list.
+  closed-loop mode (``top:track_commit_race`` uses hold mode). The epoch mask is formed in
+  ``itz_trk`` and is an input of ``itz_meas``, so the ``meas`` unit test
+  cannot reach that rule. Unit tests that may reach some of them (``trk``
+  epoch posts around starts and stops, ``loop`` commits merged with an
+  update) were not read for this list.
 - ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
 - At 4 ms dumps the loop model's steady Doppler jitter is 1.02 Hz against
   the specification's ``s_f`` of 0.82 Hz, so the 5-sigma Doppler bound of

@@ -836,6 +836,24 @@ are stated from a reading of the RTL, and the known issues list them.
    * - refused and accepted go against the sticky status of the last search
        or capture
      - ``host`` (command pulses and interrupts)
+   * - read of a count that moves during the access
+     - ``host`` (``SAMPLE_LO`` and ``SAMPLE_HI`` read while ``smp_count``
+       moves every cycle)
+   * - ``RING_RD`` write that makes room in a full measurement ring as a
+       record arrives
+     - ``host`` (record swept from one cycle before the first access cycle
+       to three after)
+   * - restart written to a ring that is not halted
+     - ``host`` (12 restarts while records stream)
+   * - disable of a full measurement ring in the cycle it drops a record
+     - ``host`` (drop swept against the disable)
+   * - time mark record and epoch record waiting at one record boundary
+     - ``meas`` (port held until both wait)
+   * - search go and abort in one write
+     - ``cacq`` cases ``go_abort`` and ``go_abort_busy``
+   * - abort in the last cycle of a search
+     - ``cacq`` case ``abort_last`` (aborts in the last busy cycle, the
+       ``done`` cycle and two cycles before the end)
 
 Not covered yet
 ---------------

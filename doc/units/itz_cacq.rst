@@ -369,6 +369,23 @@ difference. Run it with ``make unit U=cacq``.
      - The queued candidates are the first ones of the model, at least one
        and fewer than all, ``cand_count`` counts them, no ``fft_job_abort``,
        ``aborted``
+   * - go_abort
+     - small search started by ``cmd_valid`` and ``cmd_abort`` in one cycle
+     - The abort is ignored, the search ends with all candidates of the
+       model and without ``aborted``
+   * - go_abort_busy
+     - ``cmd_valid`` and ``cmd_abort`` in one cycle while a small search
+       runs its transforms
+     - The go is refused, the search id stays, the running search ends
+       with ``aborted``, one ``fft_job_abort`` and no candidate
+   * - abort_last
+     - five small searches, each after a reset, the first two without abort
+       to find the end (``done`` 91 cycles after the last ``fft_done``), then
+       an abort in the last cycle with ``busy`` high, in the ``done`` cycle,
+       and two cycles before the end
+     - The first two aborts are ignored (``done`` as measured, all
+       candidates, no ``aborted``), the third ends the search with
+       ``aborted``
 
 The bound checkers (``dv/sva/itz_cacq_sva.sv``) check the valid/ready and
 request/ack holds, the FFT input bound ``|I|, |Q| < 2^14``, that no input

@@ -344,6 +344,24 @@ through APB and compares every record with the injected one. The checkers
      - pass, records accepted equal ``RING_WR`` plus the drop count after
        every disable, 14 disables meet a record that the ring could
        otherwise take, and all 16 have writes outstanding
+   * - ``RING_RD`` write freeing one entry of a full measurement ring of
+       two, with one record taken from one cycle before the first access
+       cycle to three cycles after it (8 trials)
+     - pass, a record taken up to the first access cycle plus one is dropped
+       and counted, a later one is written, and both of those cycles are met
+   * - disable of a full measurement ring of two, with one dropped record
+       taken from one cycle before the first access cycle to three cycles
+       after it (8 trials)
+     - pass, the drop count reads 0 when the drop comes before the first
+       access cycle plus one and 1 from that cycle on, ``RING_WR`` keeps 2
+   * - ``RING_CTRL`` enable and restart written to a measurement ring that
+       is not halted while six records stream (12 trials)
+     - pass, six AW bursts, every record at its own index, no drop, and the
+       effect cycle meets 2 responses and 3 record handshakes
+   * - ``SAMPLE_LO`` then ``SAMPLE_HI`` read while ``smp_count`` moves every
+       cycle across the carry into bit 32 (8 trials)
+     - pass, both read the count of the first access cycle of the
+       ``SAMPLE_LO`` read
 
 Seeds 1 to 12 also pass (``build/host/obj/Vtb_itz_host +seed=N``). The
 faults below were planted one at a time in copies of the RTL under
@@ -378,5 +396,4 @@ faults below were planted one at a time in copies of the RTL under
      - AXI memory model
 
 The test does not cover the terrestrial build (only lint), ring sizes above 16
-records, a full measurement ring disabled while it drops a record, or a
-measurement ring that is halted with four records held.
+records, or a measurement ring that is halted with four records held.

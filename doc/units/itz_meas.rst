@@ -197,6 +197,11 @@ and expected records from its channel-status model. The bound checker
      - pass, 241 marks
    * - two marks 2, 3, 4, 5 and 6 cycles apart, with strobes stopped
      - pass, the second mark recorded from 4 cycles on
+   * - port held with a mark record in the output register until the
+       record of a one-channel epoch and a second mark wait (3 trials, the
+       epoch record waiting 15 to 17 cycles and the mark 12)
+     - pass, the two mark records leave before the epoch record and its
+       channel record
    * - mark held high through reset, mark rising in cycle ``R``, mark
        rising in cycle ``R + 1``, each followed by the first counted mark
        (number 0, index 0, offset 0xFFFF)
