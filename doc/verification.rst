@@ -844,7 +844,7 @@ are stated from a reading of the RTL, and the known issues list them.
      - ``host`` (record swept from one cycle before the first access cycle
        to three after)
    * - restart written to a ring that is not halted
-     - ``host`` (12 restarts while records stream)
+     - ``host`` (24 restarts while records stream)
    * - disable of a full measurement ring in the cycle it drops a record
      - ``host`` (drop swept against the disable)
    * - time mark record and epoch record waiting at one record boundary

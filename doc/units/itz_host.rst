@@ -355,9 +355,9 @@ through APB and compares every record with the injected one. The checkers
      - pass, the drop count reads 0 when the drop comes before the first
        access cycle plus one and 1 from that cycle on, ``RING_WR`` keeps 2
    * - ``RING_CTRL`` enable and restart written to a measurement ring that
-       is not halted while six records stream (12 trials)
+       is not halted while six records stream (24 trials)
      - pass, six AW bursts, every record at its own index, no drop, and the
-       effect cycle meets 2 responses and 3 record handshakes
+       effect cycle meets 5 responses and 6 record handshakes
    * - ``SAMPLE_LO`` then ``SAMPLE_HI`` read while ``smp_count`` moves every
        cycle across the carry into bit 32 (8 trials)
      - pass, both read the count of the first access cycle of the

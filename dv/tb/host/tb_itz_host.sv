@@ -2128,7 +2128,7 @@ module tb_itz_host;
     int met_b = 0, met_take = 0;
     $display("[%0d] restart written to a measurement ring that is not halted", cycle);
     b_delay_max = 3;
-    for (int trial = 0; trial < 12; trial++) begin
+    for (int trial = 0; trial < 24; trial++) begin
       longint done, first;
       int wr_idx, drops, drops0;
       bit full;
@@ -2150,7 +2150,7 @@ module tb_itz_host;
           end
         end
         begin
-          repeat (2 + trial) @(negedge clk);
+          repeat (2 + trial % 16) @(negedge clk);
           wr_at(ring_reg(0, 'h14), 32'h3, done);
         end
       join
