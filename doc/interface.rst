@@ -1039,8 +1039,11 @@ although those writes still complete in memory, ``RING_WR`` keeps its value,
 and the ring takes no record until their responses have arrived. A record
 offered in the cycle in which the disable takes effect is not taken, and a
 measurement record dropped in that cycle is counted in the new count.
-``RING_BASE`` and ``RING_SIZE`` must be written only while the ring is
-disabled. A ``RING_RD`` write that makes room in a full ring counts from the
+While the measurement ring is disabled, every record offered to it is
+dropped and counted as on a full ring, with interrupt bit 12, so the drop
+count read after it is enabled again includes them. The navigation and
+acquisition rings hold their records while disabled. ``RING_BASE`` and
+``RING_SIZE`` must be written only while the ring is disabled. A ``RING_RD`` write that makes room in a full ring counts from the
 cycle after it takes effect, so a measurement record offered up to that
 cycle is dropped.
 
