@@ -140,7 +140,8 @@ RING_NAMES = {"measurement": "MEAS", "navigation": "NAV", "acquisition": "ACQ"}
 
 # Tables of the specification that hold no register or record
 OTHER_TABLES = [("Parameter", "Default", "Meaning"), ("Port", "Dir", "Width", "Description"),
-                ("Field", "Standard deviation", "Bound"), ("Ring", "When full")]
+                ("Field", "Standard deviation", "Bound"), ("Ring", "When full"),
+                ("Port", "During reset and in the first cycle after it", "First transfer after reset")]
 
 # Header macros that are no part of the register map
 HELPERS = {"ITZ_REG"}
