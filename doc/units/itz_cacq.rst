@@ -248,10 +248,12 @@ Reads before the first write
 ----------------------------
 
 The RAMs are not cleared, and after power-up they hold random values. The
-reads below can return a value that was never written, and none of them
-reaches a decision or a record. The peak scan reads a plane only after its
-last job, and every job writes all N cells of its plane, so the scan reads
-only cells of the current search.
+read below can return a value that was never written, and it reaches no
+decision or record. The peak scan reads a plane only after its last job, and
+every job writes all N cells of its plane, so the scan reads only cells of
+the current search. The staging window reads only hypotheses below the
+count, which the search has written, and loads the absent upper neighbour of
+the last hypothesis as zero.
 
 .. list-table::
    :header-rows: 1
@@ -264,14 +266,10 @@ only cells of the current search.
      - That job stores ``P`` and takes its own exponent. The cell read is
        replaced by zero before the add, and the stored plane exponent flop is
        not used either.
-   * - ``u_cacq.u_stage.u_table``
-     - Hypothesis ``h + 1`` during the last hypothesis, where ``h + 1``
-       equals the count
-     - The entry is marked absent, so it is never a contender, and the window
-       stops before it could become the entry under test.
 
-The unit tests run with random initial RAM contents, which exercises both
-reads.
+The unit tests run with random initial RAM contents, which exercises this
+read. The checker ``itz_cacq_stage_sva`` asserts that the staging table is
+read only below the count.
 
 Cycle budget
 ------------

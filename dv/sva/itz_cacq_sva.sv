@@ -161,6 +161,21 @@ module itz_cacq_queue_sva #(
 
 endmodule
 
+// Staging table reads
+module itz_cacq_stage_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       table_read,
+    input logic [7:0] read_index,
+    input logic [7:0] count
+);
+
+  // Read only hypotheses that the search wrote
+  a_table_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) table_read |-> read_index < count);
+
+endmodule
+
 bind itz_cacq itz_cacq_sva u_itz_cacq_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -208,4 +223,12 @@ bind itz_cacq_queue itz_cacq_queue_sva #(
     .out_ready(out_ready),
     .out_data (out_data),
     .level    (level)
+);
+
+bind itz_cacq_stage itz_cacq_stage_sva u_itz_cacq_stage_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .table_read(u_table.rd_en),
+    .read_index(read_index),
+    .count     (count)
 );

@@ -48,7 +48,7 @@ module itz_cacq_stage (
 
   reg  [        7:0] index_reg;
   reg                primed_reg;
-  reg  [ENTRY_W-1:0] entry_reg                                         [0:2];
+  reg  [ENTRY_W-1:0] entry_reg                                           [0:2];
   reg  [        2:0] present_reg;
   reg  [       31:0] doppler_reg;
   reg  [       31:0] doppler_hz_reg;
@@ -57,6 +57,10 @@ module itz_cacq_stage (
   wire [ENTRY_W-1:0] rd_data;
   wire [        7:0] read_index = primed_reg ? index_reg + 8'd1 : 8'd0;
   wire               read_present = (read_index < count);
+
+  // Skip the read past the last hypothesis, whose entry this search never
+  // wrote, and load that absent neighbour as zero
+  wire               table_read = (state_reg == ST_READ) && read_present;
 
   itz_ram_1r1w #(
       .WIDTH (ENTRY_W),
@@ -67,7 +71,7 @@ module itz_cacq_stage (
       .wr_en  (wr_en),
       .wr_addr(wr_hyp),
       .wr_data(wr_data),
-      .rd_en  (state_reg == ST_READ),
+      .rd_en  (table_read),
       .rd_addr(read_index[6:0]),
       .rd_data(rd_data)
   );
@@ -121,7 +125,7 @@ module itz_cacq_stage (
           present_reg[1] <= 1'b1;
           primed_reg     <= 1'b1;
         end else begin
-          entry_reg[2]   <= rd_data;
+          entry_reg[2]   <= read_present ? rd_data : {ENTRY_W{1'b0}};
           present_reg[2] <= read_present;
         end
       end
