@@ -5,6 +5,7 @@
 #   scripts/gls.sh rtl-icarus [HIGH_DYNAMIC]            RTL in Icarus, started from X
 #   scripts/gls.sh map [HIGH_DYNAMIC]                   RTL in Icarus with syn/ram_map and the macro models
 #   scripts/gls.sh units <unit>...                      RTL in Icarus with the netlists of make synth-unit
+#   GLS_WATCH_X=1 scripts/gls.sh units <unit>...        the same, reporting every known-to-X change in the netlists
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -54,6 +55,7 @@ case "$mode" in
       exit 1
     fi
     nickname=units_$(IFS=_; echo "$*")
+    [ "${GLS_WATCH_X:-0}" = 1 ] && nickname=${nickname}_watch_x
     high_dynamic=1
     rtl=$(scripts/filelist.sh rtl/itz_gnss.f | grep -v '^rtl/lib/itz_ram_')
     netlists=()
@@ -63,6 +65,15 @@ case "$mode" in
       if [ -z "$unit_netlist" ]; then
         echo "FAIL gls $nickname: no netlist of itz_$unit in $base, run make synth-unit U=$unit first"
         exit 1
+      fi
+      if [ "${GLS_WATCH_X:-0}" = 1 ]; then
+        mkdir -p "$build/gls/$nickname"
+        watched=$build/gls/$nickname/itz_${unit}_watch_x.v
+        if ! ${PYTHON:-python3} dv/gls/watch_x.py "$unit_netlist" "$watched"; then
+          echo "FAIL gls $nickname: no watched copy of $unit_netlist"
+          exit 1
+        fi
+        unit_netlist=$watched
       fi
       netlists+=("$unit_netlist")
       rtl=$(echo "$rtl" | grep -v "^rtl/$unit/itz_$unit.v$")
@@ -133,6 +144,9 @@ status=${PIPESTATUS[0]}
 finished=$(date +%s)
 cycles=$(awk '/^MEASURE gls_cycles/ {print $3}' "$log")
 echo "MEASURE gls_${nickname}_run_s $((finished - compiled))"
+if [ "${GLS_WATCH_X:-0}" = 1 ]; then
+  echo "MEASURE gls_${nickname}_x_changes $(grep -c '^WATCH_X' "$log")"
+fi
 echo "MEASURE gls_${nickname}_run_mb $(($(cat "$work/sim.mem" 2>/dev/null || echo 0) / 1024))"
 if [ -n "$cycles" ] && [ $((finished - compiled)) -gt 0 ]; then
   echo "MEASURE gls_${nickname}_cycles_per_s $((cycles / (finished - compiled)))"
