@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C26. Each row gives
+of the landed RTL and of its known issues added cases C1 to C27. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -276,3 +276,8 @@ open, and stands in the known issues of the README.
      - major
      - The sequencer registers the wiped prompt in a state of its own before the sum, one more cycle per prompt.
      - ``sync`` unit test, which passes on the new design and fails with the wipe left out of the new register (channel 6 symbol -2974 against 18447); ``scripts/synth.sh itz_sync rtl/sync/sync.f "" itz_sync_wipe`` gives 924 ps on that endpoint. The full design has not been synthesized again.
+   * - C27
+     - The staging window read the table entry after the last hypothesis, which the search never wrote, and loaded it as the upper neighbour. The entry was marked absent and never decided anything, but the interface specification allows no read of an unwritten entry to reach a register, and in the ``itz_cacq`` netlist started from X it carried X into the neighbour, alignment and distance registers of that side.
+     - minor
+     - The table is read only below the hypothesis count, and the absent upper neighbour is loaded as zero.
+     - ``itz_cacq_stage_sva`` (``a_table_read_written``), which fails the ``cacq`` unit test on the old design (case 0, at the first search), and the read-before-write checker of the top-level tests, which no longer lists the staging table (``top:search_time`` passes, 1,476,548 cycles). Found with ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` on the netlist of the old design. The gate-level run of the new netlist fails for another reason (X-pessimism in the code feeder, see the known issues) before the staging window runs, so it does not show the change.

@@ -28,11 +28,11 @@ Targets and tests not met
 - The final RTL has not been synthesized at full size, so no full-size
   slack of it is known. The last full-size run (``make synth``), of the RTL
   before the dump-sign pass, the C/N0 estimate, the accumulator shift, the
-  multiplier finish and the registered secondary-code wipe, met setup at the
-  slow corner in the high-dynamic build by 8 ps and missed it by 93 ps in
-  the terrestrial build, both on the path inside ``itz_sync`` from the sync
-  state to ``push_value_reg``. That path now starts at the registered wipe
-  and keeps 924 ps in the unit run. Earlier full-size attempts gave -264 and
+  multiplier finish, the registered secondary-code wipe and the staging read
+  change, met setup at the slow corner in the high-dynamic build by 8 ps and
+  missed it by 93 ps in the terrestrial build, both on the path inside
+  ``itz_sync`` from the sync state to ``push_value_reg``. That path now
+  starts at the registered wipe and keeps 924 ps in the unit run. Earlier full-size attempts gave -264 and
   -295 ps (APB address decode, since registered), -299 ps (flat) and -133
   ps (hierarchical).
 - The worst unit paths of ``itz_trk`` (316 ps), ``itz_loop`` (304 ps) and
@@ -158,9 +158,9 @@ Weaknesses found by reasoning or probes
 - Chips below a slot's length that were never written are returned as the
   RAM holds them, so software must load every chip of a slot.
 - Reads of RAM entries not written since reset remain in the coarse
-  accumulator banks and staging table, the code and secondary-code RAMs,
-  the loop commit and handover RAMs, the symbol-sync state and mask RAMs,
-  the host shadow and commit-time RAMs and the epoch latch store. Each is
+  accumulator banks, the code and secondary-code RAMs, the loop commit and
+  handover RAMs, the symbol-sync state and mask RAMs, the host shadow and
+  commit-time RAMs and the epoch latch store. Each is
   listed with the reason it is harmless in the "Reads before the first
   write" table of its unit document, and the read-before-write checker
   fails a test on any other such read. The checker works per RAM instance,
@@ -231,12 +231,21 @@ Weaknesses found by reasoning or probes
   gate-level test does not show whether any read depends on the read-data
   hold that ``syn/ram_map`` assumes.
 - The gate-level check (``make gls``) has not been run on a full-size
-  netlist. With the ``itz_fe`` and ``itz_cacq`` netlists synthesized before
-  the accumulator change of design-review row C24, ``scripts/gls.sh units fe
-  cacq`` leaves reset with every control output known and passes every
-  phase up to the search, but ``SRCH_STATUS``, ``SRCH_CYCLES`` and
+  netlist. With the unit netlists of ``make synth-unit``, ``scripts/gls.sh
+  units fe`` passes, and ``scripts/gls.sh units fe cacq`` passes with the
+  ``itz_cacq`` netlist of the RTL before design-review row C27 but fails
+  with the netlist of the current RTL (``SRCH_STATUS``, ``SRCH_CYCLES`` and
   ``IRQ_RAW`` bits 4 to 7 read X after the search and no acquisition record
-  is written. No netlist of the changed RTL has been simulated.
+  is written). The failure is X-pessimism: in that netlist the clear of
+  ``u_code_feed.position_reg[25]`` at the start of the code feeder is
+  ``NOR(!p, p)`` of the register's own X value, which is 0 in silicon and X
+  in Icarus (net names in ``doc/verification.rst``, gate-level results).
+  Whether a netlist passes therefore depends on how synthesis shapes the
+  clear of the unreset data registers of the code feeder. The test has no
+  workaround for it.
+- ``itz_code`` cannot be simulated as a unit netlist in the top-level
+  testbench, because its netlist has no ``NUM_CLIENTS`` parameter for the
+  top to set.
 - The interface specification names no minimum reset length. The gate-level
   test holds reset for 10 cycles, and one was enough in Icarus on the RTL
   and on the unit netlists.

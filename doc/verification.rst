@@ -906,6 +906,15 @@ modes of ``scripts/gls.sh`` run in Icarus from X: ``rtl-icarus`` (the RTL),
 example ``scripts/gls.sh units fe cacq``). Every mode prints its compile
 time and memory and its simulated cycles per second.
 
+To find where an X enters a unit netlist, set ``GLS_WATCH_X=1`` for the
+``units`` mode. ``dv/gls/watch_x.py`` then writes a copy of each netlist in
+which every flip-flop output, macro read port and module input prints a
+``WATCH_X`` line with the time at which it goes from a known value to X,
+once reset has been high. A net that has been X since time zero is reported
+only after it has been known once. The run counts these lines
+(``x_changes``), and they do not fail the test. The copy of ``itz_cacq``
+takes about 13 minutes to compile instead of half a minute.
+
 Results
 ^^^^^^^
 
@@ -924,18 +933,63 @@ Results
        search after reset shifted that cell by the difference to a plane
        exponent not yet written (``plane_exp_reg``). Its plane cells were X
        and the acquisition record named hypothesis 1 instead of 0.
-   * - ``scripts/gls.sh units fe cacq``
-     - FAIL, with netlists synthesized from the RTL before the change to
-       ``itz_cacq_accum``. Every control output was known after the first
-       reset cycle and stayed known, and every phase up to the search
-       passed. After the search ``SRCH_STATUS`` (busy bit and candidate
-       count), ``SRCH_CYCLES`` and ``IRQ_RAW`` bits 4 to 7 read X, and no
-       acquisition record was written. The netlist of the changed RTL has
-       not been simulated. The ``itz_cacq`` netlist has 130,764 cells.
-       Icarus took 86 s and 1.5 GB to compile, and ran 24,328 cycles in
-       1,388 s (17 cycles per second, 544 MB) on a loaded machine.
+   * - ``scripts/gls.sh units fe``
+     - PASS with the ``itz_fe`` netlist of ``make synth-unit U=fe`` (10,092
+       cells). Every control output was known after the first reset cycle.
+       15,779 cycles in 88 s (179 cycles per second). With
+       ``GLS_WATCH_X=1`` no net of the netlist went from known to X.
+   * - ``scripts/gls.sh units fe cacq``, ``itz_cacq`` netlist of the RTL
+       before the staging change of design-review row C27 (130,778 cells)
+     - PASS. Every control output was known after the first reset cycle,
+       ``SRCH_CYCLES`` read 1,532 and the acquisition record matched the
+       model. Icarus took 29 s and 1.5 GB to compile and ran 15,779 cycles
+       in 790 s (19 cycles per second, 545 MB). With ``GLS_WATCH_X=1`` the
+       run also passed and reported two sources of X, neither of which
+       reached a decision, a record or a port: the staging table read past
+       the hypothesis count (row C27) and ``u_code_feed.flush_chip_reg``
+       (see below).
+   * - ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` with ``BUILD`` set to
+       a folder holding the ``itz_cacq`` netlist of the current RTL (131,454
+       cells, ``make synth-unit U=cacq``)
+     - FAIL. Every control output was known after the first reset cycle and
+       every phase up to the search passed. After the search
+       ``SRCH_STATUS`` read ``0001000X``, ``SRCH_CYCLES`` read X,
+       ``IRQ_RAW`` read ``000100X8`` and no acquisition record was written,
+       the same result that netlists synthesized before the change of row
+       C24 gave. The cause is X-pessimism in the netlist (see below), not a
+       fault of the RTL. Compile 784 s and 1.7 GB, 24,019 cycles in 1,109 s
+       (21 cycles per second).
    * - ``make gls``
      - Not run on a full-size netlist yet.
+
+The failure of the current netlist was traced with a VCD of ``u_cacq``
+around the start of the first search, an Icarus run of the same sources
+with one more module that calls ``$dumpvars``. The code feeder clears
+``position_reg`` when it starts. That register has no reset, and before the
+first search after reset it is X. In this netlist the D input of
+``u_code_feed.position_reg[25]`` is ``_003723_ = NOR2(_025964_,
+_025965_)``, with ``_025964_ = AOI21(_025879_, _025963_, p)`` and
+``_025965_ = OA211(_025871_, _025963_, _025876_, p)``, where ``p`` is
+``position_reg[25]`` itself (through buffer ``_025773_``). At the start
+``_025879_`` is 0 and ``_025871_`` and ``_025876_`` are 1, so the D input
+is ``NOR(!p, p)``, which is 0 for either value of ``p``, and silicon loads
+0. Icarus evaluates the two X inputs of the NOR as X, so bit 25 stays X
+while every other bit is cleared. The first quarter step then adds
+``quarter_step_reg`` to it, which makes bits 26 to 35 X at cycle 13,612
+(the first ``WATCH_X`` line), and the X spreads through the chip, window and
+beat registers of the feeder into the input FIFO and the sequencer
+(``u_seq.state_reg`` at cycle 13,702). The net names belong to this
+synthesis run. In the netlist of the earlier RTL the clear of this register
+gave 0 in Icarus, and that run passed. The testbench forces no value to
+hide this.
+
+``u_code_feed.flush_chip_reg`` follows ``code_rd_chip`` in every cycle
+outside a flush. While the first search after reset sets up its code
+spectrum, ``code_rd_chip`` shows the chip register of a lane that has not
+been loaded yet, and the request is low. The code unit takes the chip only
+with the grant of a request, and a flush starts only during a fetch, when
+``flush_chip_reg`` holds the chip of that fetch. The X is that of an
+unloaded data register, and it is never used.
 
 The test does not show whether the design depends on the read-data hold of
 the macros. With a copy of the macro models that returns X while idle and
