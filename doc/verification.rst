@@ -928,7 +928,8 @@ Results
        to 11 minutes)
    * - ``scripts/gls.sh rtl-icarus 1``, ``scripts/gls.sh rtl-icarus 0``,
        ``scripts/gls.sh map 1``
-     - PASS. Before the change to ``itz_cacq_accum`` that gives the zero
+     - PASS (``rtl-icarus 1`` run again after the change of row C27,
+       ``SRCH_CYCLES`` 1,532). Before the change to ``itz_cacq_accum`` that gives the zero
        cell of a first accumulation job no shift, the first job of the first
        search after reset shifted that cell by the difference to a plane
        exponent not yet written (``plane_exp_reg``). Its plane cells were X
@@ -959,6 +960,15 @@ Results
        C24 gave. The cause is X-pessimism in the netlist (see below), not a
        fault of the RTL. Compile 784 s and 1.7 GB, 24,019 cycles in 1,109 s
        (21 cycles per second).
+   * - ``scripts/gls.sh units meas sync rsmp``
+     - PASS with the netlists of ``make synth-unit`` (7,577, 28,971 and
+       5,738 cells). Every control output was known after the first reset
+       cycle. 15,779 cycles in 313 s (50 cycles per second). The test
+       tracks no channel, so the ``itz_sync`` netlist only sees reset and
+       idle.
+   * - ``scripts/gls.sh units code meas sync rsmp``
+     - FAIL at compile. The ``itz_code`` netlist has no ``NUM_CLIENTS``
+       parameter for the top to set.
    * - ``make gls``
      - Not run on a full-size netlist yet.
 
