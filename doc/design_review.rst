@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C29. Each row gives
+of the landed RTL and of its known issues added cases C1 to C30. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -291,3 +291,8 @@ open, and stands in the known issues of the README.
      - major
      - A step that takes the chip below 0 sets the period counter to -1 and moves the secondary index back by one, so the repeated crossing ends no dump. The integration after a step of ``s`` chips holds ``int_len len - s`` chips, as written in ``itz_trk.rst`` and the interface specification.
      - ``trk`` unit test (``corr``: steps of -1.75, -0.5, +0.5 and -0.5 chip, on codes with secondary codes), which fails on the old design (channel 4 dumps at sample 10,248 against the model's 18,432, and the atomicity checker reports the write-back state), and ``top:track_code_step``, which fails on the old design (dumps of 2 and 4 samples after the steps on channels 11 and 38, records off the model from epoch 1 on channel 38 and from epoch 2 on channel 11) and passes with dumps of 8,186 and 8,188 samples and no slip or lock loss. The bounded proof ``dv/formal/trk_atomic`` passes with the new reference, and ``make synth-unit U=trk`` gives 293 ps at WC on the ``cmd_ready`` path, which the change does not touch.
+   * - C30
+     - The staging window read the table entry after the last hypothesis, which the search never wrote, and loaded it as the upper neighbour. The entry was marked absent and never decided anything, but the interface specification allows no read of an unwritten entry to reach a register, and in the ``itz_cacq`` netlist started from X it carried X into the neighbour, alignment and distance registers of that side.
+     - minor
+     - The table is read only below the hypothesis count, and the absent upper neighbour is loaded as zero.
+     - ``itz_cacq_stage_sva`` (``a_table_read_written``), which fails the ``cacq`` unit test on the old design (case 0, at the first search), and the read-before-write checker of the top-level tests, which no longer lists the staging table (``top:search_time`` passes, 1,476,548 cycles). Found with ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` on the netlist of the old design. The gate-level run of the new netlist fails for another reason (X-pessimism in the code feeder, see the known issues) before the staging window runs, so it does not show the change.
