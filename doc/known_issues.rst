@@ -294,9 +294,9 @@ Weaknesses found by reasoning or probes
   ``u_code_feed.position_reg[25]`` at the start of the code feeder is
   ``NOR(!p, p)`` of the register's own X value, which is 0 in silicon and X
   in Icarus (net names in ``doc/verification.rst``, gate-level results).
-  Whether a netlist passes therefore depends on how synthesis shapes the
-  clear of the unreset data registers of the code feeder. The test has no
-  workaround for it.
+  The position and step registers of the code feeder are now reset, so
+  their start clear no longer depends on how synthesis shapes it. No
+  netlist with that reset has been simulated yet.
 - ``itz_code`` cannot be simulated as a unit netlist in the top-level
   testbench, because its netlist has no ``NUM_CLIENTS`` parameter for the
   top to set.

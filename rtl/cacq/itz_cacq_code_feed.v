@@ -134,6 +134,8 @@ module itz_cacq_code_feed (
       beats_left_reg   <= {BEAT_W{1'b0}};
       setup_lane_reg   <= 2'd0;
       reduce_step_reg  <= 4'd0;
+      position_reg     <= {POS_W{1'b0}};
+      quarter_step_reg <= {POS_W{1'b0}};
     end else if (stop) begin
       window_valid_reg <= {LANES{1'b0}};
       beats_left_reg   <= {BEAT_W{1'b0}};
