@@ -628,7 +628,11 @@ free channel a claim is granted.
        not visible at the ports. About 2.37 million cycles
 
 The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``,
-``obs_reset`` and ``obs_reset_min`` are listed for it as well.
+``obs_reset`` and ``obs_reset_min`` are listed for it as well. The other
+BOC(1,1) search cases (pieces, sidebands and 16,384 points) run in the
+high-dynamic build only. ``itz_fe``, ``itz_rsmp``, ``itz_code``, ``itz_fft``
+and ``itz_cacq`` take no ``HIGH_DYNAMIC`` parameter, so the search path is
+the same logic in both builds.
 
 Every top-level test also runs the read-before-write checker
 (``dv/sva/itz_ram_rbw_sva.sv``), bound to every ``itz_ram_1rw`` and
