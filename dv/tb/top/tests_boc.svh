@@ -159,7 +159,8 @@
                 $sformatf("rate %0.2f Hz/s, truth %0.2f Hz/s, more than half a rate bin (%0.2f Hz/s) apart", rate,
                           truth_rate, half_rate));
     else $display("[%0t] rate not compared with the truth (%s)", $time,
-                  HIGH_DYNAMIC ? "the record is too short to resolve a rate bin" : "terrestrial build");
+                  HIGH_DYNAMIC ? string'("the record is too short to resolve a rate bin") :
+                                 string'("terrestrial build"));
   endtask
 
   // Channel measurement record against the truth and the bounds of the generator
