@@ -87,20 +87,20 @@ Targets and tests not met
   stops the channel in the first cycle of the dump-sign pass but does not
   check that the cancel reaches the engine before the pass ends.
 - The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
-  ``boc_ca_r32``, 42 to 47 million cycles each) are not in CI. Both were run
-  once (``scripts/run_tests.sh top:boc_mem_r32 top:boc_ca_r32``, about 90
-  minutes each) on the RTL and generator as they stood before the handover
-  step fix (design-review row C21) and the loop settings chosen from the
-  lock prediction. Their candidates and handover records matched the model
-  bit for bit and the truth. ``boc_ca_r32`` then failed its tracking checks
-  with the early-tap step fault (0.72 chip of code error, no PLL lock), and
-  ``boc_mem_r32`` had its code (0.061 chip against 0.076), Doppler (1.5 and
-  3.1 Hz against 5.5) and carrier within the bounds but no PLL lock at its
-  early epochs. Neither has been run with the fix and the new settings.
-  Tracking after a handover is shown at 8.184 Msps only. A coarse candidate
-  of the model once lay 1.08 samples from the true code phase, more than the
-  half sample that fine acquisition assumes, and the test moved the code
-  epoch rather than follow it up.
+  ``boc_ca_r32``, 60 to 80 million cycles each, more than two hours each)
+  are not in CI. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32
+  top:boc_ca_r32 top_terr:boc_ca_r32`` passed, with candidates and handover
+  records equal to the model and the truth and both epochs inside the
+  bounds, on the RTL before the changes of design-review rows C27 to C30 and
+  the reset of the code feeder. Of those changes row C29 (a code phase step
+  back across a period end) acts on a tracking channel, and a handover from
+  the early fine tap steps the code back by half a chip at its boundary, so
+  the tracking after such a handover at 32.736 Msps has not been run on the
+  current design. ``boc_mem_r8`` and ``boc_ca_r8`` run it at 8.184 Msps in
+  CI. A coarse candidate of the model
+  once lay 1.08 samples from the true code phase, more than the half sample
+  that fine acquisition assumes, and the test moved the code epoch rather
+  than follow it up.
 - The terrestrial ``boc_mem_r32`` takes the 194 Hz/s of its signal as zero at
   the handover, which is outside the 2 Hz/s that the measurement bounds
   assume. Its epochs are therefore placed later than in the high-dynamic

@@ -395,9 +395,21 @@ free channel a claim is granted.
        ``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``
      - BOC(1,1) through search, fine acquisition, handover and tracking at
        the highest input rate, in both builds
-     - not in CI. The high-dynamic build was last run before the handover
-       step fix (known issues). The terrestrial run with these epochs is
-       pending
+     - not in CI. Passes in the high-dynamic build (59.6 million cycles,
+       8,389 s): candidates and handover records equal to the model, PLL
+       lock 24.0 ms after the collection, code error 0.045 chip, Doppler
+       error -1.85 and -1.68 Hz, carrier advance error -0.0067 cycle, C/N0
+       46 dB-Hz. The terrestrial run with these epochs is pending
+   * - ``boc_ca_r32``
+     - the ``boc_ca_r8`` flow at 32.736 Msps with seed 44,
+       epochs 88 and 92 ms after the last collected dump
+     - C/A through search, fine acquisition, handover and tracking at the
+       highest input rate, in both builds
+     - not in CI. Passes in both builds (64.3 million cycles, about 8,300
+       to 8,750 s each): handover record equal to the model, PLL lock 68.0
+       ms (high-dynamic) and 61.0 ms (terrestrial) after the collection,
+       code error -0.075 and -0.074 chip (bound 0.121), Doppler error within
+       0.77 Hz (bound 18.6 Hz)
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
