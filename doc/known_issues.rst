@@ -269,13 +269,11 @@ Weaknesses found by reasoning or probes
 - ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
 - At 4 ms dumps the loop model's steady Doppler jitter is 1.02 Hz against
   the specification's ``s_f`` of 0.82 Hz, so the 5-sigma Doppler bound of
-  the BOC end-to-end cases is about 4 sigma of the model. Over 96 noise
-  seeds of the loop model, with the switch 2 or 3 periods after the last
-  collected dump, ``boc_mem_r32`` exceeds that bound in 9 of 192 runs at the
-  high-dynamic epochs and in 2 of 192 at the terrestrial ones, and the
-  terrestrial rate transient leaves a Doppler bias of about 0.8 Hz at its
-  epochs against runs started at the true rate. This was measured with a
-  study script that is not in the repository. The lock
+  the BOC end-to-end cases is about 4 sigma of the model. The generator
+  checks its lock prediction over 12 noise seeds only. A run of the same
+  loop model over 96 seeds, with a script that is not in the repository,
+  put ``boc_mem_r32`` outside that bound in a few per cent of runs at its
+  high-dynamic epochs, so the case has little margin. The lock
   prediction of ``dv/tb/top/gen_boc.py`` leaves out the 8-samples-per-chip
   staircase of the BOC DLL. For C/A, the DLL with 1-chip spacing pulls in a
   code error at about 10.5 per second, not the ``4 B_d`` (16 per second) the
