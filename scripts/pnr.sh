@@ -9,7 +9,9 @@ status=0
 check_unit() {
   local unit=$1
   local design=itz_$unit
-  local work=$(pwd)/${BUILD:-build}/pnr/$design
+  local build=${BUILD:-build}
+  [[ $build = /* ]] || build=$(pwd)/$build
+  local work=$build/pnr/$design
   local flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(pwd)/syn/config.mk"
               DESIGN_NAME="$design" DESIGN_NICKNAME="$design" SYN_FILELIST="rtl/$unit/$unit.f"
               VERILOG_TOP_PARAMS="" WORK_HOME="$work")
