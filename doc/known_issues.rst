@@ -52,12 +52,13 @@ Targets and tests not met
   chains, which makes the multiplier-heavy units the slowest to map. The
   last full-size runs took about 3.6 hours each on a machine shared with
   other jobs.
-- Of the units below 40,000 cells only ``itz_meas`` has been laid out
-  (``make pnr U=meas``: every net routed, no router DRC violation, setup and
-  hold slack positive at both corners, 4.7 ps of hold slack at BC). ``make
-  pnr U=rsmp`` was stopped by the out-of-memory killer in detailed routing
-  at 9,558 MB, on a machine shared with other runs, and was not run again.
-  ``itz_fe``, ``itz_code`` and ``itz_sync`` have not been laid out. Timing of
+- Of the units below 40,000 cells ``itz_meas`` and ``itz_fe`` have been laid
+  out and pass (``make pnr U=meas`` and ``make pnr U=fe``: every net routed,
+  no router DRC violation, setup and hold slack positive at both corners).
+  Their hold slack at BC is 4.7 and 4.4 ps, just inside the 5 ps repair
+  margin. ``make pnr U=rsmp`` was stopped by the out-of-memory killer in
+  detailed routing at 9,558 MB, on a machine shared with other runs, and was
+  not run again. ``itz_code`` and ``itz_sync`` have not been laid out. Timing of
   the other units is post-synthesis only, with ideal clocks and no wire load
   (``doc/units/timing.rst``).
 - The units past 40,000 cells (``itz_host``, ``itz_loop``, ``itz_fft``,

@@ -494,7 +494,16 @@ average of about 25.
      -
      - 28 min, 9,558 MB
      - ``make pnr U=rsmp``
-   * - ``itz_fe``, ``itz_code``, ``itz_sync``
+   * - ``itz_fe``
+     - 11,130
+     - 6,051
+     - yes, 0 unrouted nets
+     - 0
+     - 742.2 / 58.8
+     - 1,149.0 / 4.4
+     - 84 min, 5,835 MB
+     - ``make pnr U=fe``
+   * - ``itz_code``, ``itz_sync``
      - not run
      -
      -
@@ -514,13 +523,21 @@ tree synthesis stop at its buffer limit (1,755 buffers and -11 ps left on the
 ps. The unit has 1,430 ports, and hold repair puts its delay buffers mostly
 on input-to-flop paths.
 
+``itz_fe`` also passes every check. The four sample ring banks
+(``fakeregfile_128x64``) are placed by the macro placer, and hold repair after
+clock tree synthesis adds 906 buffers. The least hold slack, 4.4 ps at BC, is
+on the AGC histogram counter ``u_agc.agc_i_hist[10]``, which feeds itself
+through two gates. The worst setup path at WC runs from the ``cfg_shift``
+input to the ``smp_i`` register. Detailed routing took 63 of the 84 minutes,
+with 2,360 violations after its first iteration and none after its fourth.
+
 The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
 of the router. In ``itz_rsmp`` the eight snapshot macros were placed, hold
 repair added 1,721 buffers and global routing finished, but the detailed
 router was stopped by the out-of-memory killer of the machine at 9,558 MB
-in its first iteration. There was no time left to lay out ``itz_fe``,
-``itz_code`` and ``itz_sync``.
+in its first iteration. There was no time left to lay out ``itz_code``
+and ``itz_sync`` in that run.
 
 Units past 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
