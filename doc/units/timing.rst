@@ -503,7 +503,16 @@ average of about 25.
      - 1,149.0 / 4.4
      - 84 min, 5,835 MB
      - ``make pnr U=fe``
-   * - ``itz_code``, ``itz_sync``
+   * - ``itz_sync``
+     - stopped in clock tree synthesis
+     - 27,600
+     - no
+     -
+     -
+     -
+     - 28 min, 922 MB
+     - ``make pnr U=sync``
+   * - ``itz_code``
      - not run
      -
      -
@@ -511,7 +520,7 @@ average of about 25.
      -
      -
      -
-     - ``make pnr U=<unit>``
+     - ``make pnr U=code``
 
 ``itz_meas`` passes every check. With no hold margin, a first run missed
 hold at the fast corner by 0.2 ps, from ``mark_settle_reg[1]`` through one
@@ -530,6 +539,28 @@ on the AGC histogram counter ``u_agc.agc_i_hist[10]``, which feeds itself
 through two gates. The worst setup path at WC runs from the ``cfg_shift``
 input to the ``smp_i`` register. Detailed routing took 63 of the 84 minutes,
 with 2,360 violations after its first iteration and none after its fourth.
+
+``itz_sync`` fails in clock tree synthesis, on hold at the input ports. Its
+3,869 flip-flops are clocked through a tree of four to five buffer levels,
+and the port delays refer to the ideal clock, so every input that ends at a
+flip-flop or a RAM pin misses hold by up to about 300 ps. After the tree was
+built, hold repair found 3,114 failing endpoints. The worst was the write data
+of the secondary mask RAM (-301.9 ps at ``u_mask_ram``), which comes straight
+from ``code_rd_sec_mask`` and ``code_rd_sec_len``, followed by the eight
+entries of the event queue ``u_events``, which are written straight from the
+``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396 buffers and
+stopped at its buffer limit (RSZ-0060) with -103.0 ps and -6,511 ps of total
+hold slack left, so the flow ended there. No setup path failed at that stage.
+
+The RTL of ``itz_sync`` was not changed for this. A register ahead of the
+event queue or the mask RAM would reduce the number of failing endpoints, but
+the register itself would still be fed from a port and miss hold by the same
+amount. The shortfall comes from the port constraint described above. It goes
+away if the port delays are referred to the clock latency of the neighbouring
+unit, or it can be buffered out if hold repair is allowed more than its
+default of 20 % added buffers, which the stock flow gives no setting for.
+Either change applies to every unit, and the finished layouts would have to
+be run again.
 
 The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
