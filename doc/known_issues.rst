@@ -57,13 +57,14 @@ Targets and tests not met
   no router DRC violation, setup and hold slack positive at both corners).
   Their hold slack at BC is 4.7 and 4.4 ps, a little under the 5 ps margin
   that hold repair aims for. ``make pnr U=sync`` fails in clock tree
-  synthesis: every input port of ``itz_sync`` that ends at a flip-flop or
-  the mask RAM misses hold by up to 301.9 ps, because the port delays refer
-  to the ideal clock, and hold repair stops at its buffer limit after 6,396
+  synthesis: the inputs of ``itz_sync`` that end at flip-flops or at the
+  mask RAM miss hold by up to 301.9 ps, because the port delays refer to
+  the ideal clock, and hold repair stops at its buffer limit after 6,396
   buffers with -103.0 ps left. ``make pnr U=rsmp`` was stopped by the
   out-of-memory killer in detailed routing at 9,558 MB, on a machine shared
-  with other runs, and was not run again. ``itz_code`` has not been laid
-  out. Timing of
+  with other runs, and was not run again. ``make pnr U=code`` was ended by a
+  termination signal from outside the flow in the second iteration of the
+  detailed router, at 13,114 MB, and has not been run to the end. Timing of
   the other units is post-synthesis only, with ideal clocks and no wire load
   (``doc/units/timing.rst``).
 - The units past 40,000 cells (``itz_host``, ``itz_loop``, ``itz_fft``,

@@ -513,13 +513,13 @@ average of about 25.
      - 28 min, 922 MB
      - ``make pnr U=sync``
    * - ``itz_code``
-     - not run
+     - stopped in detailed routing
+     - 40,516
+     - no
      -
      -
      -
-     -
-     -
-     -
+     - 66 min, 13,114 MB
      - ``make pnr U=code``
 
 ``itz_meas`` passes every check. With no hold margin, a first run missed
@@ -567,8 +567,15 @@ pin access of global and detailed routing and in the first two iterations
 of the router. In ``itz_rsmp`` the eight snapshot macros were placed, hold
 repair added 1,721 buffers and global routing finished, but the detailed
 router was stopped by the out-of-memory killer of the machine at 9,558 MB
-in its first iteration. There was no time left to lay out ``itz_code``
-and ``itz_sync`` in that run.
+in its first iteration. It was not run again.
+
+``itz_code`` passed clock tree synthesis with 4,360 hold buffers and no setup
+violation, and global routing added 296 more hold buffers. The detailed
+router left 6,061 violations after its first iteration, which took 21
+minutes. It was ended by a termination signal from outside the flow 37
+minutes in, at 40 % of its second iteration with 4,563 violations and a
+peak of 13,114 MB. The cause of the signal is not known, and the unit has not
+been laid out to the end.
 
 Units past 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
