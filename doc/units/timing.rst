@@ -495,15 +495,33 @@ average of about 25.
      -
      - 28 min, 9,558 MB
      - ``make pnr U=rsmp``
-   * - ``itz_fe``, ``itz_code``, ``itz_sync``
-     - not run
+   * - ``itz_fe``
+     - 11,130
+     - 6,051
+     - yes, 0 unrouted nets
+     - 0
+     - 742.2 / 58.8
+     - 1,149.0 / 4.4
+     - 84 min, 5,835 MB
+     - ``make pnr U=fe``
+   * - ``itz_sync``
+     - stopped in clock tree synthesis
+     - 27,600
+     - no
      -
      -
      -
+     - 28 min, 922 MB
+     - ``make pnr U=sync``
+   * - ``itz_code``
+     - stopped in detailed routing
+     - 40,516
+     - no
      -
      -
      -
-     - ``make pnr U=<unit>``
+     - 66 min, 13,114 MB
+     - ``make pnr U=code``
 
 ``itz_meas`` passes every check. With no hold margin, a first run missed
 hold at the fast corner by 0.2 ps, from ``mark_settle_reg[1]`` through one
@@ -515,13 +533,50 @@ tree synthesis stop at its buffer limit (1,755 buffers and -11 ps left on the
 ps. The unit has 1,430 ports, and hold repair puts its delay buffers mostly
 on input-to-flop paths.
 
+``itz_fe`` also passes every check. The four sample ring banks
+(``fakeregfile_128x64``) are placed by the macro placer, and hold repair after
+clock tree synthesis adds 906 buffers. The least hold slack, 4.4 ps at BC, is
+on the AGC histogram counter ``u_agc.agc_i_hist[10]``, which feeds itself
+through two gates. The worst setup path at WC runs from the ``cfg_shift``
+input to the ``smp_i`` register. Detailed routing took 63 of the 84 minutes,
+with 2,360 violations after its first iteration and none after its fourth.
+
+``itz_sync`` fails in clock tree synthesis, on hold at the input ports. Its
+3,869 flip-flops are clocked through a tree of four to five buffer levels,
+and the port delays refer to the ideal clock, so every input that ends at a
+flip-flop or a RAM pin misses hold by up to about 300 ps. After the tree was
+built, hold repair found 3,114 failing endpoints. The worst was the write data
+of the secondary mask RAM (-301.9 ps at ``u_mask_ram``), which comes straight
+from ``code_rd_sec_mask`` and ``code_rd_sec_len``, followed by the eight
+entries of the event queue ``u_events``, which are written straight from the
+``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396 buffers and
+stopped at its buffer limit (RSZ-0060) with -103.0 ps and -6,511 ps of total
+hold slack left, so the flow ended there. No setup path failed at that stage.
+
+The RTL of ``itz_sync`` was not changed for this. A register ahead of the
+event queue or the mask RAM would reduce the number of failing endpoints, but
+the register itself would still be fed from a port and miss hold by the same
+amount. The shortfall comes from the port constraint described above. It goes
+away if the port delays are referred to the clock latency of the neighbouring
+unit, or it can be buffered out if hold repair is allowed more than its
+default of 20 % added buffers, which the stock flow gives no setting for.
+Either change applies to every unit, and the finished layouts would have to
+be run again.
+
 The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
 of the router. In ``itz_rsmp`` the eight snapshot macros were placed, hold
 repair added 1,721 buffers and global routing finished, but the detailed
 router was stopped by the out-of-memory killer of the machine at 9,558 MB
-in its first iteration. There was no time left to lay out ``itz_fe``,
-``itz_code`` and ``itz_sync``.
+in its first iteration. It was not run again.
+
+``itz_code`` passed clock tree synthesis with 4,360 hold buffers and no setup
+violation, and global routing added 296 more hold buffers. The detailed
+router left 6,061 violations after its first iteration, which took 21
+minutes. It was ended by a termination signal from outside the flow 37
+minutes in, at 40 % of its second iteration with 4,563 violations and a
+peak of 13,114 MB. The cause of the signal is not known, and the unit has not
+been laid out to the end.
 
 Units past 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
