@@ -62,9 +62,9 @@ Targets and tests not met
   the ideal clock, and hold repair stops at its buffer limit after 6,396
   buffers with -103.0 ps left. ``make pnr U=rsmp`` was stopped by the
   out-of-memory killer in detailed routing at 9,558 MB, on a machine shared
-  with other runs, and was not run again. ``make pnr U=code`` was ended by a
-  termination signal from outside the flow in the second iteration of the
-  detailed router, at 13,114 MB, and has not been run to the end. Timing of
+  with other runs, and was not run again. ``make pnr U=code`` was stopped in the
+  second iteration of the detailed router, at 13,114 MB, to free memory and
+  CPU for the CI run on the same machine, and has not been run to the end. Timing of
   the other units is post-synthesis only, with ideal clocks and no wire load
   (``doc/units/timing.rst``).
 - The units past 40,000 cells (``itz_host``, ``itz_loop``, ``itz_fft``,

@@ -573,10 +573,10 @@ in its first iteration. It was not run again.
 ``itz_code`` passed clock tree synthesis with 4,360 hold buffers and no setup
 violation, and global routing added 296 more hold buffers. The detailed
 router left 6,061 violations after its first iteration, which took 21
-minutes. It was ended by a termination signal from outside the flow 37
-minutes in, at 40 % of its second iteration with 4,563 violations and a
-peak of 13,114 MB. The cause of the signal is not known, and the unit has not
-been laid out to the end.
+minutes. It was stopped 37 minutes in, at 40 % of its second iteration
+with 4,563 violations and a peak of 13,114 MB, to free memory and CPU for
+the CI run on the same machine, and the unit has not been laid out to the
+end.
 
 Units past 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
