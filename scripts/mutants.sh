@@ -22,12 +22,14 @@ run_one() {
   cp -r rtl "$work/rtl"
   local actual
   actual=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  # Follow the drawn text when edits above it moved it; it must be unique in its file
+  # Follow the drawn text when edits moved it, to its occurrence nearest the drawn line (the later one on a tie)
   if [ "$actual" != "$old" ]; then
     local found
-    found=$(awk -v want="$old" '{ t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t); if (t == want) print NR }' \
-      "$work/$file")
-    if [ "$(echo "$found" | grep -c .)" != 1 ]; then
+    found=$(awk -v want="$old" -v drawn="$line" '
+      { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t)
+        if (t == want) { d = NR - drawn; if (d < 0) d = -d; if (best == "" || d <= best) { best = d; at = NR } } }
+      END { if (best != "") print at }' "$work/$file")
+    if [ -z "$found" ]; then
       echo "gone" > "$work/verdict"
       return
     fi
