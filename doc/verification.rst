@@ -399,7 +399,10 @@ free channel a claim is granted.
        8,389 s): candidates and handover records equal to the model, PLL
        lock 24.0 ms after the collection, code error 0.045 chip, Doppler
        error -1.85 and -1.68 Hz, carrier advance error -0.0067 cycle, C/N0
-       46 dB-Hz. The terrestrial run with these epochs is pending
+       46 dB-Hz. Passes in the terrestrial build (78.5 million cycles, 6,496
+       s): candidates and handover records equal to the model, code error
+       0.032 and 0.031 chip, Doppler error 0.36 and -1.48 Hz, carrier
+       advance error -0.0058 cycle
    * - ``boc_ca_r32``
      - the ``boc_ca_r8`` flow at 32.736 Msps with seed 44,
        epochs 88 and 92 ms after the last collected dump
