@@ -369,10 +369,10 @@ free channel a claim is granted.
        bounds (4.15 Hz, 0.091 chip with the 0.125 chip start error decayed
        from the collection, 0.056 cycle of carrier advance). Both builds
      - BOC(1,1) through search, fine acquisition, handover and tracking
-     - passes in the high-dynamic build (14.9 million cycles, 2,574 s): PLL
-       lock 28.0 ms after the collection, code error 0.051 chip, Doppler
-       error 0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0
-       49 dB-Hz. The terrestrial build was not run with these settings
+     - passes in both builds in the last CI run. High-dynamic: PLL lock
+       28.0 ms after the collection, code error 0.051 chip, Doppler error
+       0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48 dB-Hz.
+       Terrestrial: lock 60.1 ms, 0.051 chip, 2.47 and 0.69 Hz, 0.003 cycle
    * - ``boc_ca_r8``
      - the same flow for a C/A signal at 45 dB-Hz, -392 Hz and -123.8 Hz/s,
        T = 20 ms, loop set 0 with a 35 Hz PLL, a 25 Hz FLL and a 4 Hz DLL
@@ -380,9 +380,9 @@ free channel a claim is granted.
        the last collected dump, after the predicted lock at 70 ms (bounds
        18.6 Hz and 0.122 chip)
      - C/A through the same flow at 8.184 Msps
-     - acquisition passes. Tracking prints ``KNOWN`` (15.5 million cycles):
-       the early fine tap wins and the handover steps the code the wrong way
-       (known issues), so the code is 0.60 and 0.58 chip off at the epochs
+     - passes in the last CI run: PLL lock 13.1 ms after the collection,
+       code error -0.056 and -0.053 chip, Doppler error 4.87 and -1.66 Hz,
+       carrier advance error -0.004 cycle
    * - ``boc_mem_r32``
      - the ``boc_mem_r8`` flow at 32.736 Msps with seed 42, -1,393.4 Hz and
        193.9 Hz/s. The high-dynamic epochs are 67.7 and 71.7 ms after the
