@@ -140,12 +140,11 @@ Targets and tests not met
   threshold dropped lock in two of six seeds). At 35 dB-Hz the C/N0 field
   reads 33 dB-Hz.
 - The CI run (``.ci/run``) takes longer than the 30-minute aim. The last
-  run took 4,865 s (81 minutes) on an 8-core machine that was also running
-  two full-size synthesis runs and two long simulations: 16 minutes for the
-  Verilator builds, and the rest mostly for the top-level cases, whose
-  longest (``e2e_ca``, 20 million cycles) took 53 to 55 minutes of wall time
-  in that run. The top-level testbench simulates about 6,000 to 9,000 core
-  cycles per second.
+  run took 6,971 s on an 8-core machine that was also running three long
+  simulations and a layout: about 40 minutes for the Verilator builds, and
+  most of the rest for the longest top-level cases (``e2e_ca``, 20 million
+  cycles, and the BOC end-to-end cases), which simulate about 4,000 to
+  7,000 core cycles per second with coverage on a loaded machine.
 - Two of the 30 mutants survive and are waived, each with its reason in
   ``dv/mutants/waivers.tsv``: M08 is proved equivalent with eqy, and M21
   (``itz_trk_sched``, a reset value that is overwritten before it is read)
