@@ -303,8 +303,12 @@ Weaknesses found by reasoning or probes
   ``NOR(!p, p)`` of the register's own X value, which is 0 in silicon and X
   in Icarus (net names in ``doc/verification.rst``, gate-level results).
   The position and step registers of the code feeder are now reset, so
-  their start clear no longer depends on how synthesis shapes it. No
-  netlist with that reset has been simulated yet.
+  their start clear no longer depends on how synthesis shapes it. With the
+  netlist of that RTL (``make synth-unit U=cacq`` and ``U=fe``, then
+  ``scripts/gls.sh units fe cacq``) ``SRCH_STATUS`` and ``SRCH_CYCLES``
+  still read X after the search, so X enters the search elsewhere as well.
+  Its source has not been traced, and the unit-netlist gate-level run of
+  ``itz_cacq`` does not pass.
 - ``itz_code`` cannot be simulated as a unit netlist in the top-level
   testbench, because its netlist has no ``NUM_CLIENTS`` parameter for the
   top to set.

@@ -1151,7 +1151,10 @@ beat registers of the feeder into the input FIFO and the sequencer
 (``u_seq.state_reg`` at cycle 13,702). The net names belong to this
 synthesis run. In the netlist of the earlier RTL the clear of this register
 gave 0 in Icarus, and that run passed. The testbench forces no value to
-hide this.
+hide this. The position and step registers are now reset. The netlist of
+that RTL still reads ``SRCH_STATUS`` as ``0001xx0X`` and ``SRCH_CYCLES`` as X
+after the search (``scripts/gls.sh units fe cacq``), and where its X enters
+has not been traced.
 
 ``u_code_feed.flush_chip_reg`` follows ``code_rd_chip`` in every cycle
 outside a flush. While the first search after reset sets up its code
