@@ -283,6 +283,28 @@ module tb_itz_meas;
   int epochs_done = 0;
   bit drop_pending_next = 0;
 
+  // Expected channel measurement record of channel c, from its latch when it latched
+  function automatic bit [255:0] channel_record(int c, bit valid);
+    bit [15:0] s = chan_status[16*c+:16];
+    bit [191:0] l = valid ? latch_mem[c] : 192'd0;
+    bit [255:0] r = 0;
+    r[7:0] = 8'h02;
+    r[13:8] = 6'(c);
+    r[16] = valid;
+    r[17] = s[3];
+    r[18] = s[4];
+    r[19] = slip_acc[c] | s[5];
+    r[21:20] = l[52:51];
+    r[31:24] = s[15:8];
+    r[63:32] = 32'(epochs_done);
+    r[95:64] = l[31:0];
+    r[107:96] = l[43:32];
+    r[118:112] = l[50:44];
+    r[191:128] = l[127:64];
+    r[255:192] = l[191:128];
+    return r;
+  endfunction
+
   task automatic run_epoch(int mask_kind, int drop_kind);
     bit [47:0] mask;
     bit [47:0] ok_mask = 0;
@@ -357,24 +379,7 @@ module tb_itz_meas;
     exp_epoch_recs.push_back(r);
     for (int c = 0; c < NUM_CH; c++) begin
       if (mask[c]) begin
-        bit [15:0] s = chan_status[16*c+:16];
-        bit [191:0] l = ok_mask[c] ? latch_mem[c] : 192'd0;
-        r = 0;
-        r[7:0] = 8'h02;
-        r[13:8] = 6'(c);
-        r[16] = ok_mask[c];
-        r[17] = s[3];
-        r[18] = s[4];
-        r[19] = slip_acc[c] | s[5];
-        r[21:20] = l[52:51];
-        r[31:24] = s[15:8];
-        r[63:32] = 32'(epochs_done);
-        r[95:64] = l[31:0];
-        r[107:96] = l[43:32];
-        r[118:112] = l[50:44];
-        r[191:128] = l[127:64];
-        r[255:192] = l[191:128];
-        exp_epoch_recs.push_back(r);
+        exp_epoch_recs.push_back(channel_record(c, ok_mask[c]));
       end
     end
 
@@ -546,26 +551,7 @@ module tb_itz_meas;
     r[128+c] = 1'b1;
     r[192+c] = 1'b1;
     exp_epoch_recs.push_back(r);
-    begin
-      bit [15:0] st = chan_status[16*c+:16];
-      bit [191:0] l = latch_mem[c];
-      r = 0;
-      r[7:0] = 8'h02;
-      r[13:8] = 6'(c);
-      r[16] = 1'b1;
-      r[17] = st[3];
-      r[18] = st[4];
-      r[19] = slip_acc[c] | st[5];
-      r[21:20] = l[52:51];
-      r[31:24] = st[15:8];
-      r[63:32] = 32'(epochs_done);
-      r[95:64] = l[31:0];
-      r[107:96] = l[43:32];
-      r[118:112] = l[50:44];
-      r[191:128] = l[127:64];
-      r[255:192] = l[191:128];
-      exp_epoch_recs.push_back(r);
-    end
+    exp_epoch_recs.push_back(channel_record(c, 1'b1));
 
     // A second mark while the epoch record waits
     repeat (2 + trial) @(negedge clk);
