@@ -24,7 +24,7 @@ TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 # Units whose mutants run in CI
 MUTANT_UNITS ?= fe rsmp code fft cacq facq trk loop sync meas host
 
-.PHONY: coverage all ci lint elab header reset-x test unit models models-full formal mutants mutants-draw synth pnr gls \
+.PHONY: coverage all ci lint elab header reset-x test test-long unit models models-full formal mutants mutants-draw synth pnr gls \
         gls-rtl clean
 
 all: lint elab test
@@ -64,6 +64,10 @@ reset-x:
 # Unit and top-level tests
 test:
 	@scripts/run_parallel.sh $(TESTS)
+
+# Release cases that run longer than CI allows, outside CI
+test-long:
+	@scripts/test_long.sh
 
 # One unit test: make unit U=fft
 unit:

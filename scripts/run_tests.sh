@@ -68,6 +68,7 @@ for test in "$@"; do
   run_start=$(date +%s)
   args=$(sed -n 's/^\/\/ *args: *//p' "$dir/tb.f" | head -1)
   [ -n "$case_name" ] && args="$args +test=$case_name"
+  args="$args ${RUN_ARGS:-}"
   obj=$(cd "$out/obj" && pwd)
   if ! (cd "$run_dir" && timeout "${RUN_TIMEOUT:-7200}" "$obj/V$top" +vec_dir="$PWD" +verilator+rand+reset+2 $args > run.log 2>&1); then
     echo "FAIL $label: run (see $run_dir/run.log)"
