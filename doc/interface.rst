@@ -765,8 +765,11 @@ Commands:
   lengthens it by half a chip and a step of +0.5 chip shortens it by half a
   chip. The next boundary is the code period end that
   completes that integration, and the secondary index follows the code back
-  into the previous period when the step crosses the period end. The
-  ``itz_trk`` unit document gives the exact rule.
+  into the previous period when the step crosses the period end. A step
+  forward past the next period end, which takes a step of nearly a whole
+  period, counts that period end as one period of the new integration and
+  moves the secondary index on by one. The ``itz_trk`` unit document gives
+  the exact rule.
 - Stop (3) stops the channel at its next block boundary.
 
 Every command (start, commit, stop) is pending until the loop engine has

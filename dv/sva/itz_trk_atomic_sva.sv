@@ -127,6 +127,7 @@ module itz_trk_atomic_sva #(
   logic signed [15:0] chip_total;
   logic signed [15:0] chip_wrapped;
   logic step_back;
+  logic step_forward;
   logic [95:0] new_p;
   logic [63:0] new_f;
   logic [63:0] new_r;
@@ -163,6 +164,7 @@ module itz_trk_atomic_sva #(
   ) : chip_total;
 
   assign step_back = mask[`ITZ_FLD_CODE_PHASE] && (chip_total < 0);
+  assign step_forward = mask[`ITZ_FLD_CODE_PHASE] && (chip_total >= $signed({3'd0, ref_len}));
 
   always_comb begin
     new_p = adv_p;
@@ -200,9 +202,11 @@ module itz_trk_atomic_sva #(
       end
       if (step_back && ref_sec_len != 7'd0)
         new_sec = (adv_sec == 7'd0) ? ref_sec_len - 7'd1 : adv_sec - 7'd1;
+      if (step_forward && ref_sec_len != 7'd0)
+        new_sec = ({1'b0, adv_sec} + 8'd1 >= {1'b0, ref_sec_len}) ? 7'd0 : adv_sec + 7'd1;
       if (mask[`ITZ_FLD_SEC_INDEX]) new_sec = ref_mb[`ITZ_TRK_MB_SEC_LSB+:7];
       if (mask[`ITZ_FLD_INT_LEN]) new_int_len = ref_mb[`ITZ_TRK_MB_INT_LEN_LSB+:5];
-      new_period = step_back ? 5'd31 : 5'd0;
+      new_period = step_back ? 5'd31 : step_forward ? 5'd1 : 5'd0;
       if (mask[`ITZ_FLD_MODE]) new_mode = ref_mb[`ITZ_TRK_MB_MODE_LSB+:2];
       if (mask[`ITZ_FLD_SLOT]) begin
         new_slot = ref_mb[`ITZ_TRK_MB_SLOT_LSB+:6];

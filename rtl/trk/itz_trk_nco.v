@@ -162,6 +162,12 @@ module itz_trk_nco #(
         end
       end else if (!chip_above[13]) begin
         code_chip_reg <= chip_above[11:0];
+        // A step forward past the period end skips a crossing. Count it as one period of the new
+        // integration and move the secondary index on with it.
+        period_reg <= 5'd1;
+        if (!upd_mask[`ITZ_FLD_SEC_INDEX] && sec_len != 7'd0) begin
+          sec_reg <= last_sec ? 7'd0 : sec_reg + 7'd1;
+        end
       end else begin
         code_chip_reg <= chip_total[11:0];
       end

@@ -199,6 +199,11 @@ def scenario_corr(slots):
           2: update([tm.FLD_CODE_PHASE], code_chip=0, code_frac=0x8000_0000),
           4: update([tm.FLD_CODE_PHASE, tm.FLD_SEC_INDEX], sec=11, **back)}
     sc.start(150, 4, 2000, 7, 1, (128 << 8) | 64, t4, sec=20, updates=u4)
+    # A step forward of nearly a whole period, past the end of the period that follows the boundary, in a
+    # two-period integration with a secondary code
+    t6 = nco_terms(fs, -700.0, chip=500, frac=0.2)
+    u6 = {0: update([tm.FLD_CODE_PHASE], code_chip=1022, code_frac=0xFD70_A3D7)}
+    sc.start(160, 6, 2500, 7, 2, (128 << 8) | 64, t6, sec=9, updates=u6)
     sc.epoch = (40000, 40002)
     for chan in sc.channels:
         chan["in_mask"] = chan["ch"] != 3

@@ -189,6 +189,7 @@ def apply_update(st, upd, slots, high_dynamic=True):
         st.crate = (upd["code_rate"] & M32) << 32
         st.cjerk = sext(upd["code_jerk"], 32) if high_dynamic else 0
     back = False
+    forward = False
     if mask >> FLD_CODE_PHASE & 1:
         if "code_step" in upd:
             # Split the loop engine's 44-bit step into the chip and fraction of the lane command
@@ -200,15 +201,19 @@ def apply_update(st, upd, slots, high_dynamic=True):
         chip = st.chip + step + carry
         length = slots[st.slot].length
         back = chip < 0
+        forward = chip >= length
         if back:
             chip += length
-        elif chip >= length:
+        elif forward:
             chip -= length
         st.chip = chip
 
     # A step back across the period end returns to the previous period, which has already been counted
     if back and slots[st.slot].sec_len:
         st.sec = (st.sec - 1) % slots[st.slot].sec_len
+    # A step forward past the period end skips a crossing, which counts as one period of the new integration
+    if forward and slots[st.slot].sec_len:
+        st.sec = (st.sec + 1) % slots[st.slot].sec_len
     if mask >> FLD_SEC_INDEX & 1:
         st.sec = upd["sec"]
     if mask >> FLD_INT_LEN & 1:
@@ -219,7 +224,7 @@ def apply_update(st, upd, slots, high_dynamic=True):
         st.mode = upd["mode"]
     if mask >> FLD_SLOT & 1:
         st.slot = upd["slot"]
-    st.period = -1 if back else 0
+    st.period = -1 if back else 1 if forward else 0
     return st
 
 
