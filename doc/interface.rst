@@ -874,7 +874,14 @@ has valid clear.
 
 The mode is the one the channel used at S_e, so a switch from fine to track
 mode shows from the first epoch after its boundary. PLL lock, code lock and
-C/N0 are those of the last loop update before the record is written.
+C/N0 are latched for every channel in the cycle of the tick, as
+``CH_STATUS[8]``, ``[9]`` and ``[23:16]`` read then, so they come from the
+last loop update finished before the tick. The lanes take the samples in
+blocks of 512 (samples ``512b`` to ``512b + 511``) and start a block only
+when it is complete, so no dump that ends in the block that holds ``S_e``,
+or later, reaches these fields, and a change after the tick shows in the
+next epoch. The cycle slip flag covers every update up to the cycle in which
+the record is built.
 The C/N0 is the moments estimate of the last complete window (``itz_loop``
 unit document). It does not depend on the carrier phase, and it reports the
 correlator output, so the implementation loss of the front end and any code

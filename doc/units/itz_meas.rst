@@ -36,8 +36,9 @@ strobed in cycle ``t`` or later, which is ``next_index`` in cycle ``t``. A tick
 in the same cycle as a strobe latches that strobe's sample. The unit then works
 through these steps:
 
-1. In cycle ``t + 1`` it pulses ``epoch_post_valid`` with ``S_e`` and
-   ``status[0]`` goes high.
+1. In cycle ``t`` it copies PLL lock, code lock and C/N0 of all 48 channels
+   from ``chan_status`` into a register of 480 bits. In cycle ``t + 1`` it
+   pulses ``epoch_post_valid`` with ``S_e`` and ``status[0]`` goes high.
 2. It waits for ``epoch_mask_valid`` and for one ``latch_valid`` report per
    channel of the mask. Reports may come in any order and may arrive in the
    same cycle as the mask. A report with ``latch_ok`` low marks the channel
@@ -45,8 +46,8 @@ through these steps:
 3. The epoch record appears on ``rec_valid`` two cycles after the last
    report at the earliest.
 4. For every channel of the mask, in increasing channel order, it reads the
-   latch RAM (``latch_rd_en``), captures the data and the channel status in
-   the next cycle, and loads the channel record into the output register in
+   latch RAM (``latch_rd_en``), captures the data, the held status and the
+   slip flag in the next cycle, and loads the channel record into the output register in
    the cycle after that. A channel record therefore takes at least three
    cycles.
 5. The epoch closes when its last record is taken on ``rec_ready``.
@@ -63,9 +64,15 @@ may hold an older epoch's data.
    * - Record field
      - Source
    * - PLL lock, code lock, C/N0
-     - ``chan_status`` bits 3, 4 and [15:8] when the record is built
+     - ``chan_status`` bits 3, 4 and [15:8] in the cycle of the tick
    * - cycle slip
      - OR of bit 5 over every cycle since the channel's previous record
+
+The held copy is written only by an accepted tick, so a dropped tick leaves
+it unchanged. It is not reset, because every epoch writes it before any of
+its records is built. Because a lane starts a sample block only when the
+block is complete, the copy never holds the loop's answer to a dump that
+ends in the block of ``S_e`` or later.
 
 The mode is not taken from ``chan_status``, because the loop engine reports a
 new mode as soon as it sends the update, up to one integration before the
@@ -185,7 +192,11 @@ and expected records from its channel-status model. The bound checker
      - Result (``make unit U=meas``, seed 11)
    * - 60 epochs over changing channel sets, including empty and full masks,
        with the channel status changed after about one latch report in three
-     - pass, 1,044 records compared, 232 status changes
+       and, in half the epochs, between the tick and the mask. Lock and C/N0
+       are expected as they were at the tick
+     - pass, 1,057 records compared, 223 status changes between reports and
+       33 before the first report. The old design, which read them when the
+       record was built, fails at the first moved status (cycle 342)
    * - ticks in a strobe cycle and in the cycle after a strobe
      - pass, 23 and 32 cases
    * - dropped ticks before the latches and after the epoch record

@@ -38,6 +38,8 @@ module itz_meas (
   localparam integer AGE_W = 17;
   localparam integer OFFSET_W = 16;
   localparam integer MARK_W = SIDX_W + OFFSET_W + 1;
+  // C/N0, code lock and PLL lock of one channel, held from the tick
+  localparam integer HELD_W = 10;
 
   // Cycles from the edge cycle to the cycle where the synchronized rise is seen
   localparam [AGE_W-1:0] SYNC_DELAY = 17'd2;
@@ -95,6 +97,7 @@ module itz_meas (
   reg [CH_W-1:0] ch_sel_reg;
   reg [REC_W-1:0] chan_rec_reg;
   reg [NUM_CH-1:0] slip_seen_reg;
+  reg [NUM_CH*HELD_W-1:0] held_status_reg;
 
   wire epoch_open = (ep_state_reg != EP_IDLE);
   wire tick_take = epoch_tick && cfg_enable && !epoch_open;
@@ -152,8 +155,9 @@ module itz_meas (
     `ITZ_REC_EPOCH
   };
 
-  // Channel record from the latch RAM and the loop status
+  // Channel record from the latch RAM, the status held at the tick and the slip flags
   wire [15:0] sel_status = chan_status[ch_sel_reg*16+:16];
+  wire [HELD_W-1:0] sel_held = held_status_reg[ch_sel_reg*HELD_W+:HELD_W];
   wire sel_valid = latched_reg[ch_sel_reg];
   wire sel_slip = slip_seen_reg[ch_sel_reg] || sel_status[5];
   wire [191:0] sel_latch = sel_valid ? latch_rd_data : 192'd0;
@@ -167,12 +171,12 @@ module itz_meas (
     sel_latch[43:32],
     sel_latch[31:0],
     epoch_count_reg,
-    sel_status[15:8],
+    sel_held[9:2],
     2'd0,
     sel_latch[52:51],
     sel_slip,
-    sel_status[4],
-    sel_status[3],
+    sel_held[1],
+    sel_held[0],
     sel_valid,
     2'd0,
     ch_sel_reg,
@@ -292,6 +296,17 @@ module itz_meas (
   always @(posedge clk) begin
     if (ep_state_reg == EP_BUILD) begin
       chan_rec_reg <= build_rec;
+    end
+  end
+
+  // Hold lock and C/N0 of every channel at the tick
+  always @(posedge clk) begin
+    if (tick_take) begin
+      for (i = 0; i < NUM_CH; i = i + 1) begin
+        held_status_reg[i*HELD_W+:HELD_W] <= {
+          chan_status[i*16+8+:8], chan_status[i*16+4], chan_status[i*16+3]
+        };
+      end
     end
   end
 
@@ -475,7 +490,7 @@ module itz_meas (
   end
 
   // Status bits not carried in records and spare latch bits
-  wire unused_inputs = &{1'b0, sel_status[7:6], sel_status[2:0], sel_latch[63:53], mark_level};
+  wire unused_inputs = &{1'b0, sel_status[15:6], sel_status[4:0], sel_latch[63:53], mark_level};
 
   // Outputs
   assign epoch_count = epoch_count_reg;

@@ -259,6 +259,9 @@ module tb_itz_meas;
   // ---------------------------------------------------------------- channel status model
   bit slip_acc[NUM_CH];
   int status_moves = 0;
+  int early_moves = 0;
+  // Loop status in the cycle of the tick, which lock and C/N0 of the records must show
+  bit [767:0] tick_status;
   int done_pulses = 0, drop_pulses = 0, mark_pulses = 0;
   always @(posedge clk) begin
     if (rst_n) begin
@@ -286,16 +289,17 @@ module tb_itz_meas;
   // Expected channel measurement record of channel c, from its latch when it latched
   function automatic bit [255:0] channel_record(int c, bit valid);
     bit [15:0] s = chan_status[16*c+:16];
+    bit [15:0] held = tick_status[16*c+:16];
     bit [191:0] l = valid ? latch_mem[c] : 192'd0;
     bit [255:0] r = 0;
     r[7:0] = 8'h02;
     r[13:8] = 6'(c);
     r[16] = valid;
-    r[17] = s[3];
-    r[18] = s[4];
+    r[17] = held[3];
+    r[18] = held[4];
     r[19] = slip_acc[c] | s[5];
     r[21:20] = l[52:51];
-    r[31:24] = s[15:8];
+    r[31:24] = held[15:8];
     r[63:32] = 32'(epochs_done);
     r[95:64] = l[31:0];
     r[107:96] = l[43:32];
@@ -329,6 +333,13 @@ module tb_itz_meas;
     se = exp_se.pop_front();
     check(epoch_post_sample == 48'(se), $sformatf("S_e %0d, expected %0d", epoch_post_sample, se));
     check(status[0], "epoch open after post");
+    tick_status = chan_status;
+
+    // Move the loop status before any lane has latched in half the epochs
+    if ($urandom % 2 == 0) begin
+      new_status();
+      early_moves++;
+    end
 
     // A tick while the epoch waits for its latches
     if (drop_kind == 1) begin
@@ -531,6 +542,7 @@ module tb_itz_meas;
     while (!epoch_post_valid) @(negedge clk);
     se = exp_se.pop_front();
     check(epoch_post_sample == 48'(se), "S_e of the held epoch");
+    tick_status = chan_status;
     repeat (2) @(negedge clk);
     epoch_mask_valid = 1;
     epoch_mask = 48'(1) << c;
@@ -648,9 +660,10 @@ module tb_itz_meas;
              tick_inflight);
     $display("[%0d] marks: random %0d, on a strobe %0d, one before %0d, one after %0d, two before %0d",
              cyc, mark_cover[0], mark_cover[1], mark_cover[2], mark_cover[3], mark_cover[4]);
-    $display("[%0d] loop status moved %0d times between latch reports", cyc, status_moves);
+    $display("[%0d] loop status moved %0d times between latch reports and %0d times before the first", cyc,
+             status_moves, early_moves);
     check(tick_on_strobe > 0 && tick_inflight > 0, "tick timing cases");
-    check(status_moves > 0, "status moves between latch reports");
+    check(status_moves > 0 && early_moves > 0, "status moves after the tick");
     for (int k = 0; k < 5; k++) check(mark_cover[k] > 0, "time mark timing cases");
     check(done_pulses == epochs_done && mark_pulses == mark_recs_seen, "completion pulses");
     check(drop_pulses > 0 && drop_pending == 0, "dropped ticks");
