@@ -12,7 +12,7 @@ TOP_TESTS := top:e2e_ca top_terr:e2e_ca top:boc_ca_r8 top:boc_mem_r8 top_terr:bo
 TOP_TESTS += top:track_commit_len top:track_lock_r8 top:e2e_ho_before top:e2e_search_fine top:track_code_wrap \
              top:track_cn0_35 top:e2e_ho_edge top:track_commit_race top:e2e_repeat_slow top:e2e_repeat_fast top:late top:search_time
 TOP_TESTS += top:acq_r32 top_terr:acq_r8 top:acq_r8 top:obs_boc16k_width top:obs_fine_abort top:obs_boc16k_power \
-             top:track_reassign top:track_stop top:track_code_step top:obs_boc_r32 top:obs_ca_r32 top:obs_boc_two \
+             top:track_reassign top:track_stop top:track_code_step top:track_code_step_fwd top:track_lock_latch top:obs_boc_r32 top:obs_ca_r32 top:obs_boc_two \
              top:obs_agc
 TOP_TESTS += top:obs_irq_sync top:obs_irq top:stop_restart top:load top:obs_boc_dsb top:obs_boc_ssb_hi \
              top:obs_boc_ssb_lo top_terr:obs_boc_r8 top:obs_ring_nav top:cmd_wait top:cancel top:obs_boc_r8 \

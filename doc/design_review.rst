@@ -296,3 +296,13 @@ open, and stands in the known issues of the README.
      - minor
      - The table is read only below the hypothesis count, and the absent upper neighbour is loaded as zero.
      - ``itz_cacq_stage_sva`` (``a_table_read_written``), which fails the ``cacq`` unit test on the old design (case 0, at the first search), and the read-before-write checker of the top-level tests, which no longer lists the staging table (``top:search_time`` passes, 1,476,548 cycles). Found with ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` on the netlist of the old design. The gate-level run of the new netlist fails for another reason (X-pessimism in the code feeder, see the known issues) before the staging window runs, so it does not show the change.
+   * - C31
+     - The channel measurement record took PLL lock, code lock and C/N0 from the loop status in the cycle it was built, after every lane had latched ``S_e``, while its code and carrier phase are latched at ``S_e``. A loop update that answered a dump ending in the sample block of ``S_e``, or any later one while the record port was held, reached the record. In ``top:track_lock_latch`` the record of channel 42 showed PLL lock at an epoch 221 samples after the dump that first set it, where the status at the tick had none.
+     - minor
+     - ``itz_meas`` copies PLL lock, code lock and C/N0 of all 48 channels into a 480-bit register in the cycle of the accepted tick and builds the records from the copy, as the interface specification now states. The cycle slip flag still covers updates up to the record build.
+     - ``meas`` unit test (status moved between the tick and the first report in half the epochs), which fails on the old design at the first moved status (cycle 342, word 0 bits [31:16] 0x131B against 0x401D), and ``top:track_lock_latch``, which fails on the old design (epoch 0, channel 42 PLL lock 1 against 0 at the tick) passes on the new design with all 32 channel records equal to the model's status at the tick. The bounded proof ``dv/formal/meas`` passes at depth 24 with the change.
+   * - C32
+     - A code phase step forward past the next code period end (a host step of nearly a whole period, for example chip field 1,022 and fraction 0.94 on a C/A code, applied where the code fraction is above 0.06 chip) wrapped the chip index without counting the period end it passed or moving the secondary index. A two-period integration after such a step held three periods, every later dump came one period late, and with a secondary code the index ran one period behind the code.
+     - minor
+     - Such a step restarts the period counter at 1 and advances the secondary index by one, the mirror of row C29, as written in ``itz_trk.rst`` and the interface specification.
+     - ``trk`` unit test (``corr``: a step of +1,022.99 chip in a two-period integration with a 25-chip secondary code), which fails on the old design (the atomicity checker of lane 4 reports the write-back state at cycle 380,980, just after the step at sample 31,235), and ``top:track_code_step_fwd``, which fails on the old design (channel 14 dumps at sample 80,529 against the model's 72,345, records off the model at epochs 2 and 3) and passes with the dump after the step 8,184 samples long and the 6 dumps of each channel at the samples of the model. The bounded proof ``dv/formal/trk_atomic`` passes at depth 15 with the new reference.

@@ -131,9 +131,11 @@ Targets and tests not met
 - ``top:late`` and ``top:repeat`` use working fine thresholds (0x400). The
   end-to-end tests use the chi-square thresholds at Pfa 1e-3.
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
-  records is checked in the ``loop`` unit test only (``cn0`` group). At the
-  top level it is printed: ``top:track_boc_lock`` reads 37 and then 43 dB-Hz
-  for 48 dB-Hz, and ``top:track_lock_r8`` 46 to 51 dB-Hz for 47 to 50 dB-Hz.
+  records is checked against the loop model in the ``loop`` unit test
+  (``cn0`` group) and in ``top:track_lock_latch`` (44 to 51 dB-Hz for 47 to
+  50 dB-Hz once the first window ends), and the other top-level cases print
+  it: ``top:track_boc_lock`` reads 37 and then 43 dB-Hz for 48 dB-Hz, and
+  ``top:track_lock_r8`` 46 to 51 dB-Hz for 47 to 50 dB-Hz.
 - ``top:track_cn0_35`` sets PLL lock threshold 0.3 and lock filter shift 3,
   because at 35 dB-Hz the 0.5 threshold of the other cases drops lock, and
   its seed is one whose lock holds at both epochs in the loop model (the 0.3
@@ -170,12 +172,10 @@ Weaknesses found by reasoning or probes
   2^10), so no test exercises the saturation.
 - The rounded spectrum product can reach exactly 2^14 in theory, which is
   outside the FFT input bound. An assertion flags it and it was never seen.
-- A code phase step forward past the next code period end, which takes a
-  step of nearly a whole period, neither counts that period end nor moves
-  the secondary index, so the integration after it holds one period more
-  than the step suggests. No test applies such a step. A -0.5 chip
-  bump-jump with a secondary code is tested in the ``trk`` unit test only,
-  because ``top:track_boc_lock`` makes no jump.
+- A -0.5 chip bump-jump and a step forward past a code period end with a
+  secondary code are tested in the ``trk`` unit test only, because
+  ``top:track_boc_lock`` makes no jump and the C/A slots of
+  ``top:track_code_step_fwd`` have no secondary code.
 - A code step is given by a 12-bit chip field, so a step of more than 2,047
   chips either way cannot be written for a 4,092-chip slot.
 - The exact handover switch assumes that no host commit changed the code
@@ -237,8 +237,6 @@ Weaknesses found by reasoning or probes
   (``top:ring_full``, ``top:obs_ring_nav``), and a channel FIFO overflowing
   behind a full navigation ring is reached only behind a halted ring
   (``top:obs_irq_drop``).
-- PLL lock, code lock and C/N0 in a measurement record are read when the
-  record is built, not at S_e, as the interface specification states.
 - A symbol change inside the 4 ms block of a snapshot splits the coarse
   peak of a memory code by about a bin, more than the 62.5 Hz that fine
   acquisition of a 4 ms code needs. The end-to-end case places a code epoch

@@ -251,6 +251,35 @@ Tests
      - tracking below 45 dB-Hz, measurement accuracy
      - passes (worst errors 0.0164 chip, 0.0183 cycle, 9.6 Hz, C/N0 field
        33 dB-Hz, PLL lock at 7.2 ms)
+   * - ``track_code_step_fwd``
+     - ``track_code_step`` with 2 ms integrations and no data on two other
+       channels (14 and 35, PRN 8 and 2). Channel 14 starts 0.06 chip ahead,
+       and the commit steps its code forward by 1,022.94 chip (chip field
+       1,022), which takes the chip past the next period end at the
+       boundary. The generator stops unless the model shows that wrap, and
+       the shortest whole dump is one period less a chip (8,176 samples)
+     - design-review row C32, a code phase step forward past a period end
+     - passes (records of the four epochs equal to the model,
+       ``CH_COMMIT_AT`` 64,161 as in the model, the dump after the step
+       8,184 samples long, 6 dumps of each channel at the samples of the
+       model, 1.14 million cycles). The old design fails (channel 14 dumps
+       at sample 80,529 against the model's 72,345)
+   * - ``track_lock_latch``
+     - four C/A channels (PRN 5, 12, 19 and 26, 47 to 50 dB-Hz) started by
+       the host at 8.184 Msps. The generator runs the closed-loop model
+       first and places eight epochs 470 samples into the sample blocks in
+       which the model's PLL lock, code lock or C/N0 of a channel changes
+       within the first 260 samples. Every record against the closed-loop
+       model bit for bit, and PLL lock, code lock and C/N0 of every channel
+       against the model's status at the tick (the last dump before the
+       block of ``S_e``)
+     - design-review row C31, lock and C/N0 latched at the tick
+     - passes (all 32 channel records equal to the closed-loop model, with
+       lock and C/N0 as the model has them at the tick, C/N0 fields 0 before
+       the first estimate window ends and 44 to 51 dB-Hz after it, 3.14
+       million cycles). The old design fails at all eight
+       epochs, the first at epoch 0 (channel 42 PLL lock 1 against 0 at the
+       tick)
 
 The terrestrial build runs ``regs``, ``acq_r8`` and ``track_lock_r8``. The
 first two pass. ``track_lock_r8`` was last run on a build without the code
@@ -281,8 +310,12 @@ that model bit for bit. They must also match the generator truth
 (``dv/model/itz_model/track.py``) within the bounds of the interface
 specification (section Measurement accuracy) once ``1 / B_p`` has passed
 since the start. Before that, only continuity is checked (1/4 cycle, 1/4 chip
-and 25 Hz), because the start errors are still being removed. The
-8.184 Msps cases strobe every 12 cycles instead of every 52, because tracking
+and 25 Hz), because the start errors are still being removed. Where a case
+checks the lock flags, they are expected as the model has them after its
+last dump that ends before the sample block of ``S_e``, which is the status
+that the record latches at the tick. The generator places the epochs of
+``track_lock_latch`` 470 samples into their block, so the dumps of the block
+before have been answered at the tick. The 8.184 Msps cases strobe every 12 cycles instead of every 52, because tracking
 does not depend on the strobe cadence and the shorter run keeps each case
 near 5 minutes of CPU time. The loops are wider (30 Hz PLL, 5 Hz DLL), the
 C/N0 higher and the runs shorter (12 to 50 ms) than in service for the same

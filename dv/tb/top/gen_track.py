@@ -90,6 +90,11 @@ CASES = {
     "track_cn0_35": dict(rate=8.184e6, bits=4, seed=31, signals=[8], channels=[27], run_ms=35.0,
                          epochs_ms=[33.6, 34.4], nav=False, strobe=12.0, lock_threshold=9830, lock_shift=3,
                          flags=True),
+    "track_code_step_fwd": dict(rate=8.184e6, bits=4, seed=32, signals=[4, 6], channels=[14, 35], run_ms=12.5,
+                                epochs_ms=[2.6, 5.6, 9.4, 11.6], nav=False, strobe=12.0, code_step=True,
+                                step_forward=True, int_len=2, no_data=True),
+    "track_lock_latch": dict(rate=8.184e6, bits=4, seed=34, signals=[0, 1, 2, 3], channels=[5, 20, 33, 42],
+                             run_ms=36.0, nav=False, strobe=12.0, lock_latch=True),
 }
 
 START_MS = 0.25
@@ -108,6 +113,16 @@ STEP_COMMIT_MS = 4.5
 STEP_BUMP = 2
 # Code bound after the host step, which leaves at most the part of the start error the DLL removed before it
 STEP_RESIDUAL_CHIPS = 0.05
+# Forward step case: the first channel starts 0.06 chip ahead and a host commit steps it forward by one period
+# less that much, which takes the chip past the next period end when the code fraction at the boundary is at
+# least 0.06 chip
+STEP_FORWARD_CHIPS = 0.06
+# Lock latch case: epochs this far into the sample block of a status change, which leaves the loop engine time to
+# answer the dump before the lane reaches S_e, and the fewest epochs at which the status at S_e differs from the
+# status when the record is built
+LATCH_BLOCK_OFFSET = 470
+LATCH_CHANGE_LIMIT = 260
+LATCH_MIN_EPOCHS = 3
 
 
 def ms_sample(ms, rate):
@@ -130,7 +145,7 @@ def code_length(case):
 
 
 def integration(case):
-    return 4e-3 if case.get("boc") else LOOP["t"]
+    return 4e-3 if case.get("boc") else LOOP["t"] * case.get("int_len", 1)
 
 
 def spacing_chips(case):
@@ -285,6 +300,8 @@ def main(out_dir, name):
         errors = {} if hold else BOC_ERRORS if case.get("boc") else ERRORS[order % len(ERRORS)]
         if case.get("code_step"):
             errors = dict(errors, code_chips=STEP_START_CHIPS[order])
+            if case.get("step_forward") and order == 0:
+                errors = dict(errors, code_chips=STEP_FORWARD_CHIPS)
         signal = signals[order]
         first = start
         if hold:
@@ -298,7 +315,8 @@ def main(out_dir, name):
             starts += channel.start_registers(MODE_HOLD, 20, SPACING, 1, code_freq=code_freq)
         else:
             coef_set = order if case.get("code_step") else 0
-            starts += channel.start_registers(MODE_TRACK, 1, BOC_SPACING if case.get("boc") else SPACING, coef_set)
+            starts += channel.start_registers(MODE_TRACK, case.get("int_len", 1),
+                                              BOC_SPACING if case.get("boc") else SPACING, coef_set)
     with open(os.path.join(out_dir, "start.apb"), "w") as handle:
         handle.write(apb_lines(starts))
 
@@ -336,9 +354,13 @@ def main(out_dir, name):
         lines += restart_lines(name, case, channels, signals, rate, bound_of, out_dir, samples, high_dynamic)
     else:
         epochs = [epoch_sample(ms, rate, k) for k, ms in enumerate(case.get("epochs_ms", []))]
+        if case.get("lock_latch"):
+            epochs = lock_latch_epochs(samples, case, starts, channels, high_dynamic, run_samples)
+            if not epochs:
+                return 1
         # The commit's boundary is known only in the run, so the committed channel is modelled up to it
         exact = {}
-        step_commit = code_step_commit(channels[0], rate) if case.get("code_step") else None
+        step_commit = code_step_commit(channels[0], rate, case) if case.get("code_step") else None
         for order, channel in enumerate(channels):
             modelled = [sample for sample in epochs
                         if name != "track_commit_len" or channel is not channels[0] or sample < ms_sample(COMMIT_MS, rate)]
@@ -353,20 +375,25 @@ def main(out_dir, name):
             if len(exact[channels[0].number].steps) != 1 or not exact[channels[1].number].steps:
                 print("gen_track: the model shows no host step on the first channel or no jump on the second")
                 return 1
-            if not step_dumps_whole(channels, exact, rate):
+            if case.get("step_forward") and exact[channels[0].number].forward != exact[channels[0].number].steps:
+                print("gen_track: the host step of the model does not pass the next period end")
+                return 1
+            if not step_dumps_whole(channels, exact, rate, case):
                 return 1
             lines += code_step_lines(channels[0], step_commit, exact[channels[0].number])
-            lines += dump_lines(channels, exact, rate)
+            lines += dump_lines(channels, exact, rate, case)
         if case.get("flags"):
             # The accuracy bounds hold only for a channel that reports PLL lock
             for channel in channels:
                 for epoch in epochs:
-                    status = [word for sample, word in exact[channel.number].status if sample <= epoch]
+                    status = held_status(exact[channel.number], epoch)
                     if not status or not status[-1] >> 3 & 1:
                         print(f"gen_track: channel {channel.number} has no PLL lock in the model at epoch {epoch}")
                         return 1
-        if case.get("code_step") or case.get("flags"):
+        if case.get("code_step") or case.get("flags") or case.get("lock_latch"):
             lines += flag_lines(channels, epochs, exact)
+        if case.get("lock_latch"):
+            write_held(out_dir, channels, epochs, exact)
         lines += measurement_lines(lambda sample: channels, epochs, case, rate, bound_of,
                                    lambda channel: exact[channel.number])
         if case["nav"]:
@@ -456,42 +483,56 @@ class Latches(dict):
         super().__init__()
         self.status = []
         self.steps = []
+        self.forward = []
         self.commit_at = None
 
 
-def code_step_commit(channel, rate):
+def code_step_commit(channel, rate, case):
     """Host commit of the step case: the write sample, half a code period from the boundaries, and the step."""
     period = channel.period_at(ms_sample(STEP_COMMIT_MS, rate))
     written = (channel.boundary_sample(period) + channel.boundary_sample(period + 1)) // 2
+    if case.get("step_forward"):
+        return written, track.code_units(len(channel.signal.code) - STEP_FORWARD_CHIPS, 1 << 12)
     step = track.code_units(-STEP_START_CHIPS[0], 1 << 12) - (1 << 44)
     return written, step & ((1 << 44) - 1)
 
 
+def held_status(result, epoch):
+    """Status words of the dumps that the loop engine has answered at the tick of an epoch.
+
+    The record takes lock and C/N0 in the cycle of the tick, before the sample block of S_e is complete, so no dump
+    of that block or later counts."""
+    return [word for sample, word in result.status if sample < epoch - epoch % BLOCK]
+
+
 def flag_lines(channels, epochs, exact):
-    """PLL lock of the last update before each epoch and any slip since the previous one, from the model."""
+    """PLL lock held at each epoch and any slip since the previous one, from the model."""
     lines = []
     for channel in channels:
         previous = -1
         for index, epoch in enumerate(epochs):
-            status = [word for sample, word in exact[channel.number].status if sample <= epoch]
+            status = held_status(exact[channel.number], epoch)
             slips = [word for sample, word in exact[channel.number].status if previous < sample <= epoch and word >> 5 & 1]
             lines.append(f"flags {index} {channel.number} {status[-1] >> 3 & 1 if status else 0} {int(bool(slips))}\n")
             previous = epoch
     return lines
 
 
-def shortest_dump(rate):
-    """Fewest samples of a whole 1-period C/A dump: one period less one chip, which a +1/2 chip step never reaches."""
-    return int((1023 - 1) / siggen.CHIP_RATE * rate)
+def shortest_dump(rate, case):
+    """Fewest samples of a whole C/A dump: its periods less one chip, which a +1/2 chip step never reaches.
+
+    A step forward past a period end counts that period, so the dump after it holds one period of samples less."""
+    periods = case.get("int_len", 1) - (1 if case.get("step_forward") else 0)
+    return int((1023 * periods - 1) / siggen.CHIP_RATE * rate)
 
 
-def step_dumps_whole(channels, exact, rate):
+def step_dumps_whole(channels, exact, rate, case):
     """True when no step of the model leaves a short dump, raises a slip or drops PLL lock."""
     whole = True
     for channel in channels:
         status = exact[channel.number].status
         spans = [(a, b - a) for (a, _), (b, _) in zip(status, status[1:])]
-        short = [(sample, span) for sample, span in spans if span < shortest_dump(rate)]
+        short = [(sample, span) for sample, span in spans if span < shortest_dump(rate, case)]
         locked = [k for k, (_, word) in enumerate(status) if word >> 3 & 1]
         dropped = [sample for sample, word in status[locked[0]:] if not word >> 3 & 1] if locked else []
         slips = [sample for sample, word in status if word >> 5 & 1]
@@ -504,9 +545,9 @@ def step_dumps_whole(channels, exact, rate):
     return whole
 
 
-def dump_lines(channels, exact, rate):
+def dump_lines(channels, exact, rate, case):
     """Every dump sample of the closed-loop model and the shortest whole dump."""
-    lines = [f"param min_dump {shortest_dump(rate)}\n"]
+    lines = [f"param min_dump {shortest_dump(rate, case)}\n"]
     for channel in channels:
         lines += [f"dump {channel.number} {sample}\n" for sample, _ in exact[channel.number].status]
     return lines
@@ -545,8 +586,9 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True, coef_set=0
     loop = loop_model.Channel(coefficients, track.nominal_code_freq(rate), high_dynamic)
     # A track-mode start takes the carrier-aided code terms, not CH_CODE_FREQ
     host_code_freq = registers[base + 0x30] | registers[base + 0x34] << 32
-    code_freq, code_rate, _ = loop.start(freq, registers[base + 0x14], 0, 1, MODE_TRACK, host_code_freq)
-    state = trk_model.State(slot=0, int_len=1, spacing=registers[base + 0x08], carr_phase=registers[base + 0x24],
+    int_len = case.get("int_len", 1)
+    code_freq, code_rate, _ = loop.start(freq, registers[base + 0x14], 0, int_len, MODE_TRACK, host_code_freq)
+    state = trk_model.State(slot=0, int_len=int_len, spacing=registers[base + 0x08], carr_phase=registers[base + 0x24],
                             carr_freq=freq, carr_rate=registers[base + 0x14], code_chip=registers[base + 0x20] & 0xFFF,
                             code_frac=registers[base + 0x1C], code_freq=code_freq, code_rate=code_rate,
                             mode=MODE_TRACK)
@@ -580,6 +622,8 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True, coef_set=0
             at_boundary = trk_model.apply_update(at_boundary, pending, slots, high_dynamic)
             if pending["mask"] >> trk_model.FLD_CODE_PHASE & 1:
                 latches.steps.append(sample + stop)
+                if at_boundary.period == 1:
+                    latches.forward.append(sample + stop)
             if merged is not None and latches.commit_at is None:
                 latches.commit_at = sample + stop
         pending = loop.dump(sample + stop, tuple(taps[2:8]), tuple(taps[0:2]) + tuple(taps[8:10]))
@@ -594,6 +638,50 @@ def replay(samples, case, writes, channel, epochs, high_dynamic=True, coef_set=0
         sample += stop
         state = at_boundary
     return latches
+
+
+def lock_latch_epochs(samples, case, starts, channels, high_dynamic, run_samples):
+    """Epochs in the sample blocks where the model's lock or C/N0 changes early in the block.
+
+    At such an epoch the status of the tick and the status when the record is built differ. Every epoch is
+    LATCH_BLOCK_OFFSET samples into its block, so the dumps of the block before have been answered at the tick."""
+    rate = case["rate"]
+    margin = ms_sample(3.0, rate)
+    changes = []
+    for channel in channels:
+        result = replay(samples, case, starts, channel, [run_samples - margin], high_dynamic)
+        previous = None
+        for sample, word in result.status:
+            held = word & 0xFF18
+            if previous is not None and held != previous and sample % BLOCK < LATCH_CHANGE_LIMIT:
+                changes.append((sample, channel.number, previous, held))
+            previous = held
+    epochs = []
+    for sample, number, before, after in sorted(changes):
+        epoch = sample - sample % BLOCK + LATCH_BLOCK_OFFSET
+        if epoch < run_samples - margin and (not epochs or epoch - epochs[-1] >= 3 * BLOCK):
+            epochs.append(epoch)
+            print(f"gen_track: epoch {epoch}, channel {number} status {before:04x} held, {after:04x} from the "
+                  f"dump at {sample}")
+    if len(epochs) < LATCH_MIN_EPOCHS:
+        print(f"gen_track: {len(epochs)} epochs with a status change in their block, {LATCH_MIN_EPOCHS} needed")
+        return []
+    return epochs
+
+
+def write_held(out_dir, channels, epochs, exact):
+    """PLL lock, code lock and C/N0 of the model at the tick of each epoch, with the status at the record build."""
+    lines = []
+    for index, epoch in enumerate(epochs):
+        for channel in channels:
+            held = held_status(exact[channel.number], epoch)
+            built = [word for sample, word in exact[channel.number].status if sample <= epoch]
+            word = held[-1] if held else 0
+            late = built[-1] if built else 0
+            lines.append(f"held {index} {channel.number} {word >> 3 & 1} {word >> 4 & 1} {word >> 8 & 0xFF} "
+                         f"{late >> 3 & 1} {late >> 4 & 1} {late >> 8 & 0xFF}\n")
+    with open(os.path.join(out_dir, "held.txt"), "w") as handle:
+        handle.write("".join(lines))
 
 
 if __name__ == "__main__":

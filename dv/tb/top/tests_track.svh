@@ -889,6 +889,77 @@
     track_report();
   endtask
 
+  // Lock and C/N0 that the model holds at the tick of each epoch, by epoch * 64 + channel
+  logic [9:0] track_held[int];
+  logic [9:0] track_held_late[int];
+
+  task automatic track_held_load();
+    int fd;
+    string line;
+    int epoch, ch, pll, code, cn0, late_pll, late_code, late_cn0;
+    fd = $fopen({vec_dir, "/held.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/held.txt", vec_dir);
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "held %d %d %d %d %d %d %d %d", epoch, ch, pll, code, cn0, late_pll, late_code,
+                  late_cn0) == 8) begin
+        track_held[epoch * 64 + ch] = {8'(cn0), 1'(code), 1'(pll)};
+        track_held_late[epoch * 64 + ch] = {8'(late_cn0), 1'(late_code), 1'(late_pll)};
+      end else if (line.len() > 1) $fatal(1, "unparsed line in held.txt: %s", line);
+    end
+    $fclose(fd);
+    $display("[%0t] track: %0d held status expectations", $time, track_held.num());
+  endtask
+
+  // PLL lock, code lock and C/N0 of the channel records of one epoch against the model at its tick
+  task automatic track_check_held(input int epoch, input int first, input int count);
+    int differ = 0;
+    for (int k = first; k < first + count; k++) begin
+      logic [255:0] record = ring_record(TrackMeasBase, k % (1 << TrackMeasLog2));
+      int key = epoch * 64 + int'(record[13:8]);
+      logic [9:0] got = {record[31:24], record[18], record[17]};
+      if (record[7:0] != 8'h02) continue;
+      if (!track_held.exists(key)) begin
+        fail($sformatf("epoch %0d channel %0d has no held status expectation", epoch, record[13:8]));
+        continue;
+      end
+      if (track_held[key] != track_held_late[key]) differ++;
+      if (got !== track_held[key])
+        fail($sformatf("epoch %0d channel %0d PLL lock %b code lock %b C/N0 %0d, model at the tick %b %b %0d (at the last dump before S_e %b %b %0d)",
+                       epoch, record[13:8], got[0], got[1], got[9:2], track_held[key][0], track_held[key][1],
+                       track_held[key][9:2], track_held_late[key][0], track_held_late[key][1],
+                       track_held_late[key][9:2]));
+      else
+        $display("[%0t] track: epoch %0d channel %0d PLL lock %b code lock %b C/N0 %0d as held at the tick", $time,
+                 epoch, record[13:8], got[0], got[1], got[9:2]);
+    end
+    $display("[%0t] track: epoch %0d, %0d channels whose status changed between the tick and S_e", $time, epoch,
+             differ);
+  endtask
+
+  // Records whose lock and C/N0 change in the sample block of S_e, so that they differ at the record build
+  task automatic test_track_lock_latch();
+    bit done = 1'b0;
+    track_begin();
+    track_held_load();
+    fork
+      drive_samples(track_get("run_samples"));
+      begin
+        track_start_channels("start.apb");
+        foreach (track_epochs[k]) begin
+          int first = track_meas_count;
+          track_poll_until(track_epochs[k], track_chans);
+          track_epoch(k, track_chans);
+          track_check_held(k, first, 1 + track_chans.size());
+        end
+        track_check_no_overrun(track_chans);
+        done = 1'b1;
+      end
+    join_any
+    if (!done) fail("sample file ended before the test");
+    disable fork;
+    track_report();
+  endtask
+
   task automatic run_track_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -899,6 +970,8 @@
       "track_commit_len": test_track_commit_len();
       "track_commit_race": test_track_commit_race();
       "track_code_step": test_track_code_step();
+      "track_code_step_fwd": test_track_code_step();
+      "track_lock_latch": test_track_lock_latch();
       "track_cn0_35": test_track_lock();
       default: handled = 1'b0;
     endcase
