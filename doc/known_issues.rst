@@ -128,8 +128,6 @@ Targets and tests not met
 - ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
   1/8-chip code error, not from a fine handover. The fine handover of a
   4,092-chip code is run end to end by ``top:boc_mem_r8``.
-- ``top:late`` and ``top:repeat`` use working fine thresholds (0x400). The
-  end-to-end tests use the chi-square thresholds at Pfa 1e-3.
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
   records is checked against the loop model in the ``loop`` unit test
   (``cn0`` group) and in ``top:track_lock_latch`` (44 to 51 dB-Hz for 47 to

@@ -46,7 +46,12 @@ first search after reset (1). The expected coarse-only and late records are
 computed with ``facq.dispatch`` and ``facq.handover_record`` from the
 candidate fields as the hardware carries them (32-bit Doppler word), and
 ``late`` and ``repeat`` move the fine start 10,000 samples past the end of
-the snapshot samples, so the first eight candidates find free slots.
+the snapshot samples, so the first eight candidates find free slots. They
+program fine acquisition from ``fine.apb``, which ``gen_vectors.py`` writes
+with the chi-square thresholds at Pfa 1e-3 of the end-to-end cases
+(``stats.fine_threshold`` through ``gen_e2e.fine_registers``): 12.18 times
+the noise estimate for the rate stage (195 cells) and 12.86 for the residual
+stage (384 cells).
 
 Tests
 -----
@@ -137,7 +142,14 @@ Tests
        checked for identity, channel and reference sample only, because no
        model of the fine-mode dumps exists at the top level
      - design-review row 4
-     - passes
+     - passes (7 late and 8 processed records). The eight processed
+       candidates lie 5.2 to 16.2 kHz from the only signal (6,158.8 Hz), so
+       they are noise, and all eight end with status 1 at the chi-square
+       thresholds. On the sample stream of ``repeat`` the model passes all
+       eight as false alarms at the former working thresholds of 4.0
+       (``gen_e2e.py`` of the old tree) and fails all eight at the new ones,
+       so ``late`` and ``repeat`` no longer run the handover of a passing
+       record
    * - ``repeat``
      - ``late`` twice in one simulation, the second time with a different
        APB polling interval and 40 % AXI backpressure. All records of
@@ -494,7 +506,8 @@ free channel a claim is granted.
        the second host timing of ``repeat``. The eight processed records
        against the lane and fine models over the same sample stream
      - design-review row 5, including the comparison with the model
-     - ``e2e_repeat_fast`` passes (8 of 8 records equal to the model)
+     - both pass with the chi-square thresholds of ``fine.apb`` (8 of 8
+       processed records equal to the model, all with status 1)
 
    * - ``obs_boc16k_width``
      - BOC(1,1) signal on a 4,092-chip memory code with a 25-chip secondary

@@ -464,6 +464,7 @@ def build_repeat(out_dir, name):
     if gen_top_acq.main():
         return 1
     gen_vectors.delay_fine_start(out_dir, gen_vectors.LATE_FINE_START_DELAY)
+    thresholds = gen_vectors.write_fine_script(out_dir, True)
     gen_vectors.write_expectations(out_dir, RATE, late=True)
 
     # the file continues with the testbench's shift register, I in bits 3:0 and Q in bits 7:4
@@ -487,8 +488,7 @@ def build_repeat(out_dir, name):
     code = lane.Code(chips[:siggen.CA_LEN])
     hz_to_nco = registers[gen_top_acq.HZ_TO_NCO] | registers[gen_top_acq.HZ_TO_NCO + 4] << 32
     nom_code_freq = registers[gen_top_acq.NOM_CODE_FREQ] | registers[gen_top_acq.NOM_CODE_FREQ + 4] << 32
-    fine = dict(fa_cfg=facq.fa_cfg_word(20, 1, 64, 6), rate_thr=0x400, res_thr=0x400, hz_to_nco=hz_to_nco,
-                nom_code_freq=nom_code_freq)
+    fine = dict(thresholds, hz_to_nco=hz_to_nco, nom_code_freq=nom_code_freq)
     candidates = [cacq.unpack_candidate(int(line, 16)) for line in open(os.path.join(out_dir, "candidates.hex"))
                   if line.strip()]
     records = []

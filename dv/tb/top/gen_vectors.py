@@ -27,6 +27,12 @@ SCENARIOS = {
 # Fine start of the late test, in samples after the end of the sample file
 LATE_FINE_START_DELAY = 10000
 
+# Fine acquisition of the late and repeat tests: T = 20 ms, N_B = 1, 64 rate bins, N_f = 64
+LATE_FINE = {"t": 20, "nb": 1, "nb0": 64, "log2_nf": 6}
+FA_CFG = 0x0B0
+FA_RATE_THR = 0x0B4
+FA_RES_THR = 0x0B8
+
 # Changes to the target search (N = 2,048, K = 10, 41 hypotheses, one mask)
 SETTINGS = {
     "target": {},
@@ -70,6 +76,7 @@ def main():
     late = name in ("late", "repeat")
     if late:
         delay_fine_start(out_dir, LATE_FINE_START_DELAY)
+        write_fine_script(out_dir, not terrestrial)
     write_expectations(out_dir, rate, late=late)
     return 0
 
@@ -94,6 +101,19 @@ def delay_fine_start(out_dir, delay):
         for packed in candidates:
             handle.write(f"{(packed & ~mask) | fine_start << 240:080x}\n")
     print(f"gen_vectors: fine start moved to sample {fine_start}")
+
+
+def write_fine_script(out_dir, high_dynamic):
+    """FA_CFG and the chi-square thresholds at Pfa 1e-3, computed as for the end-to-end cases."""
+    sys.path.insert(0, HERE)
+    import gen_e2e
+    registers = gen_e2e.fine_registers(LATE_FINE, high_dynamic)
+    gen_top_acq.write_apb(os.path.join(out_dir, "fine.apb"),
+                          [(FA_CFG, registers["fa_cfg"]), (FA_RATE_THR, registers["rate_thr"]),
+                           (FA_RES_THR, registers["res_thr"])])
+    print(f"gen_vectors: fine thresholds {registers['rate_thr'] / 256.0:.3f} (rate) and "
+          f"{registers['res_thr'] / 256.0:.3f} (residual) times the noise estimate")
+    return registers
 
 
 def field(value, low, width):

@@ -923,10 +923,8 @@
       begin
         apb_script({vec_dir, "/capture.apb"});
 
-        // Fine acquisition with T = 20 ms, N_B = 1, 64 rate bins, N_f = 64
-        apb_write(REG_FA_CFG, 32'd20 | 32'd1 << 10 | 32'd64 << 15 | 32'd6 << 22);
-        apb_write(16'h0B4, 32'h0000_0400);
-        apb_write(16'h0B8, 32'h0000_0400);
+        // Fine acquisition with T = 20 ms, N_B = 1, 64 rate bins, N_f = 64 and the chi-square thresholds
+        apb_script({vec_dir, "/fine.apb"});
         apb_write(REG_CTRL, 32'h3);
         do begin
           repeat (poll_cycles) @(posedge clk);
