@@ -932,8 +932,8 @@
         $display("[%0t] track: epoch %0d channel %0d PLL lock %b code lock %b C/N0 %0d as held at the tick", $time,
                  epoch, record[13:8], got[0], got[1], got[9:2]);
     end
-    $display("[%0t] track: epoch %0d, %0d channels whose status changed between the tick and S_e", $time, epoch,
-             differ);
+    $display("[%0t] track: epoch %0d, %0d channels held at the tick with another status than their last dump before S_e",
+             $time, epoch, differ);
   endtask
 
   // Records whose lock and C/N0 change in the sample block of S_e, so that they differ at the record build
