@@ -56,7 +56,11 @@ Targets and tests not met
   out and pass (``make pnr U=meas`` and ``make pnr U=fe``: every net routed,
   no router DRC violation, setup and hold slack positive at both corners).
   Their hold slack at BC is 4.7 and 4.4 ps, a little under the 5 ps margin
-  that hold repair aims for. ``make pnr U=sync`` fails in clock tree
+  that hold repair aims for. The ``itz_meas`` layout was made before the
+  lock and C/N0 register of design-review row C31 and has not been
+  repeated. With the register the unit has 9,180 cells in synthesis, where
+  the earlier run of the timing table gave 7,577.
+  ``make pnr U=sync`` fails in clock tree
   synthesis: the inputs of ``itz_sync`` that end at flip-flops or at the
   mask RAM miss hold by up to 301.9 ps, because the port delays refer to
   the ideal clock, and hold repair stops at its buffer limit after 6,396

@@ -207,12 +207,12 @@ expected at this stage.
      - -49
      - into the write slot register of the navigation FIFO
    * - ``itz_meas``
-     - 7,577
-     - 1,072
+     - 9,180
+     - 1,346
      - 1,057
      - 1,334
      - -3
-     - ``epoch_mask_valid`` input to the epoch state
+     - ``smp_count`` input to the strobe index (``last_index_reg``)
    * - ``itz_host``
      - 52,054
      - 10,182
