@@ -305,4 +305,4 @@ open, and stands in the known issues of the README.
      - A code phase step forward past the next code period end (a host step of nearly a whole period, for example chip field 1,022 and fraction 0.94 on a C/A code, applied where the code fraction is above 0.06 chip) wrapped the chip index without counting the period end it passed or moving the secondary index. A two-period integration after such a step held three periods, every later dump came one period late, and with a secondary code the index ran one period behind the code.
      - minor
      - Such a step restarts the period counter at 1 and advances the secondary index by one, the mirror of row C29, as written in ``itz_trk.rst`` and the interface specification.
-     - ``trk`` unit test (``corr``: a step of +1,022.99 chip in a two-period integration with a 25-chip secondary code), which fails on the old design (the atomicity checker of lane 4 reports the write-back state at cycle 380,980, just after the step at sample 31,235), and ``top:track_code_step_fwd``, which fails on the old design (channel 14 dumps at sample 80,529 against the model's 72,345, records off the model at epochs 2 and 3) and passes with the dump after the step 8,184 samples long and the 6 dumps of each channel at the samples of the model. The bounded proof ``dv/formal/trk_atomic`` passes at depth 15 with the new reference.
+     - ``trk`` unit test (``corr``: a step of +1,022.99 chip in a two-period integration with a 25-chip secondary code), which fails on the old design (the atomicity checker of lane 4 reports the write-back state at cycle 380,980, just after the step at sample 31,235, and with the checker of the old design the dump check fails with channel 6 dumping at sample 47,603 against the model's 39,419), and ``top:track_code_step_fwd``, which fails on the old design (channel 14 dumps at sample 80,529 against the model's 72,345, records off the model at epochs 2 and 3) and passes with the dump after the step 8,184 samples long and the 6 dumps of each channel at the samples of the model. The bounded proof ``dv/formal/trk_atomic`` passes at depth 15 with the new reference.
