@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr
