@@ -1,18 +1,27 @@
+[tasks]
+prove default
+cover default
+jobs
+
 [options]
-mode bmc
-depth 45
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 56
+jobs: mode cover
+jobs: depth 150
+prove: timeout 600
+cover: timeout 900
+jobs: timeout 14400
 
 [engines]
 smtbmc yices
 
 [script]
-read_verilog itz_fft_addr.v
-read_verilog itz_fft_ctrl.v
-read_verilog -formal -sv itz_fft_hazard_fv.sv
-chparam -set MAX_LOG2N 8 itz_fft_hazard_fv
+prove: read_slang -DINVARIANTS itz_fft_addr.v itz_fft_ctrl.v itz_fft_hazard_fv.sv --top itz_fft_hazard_fv
+cover: read_slang itz_fft_addr.v itz_fft_ctrl.v itz_fft_hazard_fv.sv --top itz_fft_hazard_fv
+jobs: read_slang -DJOB_COVERS itz_fft_addr.v itz_fft_ctrl.v itz_fft_hazard_fv.sv --top itz_fft_hazard_fv
 prep -top itz_fft_hazard_fv
-setundef -undriven -anyseq
-setundef -anyseq
 memory_map
 
 [files]
