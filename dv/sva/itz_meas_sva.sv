@@ -5,7 +5,9 @@ module itz_meas_sva (
     input logic         rst_n,
     input logic         cfg_enable,
     input logic         epoch_tick,
+    input logic [ 31:0] epoch_count,
     input logic         epoch_post_valid,
+    input logic [ 47:0] epoch_post_sample,
     input logic         latch_rd_en,
     input logic         rec_valid,
     input logic         rec_ready,
@@ -37,6 +39,22 @@ module itz_meas_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       epoch_tick && cfg_enable && !status[0] |=> epoch_post_valid)
   else $error("meas: accepted tick not posted");
+
+  a_post_open :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_post_valid |-> !$past(status[0]))
+  else $error("meas: post inside an open epoch");
+
+  // S_e holds while the epoch stays open
+  a_se_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(status[0]) && status[0] |-> $stable(epoch_post_sample))
+  else $error("meas: S_e changed inside an open epoch");
+
+  // The epoch count steps exactly with epoch_done
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> epoch_count == $past(epoch_count) + 32'(epoch_done))
+  else $error("meas: epoch_count moved without epoch_done");
 
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -105,4 +105,32 @@ module itz_meas_formal (
     end
   end
 
+  // Count whole epochs that carried a channel record
+  reg       chan_taken_reg;
+  reg [1:0] full_epochs_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chan_taken_reg  <= 1'b0;
+      full_epochs_reg <= 2'd0;
+    end else begin
+      if (epoch_done) begin
+        chan_taken_reg <= 1'b0;
+        if (chan_taken_reg && full_epochs_reg != 2'd3) begin
+          full_epochs_reg <= full_epochs_reg + 2'd1;
+        end
+      end else if (rec_valid && rec_ready && rec_data[7:0] == `ITZ_REC_CHAN_MEAS) begin
+        chan_taken_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Reach two whole epochs, each with a channel record
+  always @(posedge clk) begin
+    if (rst_n && past_valid_reg) begin
+      cover (full_epochs_reg == 2'd1);
+      cover (full_epochs_reg == 2'd2);
+    end
+  end
+
 endmodule

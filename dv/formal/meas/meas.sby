@@ -1,6 +1,13 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 24
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 18
+timeout 300
 
 [engines]
 smtbmc yices

@@ -5,19 +5,21 @@
 `include "itz_defs.vh"
 
 bind itz_meas itz_meas_sva u_meas_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .cfg_enable      (cfg_enable),
-    .epoch_tick      (epoch_tick),
-    .epoch_post_valid(epoch_post_valid),
-    .latch_rd_en     (latch_rd_en),
-    .rec_valid       (rec_valid),
-    .rec_ready       (rec_ready),
-    .rec_data        (rec_data),
-    .status          (status),
-    .epoch_done      (epoch_done),
-    .mark_done       (mark_done),
-    .tick_dropped    (tick_dropped)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_enable       (cfg_enable),
+    .epoch_tick       (epoch_tick),
+    .epoch_count      (epoch_count),
+    .epoch_post_valid (epoch_post_valid),
+    .epoch_post_sample(epoch_post_sample),
+    .latch_rd_en      (latch_rd_en),
+    .rec_valid        (rec_valid),
+    .rec_ready        (rec_ready),
+    .rec_data         (rec_data),
+    .status           (status),
+    .epoch_done       (epoch_done),
+    .mark_done        (mark_done),
+    .tick_dropped     (tick_dropped)
 );
 
 module tb_itz_meas;
