@@ -382,13 +382,34 @@ module itz_trk_atomic_sva #(
       (wb_state == ref_state && wb_settings == ref_settings &&
       wb_ctx[`ITZ_TRK_CTX_LEN_VALID] == ref_len_valid && wb_next_offset == ref_offset));
 
-  // Reach a commit, a latch after a commit and a write-back
-  logic seen_commit = 1'b0;
-  always_ff @(posedge clk) if (rst_n && advance && commit) seen_commit <= 1'b1;
+  // Follow one dispatch from its start to its write-back
+  logic disp_latched = 1'b0;
+  logic disp_committed = 1'b0;
+  logic disp_dumped = 1'b0;
+  logic disp_split_after_latch = 1'b0;
+  always_ff @(posedge clk) begin
+    if (dispatch) begin
+      disp_latched <= 1'b0;
+      disp_committed <= 1'b0;
+      disp_dumped <= 1'b0;
+      disp_split_after_latch <= 1'b0;
+    end else begin
+      if (epoch_hit) disp_latched <= 1'b1;
+      if (advance && commit) disp_committed <= 1'b1;
+      if (advance && commit && disp_latched) disp_split_after_latch <= 1'b1;
+      if (dump_req && disp_committed) disp_dumped <= 1'b1;
+    end
+  end
 
+  // Reach a commit, then a dispatch that latches S_e, commits the update at a later boundary
+  // sample, raises that dump and writes back at the end of its block
   cover property (@(posedge clk) rst_n && advance && commit);
-  cover property (@(posedge clk) rst_n && seen_commit && epoch_hit);
-  cover property (@(posedge clk) rst_n && seen_commit && wb_req);
+  cover property (@(posedge clk) rst_n && advance && commit && disp_latched);
+  cover property (@(posedge clk) rst_n && disp_latched && disp_committed && dump_req);
+  cover property (@(posedge clk) rst_n && disp_latched && disp_dumped && wb_req);
+  cover property (@(posedge clk) rst_n && disp_latched && disp_dumped && wb_req && wb_next_offset[9]);
+  cover property (@(posedge clk) rst_n && disp_split_after_latch && disp_dumped && wb_req &&
+      wb_next_offset[9]);
 
 `else
   // Every processed sample sees the whole state of that sample

@@ -1,6 +1,13 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 15
+bmc: mode bmc
+cover: mode cover
+depth 16
+bmc: timeout 2400
+cover: timeout 900
 
 [engines]
 smtbmc bitwuzla
