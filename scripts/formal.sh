@@ -42,7 +42,7 @@ for sby_file in dv/formal/*/*.sby; do
   for task in ${tasks:--}; do
     limit=$(limit_of "$sby_file" "$task")
     if [ -z "$limit" ]; then
-      echo "FAIL formal: $sby_file ${task/#-/} states no timeout option"
+      echo "FAIL formal: $sby_file ${task#-} states no timeout option"
       exit 1
     fi
     job_list+=("$sby_file|$task|$limit")
@@ -95,7 +95,7 @@ start_all=$(date +%s)
 running=0
 for entry in "${job_list[@]}"; do
   IFS='|' read -r sby_file task limit <<< "$entry"
-  echo "== start $sby_file ${task/#-/} (limit $limit s)"
+  echo "== start $sby_file ${task#-} (limit $limit s)"
   run_one "$sby_file" "$task" "$limit" &
   running=$((running + 1))
   if [ $running -ge "$jobs" ]; then

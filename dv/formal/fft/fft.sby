@@ -9,7 +9,7 @@ prove: depth 4
 cover: mode cover
 cover: depth 56
 jobs: mode cover
-jobs: depth 150
+jobs: depth 165
 prove: timeout 600
 cover: timeout 900
 jobs: timeout 14400
