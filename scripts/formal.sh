@@ -53,6 +53,9 @@ if [ ${#job_list[@]} -eq 0 ]; then
   exit 1
 fi
 
+# Start the jobs with the longest limits first
+mapfile -t job_list < <(printf '%s\n' "${job_list[@]}" | sort -t '|' -k 3,3nr -k 1,1 -k 2,2)
+
 # Run one proof and leave its verdict in a .result file
 run_one() {
   local sby_file=$1 task=$2 limit=$3

@@ -282,6 +282,7 @@ module itz_fft_hazard_fv (
   wire stamped_now = watch_valid_reg && (watch_pass_reg == pass);
   wire stamped_prev = watch_valid_reg && (watch_pass_reg + 3'd1 == pass);
 
+  // Strengthen the induction. Each invariant is proved along with the properties.
 `ifdef INVARIANTS
   integer check_stage;
   always @(*) begin
