@@ -282,10 +282,21 @@ Weaknesses found by reasoning or probes
   staircase of the BOC DLL. For C/A, the DLL with 1-chip spacing pulls in a
   code error at about 10.5 per second, not the ``4 B_d`` (16 per second) the
   code bound of these cases assumes.
-- The FFT hazard proof is bounded at depth 45, which covers only the first
-  pass boundaries of a 64-point job. The epoch latch and update atomicity
-  proof is bounded at depth 15 with reduced data widths. The measurement
-  proof is bounded at depth 24.
+- The FFT bank schedule proof (``dv/formal/fft/fft.sby``) is unbounded only
+  for 64-point jobs of one transform. Larger sizes and batches rest on the
+  address map proof and the simulation twins.
+- The ``jobs`` cover task of ``dv/formal/fft/fft.sby`` (two whole 64-point
+  jobs back to back, depth 165) has not been run to its end. It is not part
+  of ``make formal``. A run to depth 150 reached a whole job (step 80) and an
+  abort in the last pass of the next job (step 134), and was stopped at step
+  136 after 82 minutes on the loaded machine.
+- The epoch latch and update atomicity proof
+  (``dv/formal/trk_atomic/trk_atomic.sby``) is bounded at depth 16, with only
+  the top byte of each NCO word and update value free. The depth spans a
+  whole dispatch that starts near the end of its block and holds ``S_e``, an
+  update at a dump boundary and its dump. It does not span a dispatch over a
+  whole 512-sample block, nor a latch in the dispatch that resumes after a
+  commit.
 - The ASAP7 macro models of the PDK cannot be used in Icarus (two are empty
   black boxes, and the others do not compile and return X while idle), so
   ``dv/gls/macros`` holds models of its own. With copies of those models

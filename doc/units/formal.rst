@@ -2,10 +2,16 @@ Formal proofs
 =============
 
 The formal checks run with SymbiYosys. ``make formal`` runs
-``scripts/formal.sh``, which runs every ``dv/formal/*/*.sby`` from its own
-folder and fails on any result other than ``DONE (PASS)``. Each run has a
-time limit of 1,200 s. You can run one proof by hand from its folder with
-``sby -f -d <work folder> <file>.sby``.
+``scripts/formal.sh``, which starts every default task of every
+``dv/formal/*/*.sby`` as its own job from the folder of its file. The jobs
+run side by side, ``FORMAL_JOBS`` at a time (default: the ``nproc`` count),
+and the jobs with the longest limits start first. Each file or task states
+its time limit with the sby ``timeout`` option, and the script refuses a
+file without one. Any result other than ``DONE (PASS)`` fails the run, so a
+time-out, an induction that does not close (``UNKNOWN``) and an unreached
+cover all fail. The script prints the wall time and the CPU time of every
+job and their totals. You can run one task by hand from its folder with
+``sby -f -d <work folder> <file>.sby <task>``.
 
 Proofs
 ------
@@ -13,48 +19,199 @@ Proofs
 .. list-table::
    :header-rows: 1
 
-   * - File
+   * - File and task
      - Property
      - Engine and depth
-     - Wall time
+     - Time limit
    * - ``cacq/queue.sby``
      - The candidate queue (4 entries, 8-bit sequence numbers as data) delivers
        the entries in the order in which they entered, none lost or repeated,
        and its level and ``in_ready`` agree with the entries held.
      - ``abc pdr``, unbounded
-     - 22 s
+     - 300 s
    * - ``trk/trk_sched.sby``
      - With 4 channels, 2 lanes and 8-sample blocks an eligible channel waits
        for at most 3 dispatches of other channels.
      - ``abc pdr``, unbounded
-     - 6 s
-   * - ``meas/meas.sby``
+     - 300 s
+   * - ``meas/meas.sby prove``
      - A post follows an accepted tick and never falls inside an open epoch,
        ``S_e`` stays fixed while the epoch is open, a record holds until it
        is taken, ``epoch_count`` moves only with ``epoch_done``, and the latch
        RAM is read only inside an epoch.
-     - ``smtbmc yices``, bounded, 24 steps
-     - 112 s
+     - ``smtbmc yices``, k-induction at depth 8, unbounded
+     - 300 s
+   * - ``meas/meas.sby cover``
+     - Two whole epochs, each with a channel record, are reached.
+     - ``smtbmc yices``, cover to depth 18
+     - 300 s
    * - ``fft/fft_map.sby``
      - The four bank words of a beat decode to the four positions of that
        beat, one per bank, for every beat count and span.
      - ``smtbmc yices``, k-induction (combinational)
-     - 16 s
-   * - ``fft/fft.sby``
-     - A read of a set occurs only in the pass after the one that filled it
-       and only after every beat of that pass was written. The output buffer
-       never holds more than 16 beats.
-     - ``smtbmc yices``, bounded, 45 steps
-     - 415 s
-   * - ``trk_atomic/trk_atomic.sby``
+     - 300 s
+   * - ``fft/fft.sby prove``
+     - Bank schedule of 64-point jobs (below).
+     - ``smtbmc yices``, k-induction at depth 4 with strengthening
+       invariants, unbounded
+     - 600 s
+   * - ``fft/fft.sby cover``
+     - The last pass of a job and a job after an aborted one are reached.
+     - ``smtbmc yices``, cover to depth 56
+     - 900 s
+   * - ``trk_atomic/trk_atomic.sby bmc``
      - Epoch latch and commit atomicity of one tracking lane (below).
-     - ``smtbmc bitwuzla``, bounded, 15 steps
-     - 524 s
+     - ``smtbmc bitwuzla``, bounded, 16 steps
+     - 2,400 s
+   * - ``trk_atomic/trk_atomic.sby cover``
+     - A whole dispatch with ``S_e``, an update at a dump boundary and the
+       write-back at the end of its block is reached.
+     - ``smtbmc bitwuzla``, cover to depth 16
+     - 900 s
 
-The wall times were measured one proof at a time with ``sby -f -d <dir>
-<file>.sby`` from the proof folder on the shared 8-core machine, at a load
-average between 12 and 22. Expect them to vary with the load by a factor of
-about two. The times add up to about 18 minutes.
+The times below were measured with ``nice -n 5 scripts/formal.sh``, the
+script behind ``make formal`` (8 jobs side by side), on the shared 8-core
+machine, at a load average between 40 and 50 from other runs. The CPU time
+is the user and system time of each sby run with its solvers, as the shell
+reports it. The wall time is several times the CPU time at that load, so the
+CPU time is the better guide to a machine of your own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - CPU time
+   * - ``meas/meas.sby prove``
+     - 20 s
+     - 2 s
+   * - ``trk/trk_sched.sby``
+     - 32 s
+     - 3 s
+   * - ``fft/fft_map.sby``
+     - 35 s
+     - 6 s
+   * - ``meas/meas.sby cover``
+     - 70 s
+     - 6 s
+   * - ``cacq/queue.sby``
+     - 150 s
+     - 14 s
+   * - ``fft/fft.sby prove``
+     - 229 s
+     - 25 s
+   * - ``fft/fft.sby cover``
+     - 257 s
+     - 29 s
+   * - ``trk_atomic/trk_atomic.sby cover``
+     - 277 s
+     - 35 s
+   * - ``trk_atomic/trk_atomic.sby bmc``
+     - 669 s
+     - 193 s
+   * - whole run
+     - 670 s
+     - 313 s
+
+The ``bmc`` task of ``trk_atomic`` is the longest job and starts first, so
+the whole run takes about as long as that task. A run with ``FORMAL_JOBS=2
+nice -n 5 scripts/formal.sh`` at a load average of about 55 took 569 s of wall
+time and 245 s of CPU time, of which the ``bmc`` task took 169 s.
+
+FFT bank schedule
+-----------------
+
+``dv/formal/fft/itz_fft_hazard_fv.sv`` drives ``itz_fft_ctrl`` with jobs of
+the smallest size and beat configuration: 64 points in one transform
+(``job_log2n`` 6, ``job_batch`` 1), so every pass has 16 beats and a job has
+three passes (spans 4, 2 and 0). Job requests, input valid, output pops and
+aborts are free in every cycle. The proof therefore takes in back-to-back
+jobs, stalls in every pass, and an abort in any pass, in the gap between two
+passes and in the last pass while the output buffer drains. The harness
+models the output buffer level from ``push`` and the pops. The datapath, the
+twiddles and the bank memories are left out, because the sequencer takes
+nothing from them but ``fifo_empty``, which the harness computes from that
+level. Larger sizes and batches are left out. The address map of every size
+is proved by ``fft_map.sby``, and the simulation twins check every job of the
+unit tests.
+
+The harness holds one bank word, chosen freely in the first cycle (bank and
+address), and stamps it with the pass that writes it. Because the choice is
+free, the two word properties below hold for every word of the eight banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Twin in ``dv/sva/itz_fft_sva.sv``
+   * - read after the pass was written
+     - Every read uses the set that the previous pass of the same job filled,
+       and finds all 16 beats of that pass written.
+     - ``a_read_after_pass_written``
+   * - word read after its write
+     - The watched word is read only in the pass that follows the pass that
+       wrote it.
+     - ``a_read_after_write`` (every word)
+   * - word written once
+     - The watched word is written at most once in a pass.
+     - ``a_write_once_per_pass`` (every word)
+   * - output buffer
+     - The output buffer never holds more than 16 beats.
+     - ``a_fifo_space``
+
+The ``prove`` task adds strengthening invariants (``INVARIANTS`` defined).
+They read the sequencer registers through hierarchical names, which is why
+the harness is read with ``read_slang``. They state the following:
+
+- the state, pass, span and beat count of an active job agree, the gap timer
+  is at most 8 and the abort timer at most 12,
+- the pass count of the harness follows ``pass_reg``, with one cycle of lag
+  at ``pass_start``,
+- in the gap and in the abort wait, the write pipeline has drained as far as
+  the timer says, and an idle sequencer has nothing in flight,
+- every valid write pipeline stage carries the beat number given by
+  ``count_reg`` and the valid stages behind it, and the read and write
+  address registers hold the bank words of their beat,
+- in a pass that writes, the beats written plus the beats in flight equal
+  ``count_reg``, and the set read by the pass holds 16 writes,
+- in the last pass, the pops plus the reserved credit equal ``count_reg``,
+  and the buffer level plus the beats in flight equal the credit,
+- the watched word carries the stamp of the current pass exactly when one of
+  the beats written so far in this pass maps to it, and the stamp of the
+  previous pass exactly when a beat of that pass maps to it.
+
+With these invariants ``smtbmc`` closes the induction at depth 4. The proof
+is unbounded, so it holds for any number of jobs in any order of completion
+and abort.
+
+The ``cover`` task runs the same harness without the invariants. It reaches
+a read of the watched word in pass 2 at step 55, and a read of the watched
+word in pass 1 of a job that follows an aborted job at step 44. The ``jobs``
+task is not a default task and ``make formal`` does not run it. It looks for
+a whole job, an abort in the last pass of the next job and two whole jobs
+back to back, within 165 steps. A run of this task at depth 150 (``nice -n 5``, at
+the load given above) reached the end of the first whole job at step 80 and
+an abort in the last pass of the next job at step 134. It was stopped after
+82 minutes at step 136. Two whole jobs need about 160 steps, which is why
+the depth is now 165.
+The task has not been run to its end, so no cover trace shows a second whole
+job. The unbounded proof includes it all the same.
+
+Measurement epochs
+------------------
+
+``dv/formal/meas/itz_meas_formal.sv`` instantiates ``itz_meas`` with all 48
+channels, the 48-bit sample index and free inputs. Reset is free after the
+first cycle, so a reset in the middle of an epoch is included. The
+properties are one-expression assertions on the ports. The ``prove`` task
+closes the k-induction at depth 8 without added invariants, so the proof is
+unbounded and spans any number of epochs. Nothing is reduced. The ``cover``
+task reaches the end of the first whole epoch with a channel record at step
+10 and of the second at step 17. The twins are concurrent assertions in
+``dv/sva/itz_meas_sva.sv`` (``a_post_cause``, ``a_post_open``,
+``a_se_stable``, ``a_rec_hold``, ``a_count_step`` and ``a_read_open``), bound
+in ``make unit U=meas`` and in the top-level testbenches.
 
 Atomicity of the epoch latch and the commit
 -------------------------------------------
@@ -63,15 +220,16 @@ Atomicity of the epoch latch and the commit
 ``itz_trk_lane`` (``HIGH_DYNAMIC = 1``) and binds the checker
 ``itz_trk_atomic_sva`` from ``dv/sva`` into it. The proof and the unit test
 share that checker: with ``FORMAL`` defined it carries the one-expression
-assertions and the cover points, otherwise the concurrent SVA assertions. The checker holds a reference of the channel
-state, written from the NCO equations and the update table of the tracking
-document. The reference loads the context and the mailbox when the lane loads
-them, takes one step for every sample that the lane processes, and applies all
-masked fields of the update in the same step as the boundary sample. The
-lane applies them in two cycles (``ST_APPLY1``, ``ST_APPLY2``) after it has
-stopped the block. Note that the reference takes its steps on the lane's own
-``advance`` strobe, so the order in which ring samples reach the correlator is
-not part of this proof. The unit test checks it through the dump sums.
+assertions and the cover points, otherwise the concurrent SVA assertions.
+The checker holds a reference of the channel state, written from the NCO
+equations and the update table of the tracking document. The reference loads
+the context and the mailbox when the lane loads them, takes one step for
+every sample that the lane processes, and applies all masked fields of the
+update in the same step as the boundary sample. The lane applies them in two
+cycles (``ST_APPLY1``, ``ST_APPLY2``) after it has stopped the block. Note
+that the reference takes its steps on the lane's own ``advance`` strobe, so
+the order in which ring samples reach the correlator is not part of this
+proof. The unit test checks it through the dump sums.
 
 The proof asserts the following, each as a one-expression assertion:
 
@@ -114,19 +272,49 @@ the mailbox are free.
 
 Two reductions keep the run short. The correlator outputs (``corr_busy``,
 ``corr_dump``, ``corr_dump_acc`` and ``acc``) are cut to free values, which
-only adds behaviour, because the correlator feeds nothing back into the NCOs.
-Only the top byte of each NCO word and of each update value is free and the
-lower bits are 0. With full-width data, ``smtbmc`` spends its time on adder
-equivalence between the lane and the reference. It needed 4.5 minutes to
-reach step 13, and every further step took longer. The proof is therefore
-bounded and holds for that data subset. The full-width case is checked in simulation (below).
+only adds behaviour, because the correlator feeds nothing back into the
+NCOs. Only the top byte of each NCO word and of each update value is free
+and the lower bits are 0. With full-width data, ``smtbmc`` spends its time
+on adder equivalence between the lane and the reference. It needed 4.5
+minutes to reach step 13, and every further step took longer. The proof is
+therefore bounded and holds for that data subset. The full-width case is
+checked in simulation (below).
 
-A cover run of the same harness (``mode cover``) reaches a commit at step 7
-and the write-back after that commit at step 14, so a depth of 15 checks
-both. A latch in the dispatch that resumes after a commit lies beyond this
-depth (about step 20). That case follows from the write-back property
-together with the latch property, because the resumed dispatch loads the
-context that was written back and the latch property holds for any context.
+A lane works on one block of 512 samples per dispatch, from the dispatch
+offset to the end of the block, or up to the boundary at which it commits an
+update. The dispatch offset is free, so the ``cover`` task can look for a
+whole dispatch that starts late in its block. It measures the steps at which
+the events are first reached:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Step
+   * - a commit of an update at a dump boundary
+     - 7
+   * - a commit at a later sample than ``S_e`` of the same dispatch
+     - 8
+   * - the dump of that boundary, raised after the commit
+     - 12
+   * - the write-back of a dispatch with ``S_e``, the commit and its dump,
+       resuming at the start of the next block
+     - 14
+   * - the same write-back when ``S_e`` is an earlier sample than the
+       boundary
+     - 15
+
+The witness at step 14 is a dispatch of one sample at offset 511, which is
+at once ``S_e``, the update boundary and the last sample of the block. The
+witness at step 15 starts at offset 510, latches ``S_e`` there and commits
+the update at 511. The ``bmc`` task therefore runs to depth 16 (steps 0 to
+15), and both tasks share that depth. Every further sample before the
+boundary adds one step, so a dispatch over a whole 512-sample block is out
+of reach of this proof. It is checked in simulation (below). A latch in the
+dispatch that resumes after a commit lies beyond the depth as well. That
+case follows from the write-back property together with the latch property,
+because the resumed dispatch loads the context that was written back and the
+latch property holds for any context.
 
 The proof covers the ``HIGH_DYNAMIC = 1`` build. The same properties are
 concurrent assertions in ``dv/sva/itz_trk_atomic_sva.sv``, bound to every lane
@@ -139,18 +327,41 @@ checker and 213 s without it.
 Planted faults
 --------------
 
-Each fault was applied to a copy of ``itz_trk_lane.v`` under
-``build/formal/mutants`` and run with the same harness at depth 14.
+The faults below are deliberate test bugs. Each was applied to a copy of
+one RTL file under ``build/formal/mutants``, never to ``rtl/``, and the
+harness of the proof was run on that copy. The FFT faults ran as bounded
+checks of the ``fft.sby`` harness without the invariants (``mode bmc``,
+depth 34 or 45), so that the failing property and its step are reported. The
+measurement fault ran with the ``prove`` task of ``meas.sby``. The ``prove``
+task of ``fft.sby`` does not pass on any of the three FFT faults either (the
+induction ends ``UNKNOWN`` for the gap and the write fault, and an invariant
+fails in the base case for the read fault), so ``make formal`` fails on
+each. The lane
+faults ran with the ``trk_atomic`` harness at depth 14.
 
 .. list-table::
    :header-rows: 1
 
    * - Fault
      - Result
-   * - the latch takes the secondary index, chip and chip fraction one cycle
+   * - ``itz_fft_ctrl.v``: the gap between passes is cut from 8 to 2 cycles
+       (``GAP_CYCLES``)
+     - fails at step 23, read after the pass was written
+   * - ``itz_fft_ctrl.v``: the read address is formed from the previous beat
+       count (``count_reg - 1``)
+     - fails at step 29, word read after its write
+   * - ``itz_fft_ctrl.v``: the write address drops bit 0 of the beat count
+     - fails at step 11, word written once
+   * - ``itz_meas.v``: ``S_e`` is also taken at a tick that is dropped inside
+       an open epoch
+     - fails in the base case at step 4, ``S_e`` stays fixed
+   * - same ``S_e`` fault in ``make unit U=meas`` (``RTL_ROOT`` set to a copy
+       of ``rtl/`` with the fault)
+     - ``a_se_stable`` fires ("S_e changed inside an open epoch")
+   * - ``itz_trk_lane.v``: the latch takes the secondary index, chip and chip fraction one cycle
        after the carrier fields
      - fails at step 8, latch content
-   * - the lane leaves the block one sample after the boundary, so the update
+   * - ``itz_trk_lane.v``: the lane leaves the block one sample after the boundary, so the update
        applies one sample late
      - fails at step 8, no sample after the commit
    * - same late-apply fault in ``make unit U=trk`` (``RTL_ROOT`` set to the

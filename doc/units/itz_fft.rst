@@ -196,9 +196,9 @@ also check the client handshakes, the job fields, the input bound
 (``|I|, |Q| < 2^14``), the output buffer and that no handshake output is
 high during reset.
 
-Two SymbiYosys runs cover the bank schedule. ``make formal`` runs both, and
-you can run one by hand from ``dv/formal/fft`` with ``sby -f -d
-../../../build/fft/formal/fft_fft fft.sby``.
+Two SymbiYosys proofs cover the bank schedule. ``make formal`` runs both,
+and you can run one by hand from ``dv/formal/fft`` with ``sby -f -d
+../../../build/fft/formal/fft_prove fft.sby prove``.
 
 .. list-table::
    :header-rows: 1
@@ -212,22 +212,22 @@ you can run one by hand from ``dv/formal/fft`` with ``sby -f -d
        beat, one per bank.
      - Proved (k-induction, combinational)
    * - ``fft.sby``
-     - On the sequencer with free job requests (up to 256 points in all),
-       input valid, output pops and aborts, a read of a set only occurs in
-       the pass after the one that filled it, and only after every beat of
-       that pass was written. The output buffer never holds more than 16
-       beats.
-     - Bounded, 45 cycles
+     - On the sequencer with 64-point jobs and free job requests, input
+       valid, output pops and aborts, a read of a set only occurs in the
+       pass after the one that filled it, and only after every beat of that
+       pass was written. Every bank word is read only in the pass after the
+       one that wrote it and is written at most once per pass. The output
+       buffer never holds more than 16 beats.
+     - Proved, unbounded (k-induction with strengthening invariants)
 
-Together, the two properties mean that no read of a pass reaches a word
-before the previous pass has written it. The bounded run reaches the reads
-of pass 1 of a 64-point job (they start near cycle 32) but not later pass
-boundaries or a second job. The same harness with ``depth 60`` also passed
-(about 22 minutes) and reaches the first reads of pass 2. An unbounded attempt with ``abc pdr`` did not
-finish within 10 minutes and is not part of the flow. In simulation the
-assertion ``a_read_after_write`` checks the property for every bank word of
-every job, and ``a_read_after_pass_written`` checks the same counting rule
-as ``fft.sby``.
+Together, the two proofs mean that no read of a pass reaches a word before
+the previous pass has written it, for back-to-back jobs, stalls and aborts
+in any pass. The sequencer proof is limited to 64 points in one transform,
+the smallest size. ``doc/units/formal.rst`` lists the invariants, the cover
+points and the run times. In simulation the assertion
+``a_read_after_write`` checks the word property for every bank word of
+every job, ``a_write_once_per_pass`` the single write, and
+``a_read_after_pass_written`` the same counting rule as ``fft.sby``.
 
 Known limitations
 -----------------

@@ -213,12 +213,13 @@ each was caught: synchronizer delay of 1, no in-flight correction, no slip
 accumulation, dropped-tick flag never cleared, no tick dropping, and the
 newer strobe always used for marks.
 
-``dv/formal/meas/meas.sby`` checks six properties by bounded model checking
-to a depth of 24 cycles from reset: a post only follows an accepted tick and
-never falls inside an open epoch, ``S_e`` stays fixed while the epoch is open,
-a record holds until it is taken, ``epoch_count`` moves only with
-``epoch_done``, and the latch RAM is read only inside an epoch. The run passes
-(``DONE (PASS)``). It is a bounded check, not an unbounded proof.
+``dv/formal/meas/meas.sby`` proves six properties by k-induction at depth 8,
+which makes the proof unbounded: a post only follows an accepted tick and
+never falls inside an open epoch, ``S_e`` stays fixed while the epoch is
+open, a record holds until it is taken, ``epoch_count`` moves only with
+``epoch_done``, and the latch RAM is read only inside an epoch. Its cover
+task reaches two whole epochs with a channel record each (step 17). The
+concurrent twins of these properties are in ``dv/sva/itz_meas_sva.sv``.
 
 The mark before any strobe rises one cycle after reset, because a rise in
 cycle ``R`` is ignored. The close-mark and reset cases fail on the design

@@ -146,13 +146,13 @@ module itz_fft_hazard_fv (
   // Select the watched bank
   always @(*) begin
     watch_word = 12'd0;
-    watch_rd = 1'b0;
-    watch_wr = 1'b0;
+    watch_rd   = 1'b0;
+    watch_wr   = 1'b0;
     for (bank = 0; bank < 8; bank = bank + 1) begin
       if (watch_bank == bank[2:0]) begin
         watch_word = bank_addr[12*bank+:12];
-        watch_rd = bank_rd[bank];
-        watch_wr = bank_wr[bank];
+        watch_rd   = bank_rd[bank];
+        watch_wr   = bank_wr[bank];
       end
     end
   end
@@ -226,8 +226,8 @@ module itz_fft_hazard_fv (
   // Bank words of the beat being read and of the beat being written
   wire [47:0] rd_map;
   wire [47:0] wr_map;
-  wire [1:0] rd_map_rotate;
-  wire [1:0] wr_map_rotate;
+  wire [ 1:0] rd_map_rotate;
+  wire [ 1:0] wr_map_rotate;
   wire [12:0] rd_beat = count - 13'd1;
 
   itz_fft_addr u_rd_map (
@@ -256,8 +256,8 @@ module itz_fft_hazard_fv (
       localparam [11:0] BEAT = beat_gen;
       wire [47:0] now_map;
       wire [47:0] prev_map;
-      wire [1:0] now_rotate;
-      wire [1:0] prev_rotate;
+      wire [ 1:0] now_rotate;
+      wire [ 1:0] prev_rotate;
       itz_fft_addr u_now (
           .count    (BEAT),
           .span     (span),
@@ -358,7 +358,7 @@ module itz_fft_hazard_fv (
   always @(posedge clk) begin
     if (init_reg) begin
       job_aborted_reg <= 1'b0;
-      jobs_done_reg <= 2'd0;
+      jobs_done_reg   <= 2'd0;
       after_abort_reg <= 1'b0;
     end else begin
       if (active && job_abort) begin
