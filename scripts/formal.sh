@@ -124,7 +124,8 @@ for entry in "${job_list[@]}"; do
     tail -5 "$out/$name.log" 2> /dev/null
   fi
 done
-echo "== formal: wall $(($(date +%s) - start_all)) s, cpu $total_cpu s"
+echo "MEASURE formal_wall_s $(($(date +%s) - start_all))"
+echo "MEASURE formal_cpu_s $total_cpu"
 if [ $fail -ne 0 ]; then
   echo "FAIL formal"
 else

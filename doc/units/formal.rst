@@ -71,10 +71,10 @@ Proofs
 
 The times below were measured with ``nice -n 5 scripts/formal.sh``, the
 script behind ``make formal`` (8 jobs side by side), on the shared 8-core
-machine, at a load average between 40 and 50 from other runs. The CPU time
-is the user and system time of each sby run with its solvers, as the shell
-reports it. The wall time is several times the CPU time at that load, so the
-CPU time is the better guide to a machine of your own.
+machine, at a load average of about 20 from other runs. The CPU time is the
+user and system time of each sby run with its solvers, as the shell reports
+it. The wall time grows with the load, so the CPU time is the better guide
+to a machine of your own.
 
 .. list-table::
    :header-rows: 1
@@ -83,40 +83,41 @@ CPU time is the better guide to a machine of your own.
      - Wall time
      - CPU time
    * - ``meas/meas.sby prove``
-     - 20 s
-     - 2 s
-   * - ``trk/trk_sched.sby``
-     - 32 s
-     - 3 s
+     - 7 s
+     - 1 s
    * - ``fft/fft_map.sby``
-     - 35 s
-     - 6 s
+     - 11 s
+     - 4 s
+   * - ``trk/trk_sched.sby``
+     - 12 s
+     - 2 s
    * - ``meas/meas.sby cover``
-     - 70 s
-     - 6 s
+     - 23 s
+     - 4 s
    * - ``cacq/queue.sby``
-     - 150 s
-     - 14 s
+     - 37 s
+     - 9 s
    * - ``fft/fft.sby prove``
-     - 229 s
-     - 25 s
+     - 50 s
+     - 13 s
    * - ``fft/fft.sby cover``
-     - 257 s
-     - 29 s
+     - 58 s
+     - 17 s
    * - ``trk_atomic/trk_atomic.sby cover``
-     - 277 s
-     - 35 s
+     - 60 s
+     - 19 s
    * - ``trk_atomic/trk_atomic.sby bmc``
-     - 669 s
-     - 193 s
+     - 187 s
+     - 132 s
    * - whole run
-     - 670 s
-     - 313 s
+     - 187 s
+     - 201 s
 
 The ``bmc`` task of ``trk_atomic`` is the longest job and starts first, so
-the whole run takes about as long as that task. A run with ``FORMAL_JOBS=2
-nice -n 5 scripts/formal.sh`` at a load average of about 55 took 569 s of wall
-time and 245 s of CPU time, of which the ``bmc`` task took 169 s.
+the whole run takes about as long as that task. At a load average of 40 to
+55, a run of the same proofs took 670 s of wall time and 313 s of CPU time,
+and a run with ``FORMAL_JOBS=2 nice -n 5 scripts/formal.sh`` took 569 s of
+wall time and 245 s of CPU time, of which the ``bmc`` task took 169 s.
 
 FFT bank schedule
 -----------------
