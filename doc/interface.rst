@@ -358,8 +358,9 @@ Global registers
      - RW
      - [9:0] T in ms (20 to 500), [14:10] N_B (1 to 20), [21:15] N_B0
        (rate bins, up to 64), [25:22] log2 N_f (up to 10). A 4,092-chip
-       code takes ``floor(T/4)`` dumps of 4 ms and one symbol each, and
-       N_B does not apply to it. Fine acquisition reads this register,
+       code dumps every 1,023 chips in fine mode and uses T as given, with
+       N_B = 4 and the symbol edge taken from its code phase, so the N_B
+       field does not apply to it. Fine acquisition reads this register,
        ``FA_RATE_THR``, ``FA_RES_THR``, ``HZ_TO_NCO`` and
        ``NOM_CODE_FREQ`` while it works on a candidate, so change them only
        while no candidate is queued or held.
@@ -979,7 +980,8 @@ Word Bits       Field
 0    [63:56]    candidate sequence number within the search
 1    [47:0]     reference sample: for pass and fail the first sample of
                 R(0), which is the first code epoch at or after the fine
-                start sample, otherwise the fine start sample
+                start sample (for a 4,092-chip code the first of chips 0,
+                1,023, 2,046 and 3,069), otherwise the fine start sample
 1    [63:48]    rate statistic (unit document of ``itz_facq``)
 2    [31:0]     code phase fraction at the reference sample, 2^-32 chip
 2    [43:32]    code chip at the reference sample

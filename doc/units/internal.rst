@@ -129,7 +129,10 @@ dump. ``dump_code_frac`` is the whole 64-bit code chip fraction at the
 start of the boundary sample, after an update that applies there. The loop
 engine uses it to find the exact switch boundary of a handover.
 ``dump_boc`` is the subcarrier flag of the slot that the dump was
-correlated with, which selects the loop set of a handover. A full dump
+correlated with, which selects the loop set of a handover.
+``dump_epoch_next`` is 1 when the next count end after the boundary is a
+code epoch, which is always the case outside quarter mode (fine mode of a
+4,092-chip slot, ``itz_trk`` unit document). A full dump
 path holds the lane before it writes the dump.
 
 Stops (``itz_trk``)
@@ -151,7 +154,8 @@ loops open, 1-period dumps. The loop engine adds the carrier-aided code rate.
 Every dump of a channel in fine mode is forwarded on ``fdump_valid`` (no
 backpressure; fine acquisition must accept one every cycle).
 The fine-mode taps sit at -1/2, 0 and +1/2 chip, and the first dump ends at
-the first code epoch after ``fst_start``. ``ho_valid``/``ho_ready`` carries a
+the first code epoch after ``fst_start``, or for a 4,092-chip code at the
+first of chips 0, 1,023, 2,046 and 3,069 after it. ``ho_valid``/``ho_ready`` carries a
 handover. ``ho_code_step`` is a code phase step in 2^-24 chip,
 ``ho_carr_rate`` is in 2^-64 cycle per sample squared, ``ho_carr_freq`` in
 2^-64 cycle per sample, and ``ho_carr_phase`` is zero. On pass, the loop engine loads

@@ -75,9 +75,11 @@ A value of ``NB0`` of zero is taken as one and a value above 64 as 64, and
 a log2 N_f above 10 is taken as 10. ``T``
 must lie from 20 to 500, ``NB`` from 1 to 20 and ``T >= NB``.
 
-``P`` is the code period of the candidate in ms and ``lp = log2 P``. A
-1,023-chip code has ``P = 1`` (``lp = 0``) and a 4,092-chip code ``P = 4``
-(``lp = 2``). ``len`` is the code length in chips (1,023 or 4,092). ``>>>`` is an
+A 4,092-chip code (a long code) has a period of 4 ms, and in fine mode its
+channel dumps every 1,023 chips, so every dump of every code spans 1 ms.
+For a long code ``NB`` is 4 whatever ``FA_CFG`` holds, and the bit is the
+code period, signed by its secondary chip and data. ``len`` is the code
+length in chips (1,023 or 4,092). ``>>>`` is an
 arithmetic right shift (floor), ``sat_w(x)`` clamps ``x`` to
 ``[-(2^(w-1)-1), 2^(w-1)-1]`` and ``bitlen(x)`` is the number of bits of a
 non-negative ``x`` (``bitlen(0) = 0``). All products are exact before the
@@ -88,7 +90,7 @@ Signal model used by the tests
 
 Rate is df/dt in Hz/s throughout. The paper's signal model, its equation (1),
 writes the phase with alpha t^2, which would double the rate, so the model
-below replaces it. With the dump period ``Ts = P ms`` and ``t`` counted from the start of the
+below replaces it. With the dump period ``Ts = 1 ms`` and ``t`` counted from the start of the
 first kept dump R(0), the carrier phase of the received signal relative to
 the channel's carrier NCO is
 
@@ -101,11 +103,12 @@ and dump ``n`` of tap ``k`` is
 
 ``B(n)`` is the data sign of the bit that holds dump ``n``. Bit edges fall on
 the dumps ``n`` with ``n = b0 (mod NB)``, so dumps ``b0 + j NB`` to
-``b0 + (j+1) NB - 1`` share one sign. At ``P = 4`` every dump is one symbol
-and ``B(n)`` is the product of the data sign (+1 on a pilot), the signal's
-chip of the 25-chip secondary code and the replica's secondary chip, which
-the tracking unit applies from index 0 at the fine start. The unit does not
-know these signs. ``a_k`` is the correlation of
+``b0 + (j+1) NB - 1`` share one sign. For a long code every code period is
+one symbol, and ``B(n)`` is the product of the data sign (+1 on a pilot),
+the signal's chip of the 25-chip secondary code and the replica's secondary
+chip, which the tracking unit applies from index 0 at the fine start and
+moves on at every code epoch. The unit does not know these signs, but it
+knows the edge ``b0`` from the code phase (see Dispatch). ``a_k`` is the correlation of
 the tap for a code error ``e`` in chips and tap offsets ``s_k`` of ``-1/2``,
 ``0`` and ``+1/2`` chip. It is ``1 - |e + s_k|`` for a C/A code. For a BOC
 slot the fine taps correlate with the code and its subcarrier, and ``a_k =
@@ -114,7 +117,7 @@ R(e + s_k)`` with the BOC(1,1) correlation ``R(x) = 1 - 3|x|`` for ``|x| <=
 (``e = 0``) then gives 1 on the prompt and -1/2 on the early and late taps.
 ``w_k(n)`` is complex Gaussian noise with ``E|w|^2 = 1``, correlated between
 taps as the code correlation of their offsets. ``A^2 = C/N0 * Ts``, so 30
-dB-Hz gives ``A = 1`` at ``P = 1`` and ``A = 2`` at ``P = 4``. The test
+dB-Hz gives ``A = 1``. The test
 scales the result to 28-bit dumps by a factor it chooses.
 
 The truth values that the tests compare with are ``b0``, ``alpha`` and the
@@ -130,35 +133,9 @@ A slot keeps ``D = T + 2 NB - 1`` dumps (at most 539 of the 540 entries per
 tap), so every bit-edge hypothesis has ``T`` differential products. Each
 entry holds three taps of 16-bit I and Q.
 
-One dump covers one code period, and ``T`` and ``NB`` of ``FA_CFG`` are
-counted in 1 ms periods. A slot counts its record in periods of its own code:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Value
-     - ``P = 1``
-     - ``P = 4``
-   * - Record ``T'``
-     - ``T``
-     - ``T >> 2`` (``floor(T / 4)``, 5 to 125)
-   * - Dumps per symbol ``NB'``
-     - ``NB``
-     - 1, because the code carries one symbol per period
-   * - Rate bins ``NB0``
-     - ``NB0``
-     - ``NB0``
-   * - Dumps kept ``D = T' + 2 NB' - 1``
-     - ``T + 2 NB - 1``
-     - ``T' + 1``
-
-The slot hands the engine ``T'``, ``NB'`` and ``lp``. From here on, ``T``
-and ``NB`` in every stage stand for ``T'`` and ``NB'``, so at ``P = 4`` the
-rate stage has one bit-edge hypothesis (``b0 = 0``), ``J = T'`` blocks of one
-product each and ``K = 3 (NB0 + 1)`` cells, and the residual window is ``L =
-T'`` dumps. A record of ``T = 500`` at ``P = 4`` spans 500 ms, as at ``P =
-1``, so the rate bins keep their width. Set ``Nf >= T'`` (128 for ``T'``
-above 64).
+For a long code ``NB = 4``, so ``D = T + 7`` (at most 507), and every
+other rule of the unit is that of a C/A code with ``NB = 4``, except where a
+long code is named.
 
 Requantization. The first kept dump of a slot sets the shift
 ``s = max(0, bitlen(M) - 11)``, where ``M`` is the largest of the six
@@ -187,13 +164,10 @@ bins are different rates and nothing wraps. In 2^-16 Hz/s,
 ``a_k = -32768000 + k * STEP[NB0]``, with ``STEP[m] = floor(65536000 / m +
 1/2)`` (a constant table, 1,024,000 at ``NB0 = 64``).
 
-The phase step per product, in 2^-32 cycle, is ``q_k = ((a_k * 1099512) *
-P^2 + 2^23) >>> 24`` (``alpha Ts^2``, so ``P^2 = 16`` scales it at ``P =
-4``). The product ``a_k * 1099512`` is exact (at most 46 bits and sign), the
-factor ``P^2`` is a left shift by ``2 lp`` applied before the rounding, and
-``q_k`` fits 32 bits signed at both periods (at most ``3.44 10^7`` at ``P =
-4``). The derotation step is ``inc_k = NB * q_k mod 2^32`` (``inc_k = q_k``
-at ``P = 4``). The phase of product ``n`` is ``theta = n * inc_k mod 2^32``
+The phase step per product, in 2^-32 cycle, is ``q_k = (a_k * 1099512 +
+2^23) >>> 24`` (``alpha Ts^2``). The product ``a_k * 1099512`` is exact (at
+most 46 bits and sign). The derotation step is ``inc_k = NB * q_k mod
+2^32``. The phase of product ``n`` is ``theta = n * inc_k mod 2^32``
 and the table index is ``u = theta[31:24]``.
 
 Sine table: ``Cs[u] = round(32767 cos(2 pi u / 256))`` and ``Sn[u] =
@@ -246,11 +220,14 @@ remove. The direct transform above has bins of ``1000/NB0`` Hz/s (15.625 at
 
 Cell choice and rate test. The cells are visited with tap outermost, then
 ``k``, then ``b0``, and the best cell is the first one with the largest
-``M``. Its tap ``t*``, bin ``k*`` and hypothesis ``b0*`` are kept. The rate
+``M``. Its tap ``t*``, bin ``k*`` and hypothesis ``b0*`` are kept. For a
+long code only the cells of the known edge ``b0`` take part, so ``b0* =
+b0``. The rate
 test passes when ``M * 2^8 >= FA_RATE_THR * W_t*`` (the threshold is
 unsigned 8.8). Under noise alone and with fixed signs, ``E|C|^2 = W``, so the
 threshold is a multiple of the noise estimate. For a false-alarm probability
-``Pfa`` over ``K = 3 (NB0 + 1) NB`` cells the chi-square threshold with two
+``Pfa`` over ``K = 3 (NB0 + 1) NB`` cells (``3 (NB0 + 1)`` for a long
+code) the chi-square threshold with two
 degrees of freedom is ``ln(K / Pfa)``. Sign selection raises the noise-only
 statistic by an amount that grows with ``J``, so set the register from the
 model's noise-only runs rather than from the formula alone.
@@ -270,15 +247,12 @@ Residual stage
 
 When the rate test fails the candidate fails and no FFT job is issued.
 Otherwise the residual stage evaluates the bins ``k*-W`` to ``k*+W`` that
-lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), each with both
-data sequences, on tap ``t*`` and edge ``b0*``. ``W`` is 1 at ``P = 1`` and 2
-at ``P = 4``. At ``NB = 1`` the rate stage resolves the rate far less well
-than the residual chirp. In a floating-point run of the rate stage alone on
-the signal model at ``P = 4``, 30 dB-Hz, T = 500 ms and rates within 500
-Hz/s, its best bin was more than one bin from the signal in 4 of 100 trials
-and more than two bins off in one. The jobs run in the
-order ``k`` ascending, then polarity 0 and 1. At ``NB = 1`` only polarity 0
-is run (see Bit signs).
+lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), on tap ``t*``
+and edge ``b0*``. ``W`` is 1 for a C/A code, where each bin is run with both
+data sequences (polarities), and 2 for a long code, where each bin is run
+once with the data signs of its symbol decisions (below). The jobs run in
+the order ``k`` ascending, then polarity 0 and 1. At ``NB = 1`` only
+polarity 0 is run (see Bit signs).
 
 Bit signs. For the bin under test, the block signs ``sigma_j`` of ``b0*`` are
 formed again exactly as in the rate stage. The data signs are ``D_0 = +1``
@@ -293,24 +267,14 @@ block floating-point transform would pick one of them, often the alias 500 Hz
 away. The unit therefore runs polarity 0 alone at ``NB = 1``. A record with a
 data sign on every dump keeps its 500 Hz ambiguity either way.
 
-At ``P = 4`` every dump carries its own sign (data or pilot sign times the
-secondary chip), and the signs ``D_j`` of polarity 0 come from the dump
-decisions below instead of the products. They are known only up to the
-inversion of every second dump, because the Doppler step of the decisions
-comes from the product sum ``C``, whose phase carries the sign of the first
-two dumps. The tone of polarity 0 therefore lies at the signal's bin or
-``Nf/2`` (125 Hz) away with about equal odds. The unit then takes the
-position that lies within 62.5 Hz of the coarse Doppler moved on to ``t_c``
-by the estimated rate (see Results), so the coarse Doppler must lie within
-62.5 Hz of the Doppler at R(0). The peak, its step ``g^`` and the statistic
-are those of polarity 0 unchanged, because the alias has the same power and
-neighbours.
-
-Dump signs at ``P = 4``. A wrong product sign inverts the rest of the
-window, so at ``P = 4`` each dump sign is decided against a decaying sum of
-the earlier decided dumps, after rate and Doppler wipe-off, and a wrong
-decision then costs that dump alone. Every residual job runs the decisions
-afresh for its bin ``k``, tap ``t*`` and edge ``b0*``:
+Symbol decisions of a long code. A block of a long code holds only four
+products, and a wrong block sign ``sigma_j`` inverts every later ``D_j``.
+A long code therefore takes ``D_j`` from decisions of each symbol against a
+decaying sum of the earlier decided symbols, after rate and Doppler wipe-off,
+so that a wrong decision costs that symbol alone. The decisions are run
+afresh for every residual job, for its bin ``k``, tap ``t*`` and edge
+``b0*``, with ``L`` and ``J`` as in the transform input below and ``Wd =
+min(L, Nf)``:
 
 1. The angle ``a`` of ``C`` (the coherent sum of the bin from the rate
    stage, two 30-bit components) is formed in 2^-16 cycle by 14 vectoring
@@ -321,55 +285,40 @@ afresh for its bin ``k``, tap ``t*`` and edge ``b0*``:
    and ``a' = a - ATN[i]``. ``ATN[i] = round(2^16 atan(2^-i) / (2 pi))``
    (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1), ``x``
    and ``y`` fit 32 bits signed, and ``a`` is kept modulo 2^16.
-2. The Doppler step of the chirp-free dumps is ``w = ((a << 16) + ((q_k (L
-   - 2)) >>> 1)) mod 2^32`` in 2^-32 cycle. The product phase holds the
-   Doppler one dump after R(0), and the second term moves it to the window
-   centre that the chirp wipe-off refers to.
-3. For ``m = 0 .. W-1`` with ``W = min(L, Nf)``, ``n = b0* + m`` and ``v``
-   as in the transform input below, ``u = (((q_k v^2) >>> 3) + m w)[31:24]``,
-   ``z_I = (R_I(n) Cs[u] + R_Q(n) Sn[u] + 2^14) >>> 15`` and ``z_Q =
-   (R_Q(n) Cs[u] - R_I(n) Sn[u] + 2^14) >>> 15`` (17 bits signed).
-4. The reference starts at ``Y = z(0)`` with ``D_0 = +1``. For ``m = 1 ..
-   W-1``, ``D_m = +1`` when ``z_I(m) Y_I + z_Q(m) Y_Q >= 0`` and ``-1``
-   otherwise, and then ``Y = Y - (Y >>> 2) + D_m z(m)`` per component. ``Y``
-   stays below 2^18 in magnitude and is held in 20 bits signed.
+2. ``a`` is the phase of four dumps at 2.5 dumps after the start of R(0),
+   up to half a cycle (the sign of the first block). In 2^-32 cycle per
+   dump, the base step at the window centre is ``w0 = ((a << 14) + ((q_k
+   (2 b0* + L - 5)) >>> 1)) mod 2^32`` and the step that the bin's rate
+   predicts there is ``p = ((q_k (2 b0* + L)) >>> 1) mod 2^32``. The
+   decisions use ``w = (w0 + s 2^29) mod 2^32`` with ``s = ((((p - w0) mod
+   2^32) + 2^28) mod 2^32) >> 29`` (0 to 7), the one of the eight steps
+   125 Hz apart that lies nearest to ``p``.
+3. For ``m = 0 .. Wd-1`` with ``n = b0* + m`` and ``v`` as in the transform
+   input below, ``u = (((q_k v^2) >>> 3) + m w)[31:24]``, ``z_I = (R_I(n)
+   Cs[u] + R_Q(n) Sn[u] + 2^14) >>> 15`` and ``z_Q = (R_Q(n) Cs[u] - R_I(n)
+   Sn[u] + 2^14) >>> 15`` (17 bits signed).
+4. Symbol ``j`` (``0 .. Wd/4 - 1``) sums its four dumps, ``Z(j) = z(4j) +
+   z(4j+1) + z(4j+2) + z(4j+3)`` per component (19 bits signed).
+5. The reference starts at ``Y = Z(0)`` with ``D_0 = +1``. For ``j = 1 ..
+   Wd/4 - 1``, ``D_j = +1`` when ``Z_I(j) Y_I + Z_Q(j) Y_Q >= 0`` and ``-1``
+   otherwise, and then ``Y = Y - (Y >>> 2) + D_j Z(j)`` per component.
+   ``Y`` stays below 2^20 in magnitude and is held in 22 bits signed.
 
-The decay of ``1 - 2^-2`` per dump was chosen from a double-precision run
-of the method on 1,000 fresh ``boc_4092`` trials (``python3
-dv/tb/facq/boc_expectation.py build/facq/boc_4092/facq_cases.txt --sweep
-1000``). With a longer memory an error of ``w`` turns the reference further
-away from the new dump, and a shorter one averages less noise.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Reference
-     - Correct of 1,000
-   * - Product signs (the rate-stage selection)
-     - 642
-   * - Plain running sum
-     - 568
-   * - Decay ``1 - 2^-1``
-     - 972
-   * - Decay ``1 - 2^-2``
-     - 993
-   * - Decay ``1 - 2^-3``
-     - 975
-   * - Decay ``1 - 2^-4``
-     - 835
-   * - Decay ``1 - 2^-5``
-     - 699
-   * - Decay ``1 - 2^-6``
-     - 644
-   * - True dump signs
-     - 996
+The residual transform of a long code then uses ``D'_j = D_j``, one sign per
+symbol of four dumps. The decay of ``1 - 2^-2`` per symbol was chosen for
+the earlier design with one 4 ms dump per symbol and has not been swept
+again for the symbol sums. Step 2 needs the Doppler at the window centre
+within 62.5 Hz of ``p``, that is, the coarse Doppler within about 62.5 Hz
+of the Doppler at R(0), less the rate error times ``t_c``. A step one alias
+off turns the reference by a quarter cycle per dump, so the symbol sums lose
+most of their power and the decisions fail.
 
 The hardware forms ``u`` without a multiply per dump. It keeps the phase in
 2^-35 cycle, starts it at ``q_k (L - 1)^2`` with the increment ``8 w - 4
 q_k (L - 2)``, and after every dump adds the increment to the phase and
 ``8 q_k`` to the increment, both modulo 2^35. ``u`` is bits 34 to 27 of the
-phase. A decision must be written before the projection of the next dump
-reads the reference, so one dump is taken every fourth cycle.
+phase. A decision must be written before the projection of the next symbol
+reads the reference, and one dump is taken every fourth cycle.
 
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
@@ -383,11 +332,9 @@ For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
 
 This removes ``pi alpha (t - t_c)^2`` around the window centre ``t_c = (b0*
 + L/2) Ts``, so the residual tone is the Doppler at ``t_c`` and a rate error
-does not bias it. The formula is the same at both periods, because ``q_k``
-already holds ``alpha Ts^2``. The ``Nf`` bins span ``1000 / P`` Hz, so the
-coarse Doppler must lie within ``500 / P`` Hz (125 Hz at ``P = 4``) of the
-signal, or the tone folds into the wrong bin. At ``P = 4`` the sign
-ambiguity of Bit signs halves that to 62.5 Hz. When ``Nf < L`` only the first ``Nf`` dumps are used, so
+does not bias it. The ``Nf`` bins span 1,000 Hz, so the coarse Doppler must
+lie within 500 Hz of the signal, or the tone folds into the wrong bin (62.5
+Hz for a long code, see Symbol decisions). When ``Nf < L`` only the first ``Nf`` dumps are used, so
 set ``Nf >= T``. The input energy is ``E_x = sum over m of x_I^2 + x_Q^2``.
 
 The job is one forward transform of ``Nf`` points. Output ``X`` at natural
@@ -408,8 +355,8 @@ neighbour shows the side. Without the steps, truths near a bin boundary land
 in the wrong half bin whenever the noise moves the peak by a little. The
 residual test passes when ``Pa* * 256 >= FA_RES_THR * E_x`` of that job. For
 an unnormalized transform ``E|X(i)|^2 = E_x`` under noise, so the chi-square
-threshold with two degrees of freedom over ``6 Nf`` cells is ``ln(6 Nf /
-Pfa)``. Residual statistic (record word 2, [63:48]): ``sat(Pa* * 2^8 >>
+threshold with two degrees of freedom over ``6 Nf`` cells (``5 Nf`` for a
+long code) is ``ln(6 Nf / Pfa)``. Residual statistic (record word 2, [63:48]): ``sat(Pa* * 2^8 >>
 bitlen(E_x))`` to 16 bits.
 
 Results
@@ -419,15 +366,10 @@ A candidate passes when the rate test and the residual test pass. Let
 ``kf = i^`` for ``i^ < Nf/2`` and ``i^ - Nf`` otherwise, ``F`` the coarse
 Doppler of the candidate (2^-8 Hz), and
 
-- ``Dc = (a (2 b0* + L) 2147484 P + 2^39) >>> 40``, the Doppler change from
+- ``Dc = (a (2 b0* + L) 2147484 + 2^39) >>> 40``, the Doppler change from
   the start of R(0) to ``t_c`` in 2^-8 Hz,
-- ``d0 = ((4 kf + g^) * 64000) >>> (log2 Nf + lp)``, the residual offset in
-  2^-8 Hz,
-- ``u = 0`` at ``P = 1``. At ``P = 4``, with ``x = d0 - Dc``, ``u = 64000``
-  when ``x < -48000``, ``32000`` when ``-48000 <= x < -16000``, 0 when
-  ``-16000 <= x < 16000``, ``-32000`` when ``16000 <= x < 48000`` and
-  ``-64000`` when ``x >= 48000``. This moves the tone by whole multiples of
-  125 Hz (the alias step ``Nf/2`` bins) to within 62.5 Hz of ``F + Dc``.
+- ``d0 = ((4 kf + g^) * 64000) >>> log2 Nf``, the residual offset in
+  2^-8 Hz.
 
 The results are then:
 
@@ -445,38 +387,35 @@ The results are then:
      - ``(a + 128) >>> 8``
    * - Doppler at ``t_c``
      - 2^-8 Hz
-     - ``Fc = F + d0 + u``
+     - ``Fc = F + d0``
    * - Doppler at R(0)
      - 2^-8 Hz
      - ``Fr = Fc - Dc``
    * - Bit edge
      - dumps
-     - ``b0*`` (always 0 at ``P = 4``)
+     - ``b0*`` (the edge from Dispatch for a long code)
    * - Code phase at R(0)
      - chip, 2^-32 chip
-     - tap 0: chip 0, fraction 2^31. Tap 1: 0, 0. Tap 2: chip ``len - 1``
-       (1022 or 4091), fraction 2^31.
+     - tap 0: chip ``c0``, fraction 2^31. Tap 1: ``c0``, 0. Tap 2: chip
+       ``(c0 - 1) mod len``, fraction 2^31. ``c0`` is 0 for a C/A code and
+       ``1023 q0`` for a long code (see Dispatch).
 
-Both products of ``Dc`` and ``d0`` are exact before the floor shift, and
-``x`` is exact. The factor ``P`` of ``Dc`` is a left shift by ``lp`` of ``a
-(2 b0* + L) 2147484`` (``2147484 = round(2^40 / 512000)``, the 2^-8 Hz per 2^-16 Hz/s
-over half a 1 ms dump). The bins of the result are:
+Both products of ``Dc`` and ``d0`` are exact before the floor shift
+(``2147484 = round(2^40 / 512000)``, the 2^-8 Hz per 2^-16 Hz/s over half a
+1 ms dump). The bins of the result are:
 
 .. list-table::
    :header-rows: 1
 
    * - Bin
      - Width
-     - ``P = 1``, ``Nf = 1,024``, ``NB0 = 64``
-     - ``P = 4``, ``Nf = 128``, ``NB0 = 64``
+     - ``Nf = 1,024``, ``NB0 = 64``
    * - Residual (Doppler at ``t_c``)
-     - ``1000 / (P Nf)`` Hz, with quarter-bin steps ``g^``
+     - ``1000 / Nf`` Hz, with quarter-bin steps ``g^``
      - 0.977 Hz
-     - 1.953 Hz
    * - Rate
      - ``1000 / NB0`` Hz/s (``STEP[NB0]`` in 2^-16 Hz/s), with quarter-bin
        steps ``h``
-     - 15.625 Hz/s
      - 15.625 Hz/s
 
 The channel must run its fine-mode taps at -1/2, 0 and +1/2 chip. The early
@@ -519,8 +458,20 @@ with ``fst_carr_freq = carr``. Its first dump boundary is then the first code
 epoch at or after ``Sf``. That first dump is partial and is discarded, unless
 ``phi`` is a whole number of periods (chip and fraction zero), in which case
 ``Sf`` is itself an epoch and the first dump is kept. R(0) is the first kept
-dump. The rule is the same at both periods, and at ``P = 4`` the epochs are
-those of the 4,092-chip code (chip 0), 4 ms apart.
+dump.
+
+A long code dumps at every quarter boundary (chips 0, 1,023, 2,046 and
+3,069) in fine mode, so its first dump boundary is the first quarter
+boundary at or after ``Sf``. Let ``c = fst_code_chip``, ``f =
+fst_code_frac`` and ``q`` be 0, 1, 2 or 3 for ``c`` in ``[0, 1023)``,
+``[1023, 2046)``, ``[2046, 3069)`` or ``[3069, 4092)``. The first dump is
+kept when ``f = 0`` and ``c = 1023 q``, and discarded otherwise. R(0)
+starts in quarter ``q0``, which is ``q`` when the first dump is kept and
+``(q + 1) mod 4`` otherwise, so the symbol edge is ``b0 = (4 - q0) mod 4``
+and the code phase of R(0) is chip ``c0 = 1023 q0``. For example ``c =
+3000`` gives ``q0 = 3`` and ``b0 = 1``, ``c = 4091`` gives ``q0 = 0`` and
+``b0 = 0``, and ``c = 1023`` with ``f = 0`` gives ``q0 = 1`` and ``b0 =
+3``.
 
 The fine start carries no code rate. The loop engine adds the carrier-aided
 code rate itself, so the rate of the snapshot does not enter it, and the
@@ -536,7 +487,7 @@ propagated code phase, and no channel is claimed.
    * - Condition
      - Reason
    * - The code length is 1,023 or 4,092 chips
-     - The rate and residual stages take a code period of 1 or 4 ms only
+     - The rate and residual stages take 1 ms dumps of these two codes only
        (see R(n) buffer).
    * - A BOC candidate was searched with ``I <= 2^30``, four or more samples
        per chip
@@ -574,10 +525,10 @@ each, plus the FFT time. At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is
 about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
 each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a
 hypothesis must finish before its next block enters, so products are then
-issued every fourth cycle. At ``P = 4`` this gives about ``12 (NB0 + 1) (T' +
-22)`` cycles for the rate stage and up to five residual jobs of one polarity
-each, and each job is preceded by its dump decisions of about ``4 W + 50``
-cycles (550 at ``T' = 125``).
+issued every fourth cycle. A long code (``NB = 4``) takes about ``3 (NB0 +
+1) (T + 28)`` cycles for the rate stage and up to five residual jobs of one
+polarity each, and each job is preceded by its symbol decisions of about
+``4 Wd + 50`` cycles (2,050 at ``T = 500``).
 
 Handover
 --------
@@ -610,13 +561,14 @@ as described in Aborts.
      - Code phase step of the best tap, two's complement in 2^-24 chip:
        ``-2^23`` early, 0 prompt, ``+2^23`` late
    * - ``ho_bit_edge``
-     - ``b0*`` (0 at ``P = 4``)
+     - ``b0*`` (the edge from Dispatch for a long code)
 
-The fields depend on the code period only through ``Fr`` and ``b0*``. At ``P
-= 4`` the rate and carrier fields keep their units (Hz/s and Hz are not
-counted in dumps), and the handover is applied to a 4 ms fine dump of the
-channel. The secondary code phase is not resolved here, because the sign
-selection takes up the secondary chips together with the data.
+The fields are computed alike for both codes. For a long code the loop
+engine applies the handover at the first quarter boundary after it that
+falls on a code epoch, so the channel switches from 1 ms fine dumps to 4 ms
+track dumps there (``itz_loop`` unit document). The secondary code phase is
+not resolved here, because the symbol decisions take up the secondary chips
+together with the data.
 
 Records
 -------
@@ -680,22 +632,21 @@ Known limits
 ------------
 
 - Code lengths other than 1,023 and 4,092 chips are retired with status 5.
-- At ``P = 4`` the residual Doppler is unambiguous over 125 Hz only, so a
-  coarse Doppler more than 62.5 Hz off gives a Doppler 125 Hz or 250 Hz
-  wrong. The coarse search of a 4,092-chip code must deliver that accuracy.
+- A long code needs the coarse Doppler within about 62.5 Hz of the Doppler
+  at R(0), because the symbol decisions choose their Doppler step among
+  steps 125 Hz apart (see Symbol decisions). The coarse search of a
+  4,092-chip code must deliver that accuracy.
 - The fine-mode carrier NCO runs without a rate, so the Doppler moves by
-  ``alpha T`` over the record, and a dump of ``Ts`` loses the factor
-  ``sinc(f Ts)`` of its amplitude. At ``P = 4`` that is 3 dB at 110 Hz and
-  all of it at 250 Hz, so keep the offset at R(0) plus ``|alpha| T`` below
-  about 100 Hz (for example 150 Hz/s at T = 500 ms with 25 Hz at R(0)). The
-  specification's 500 Hz/s over a 500 ms record is not reached for a
-  4,092-chip code.
+  ``alpha T`` over the record (250 Hz at 500 Hz/s and T = 500 ms), and a 1
+  ms dump loses the factor ``sinc(f Ts)`` of its amplitude, 0.9 dB at 250 Hz
+  and 1.5 dB at 312 Hz.
+- The terrestrial build takes the rate as zero. A long code then keeps ``pi
+  alpha (t - t_c)^2`` of the signal in its symbol decisions and its
+  transform, so its record holds only while ``|alpha| T / 2`` stays well
+  below 62.5 Hz (about 25 Hz, T = 100 ms at 400 Hz/s).
 - BOC candidates searched at two samples per chip are retired with status 5.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
-- At ``P = 4`` and 30 dB-Hz the method gets the rate and Doppler of about
-  99 in 100 records right, against about 99.6 with the true dump signs
-  (see Verification for the figures).
 
 Verification
 ------------
