@@ -85,6 +85,7 @@ module itz_facq #(
   localparam integer CH_W = `ITZ_CH_W;
   localparam integer ENTRY_W = 96;
   localparam [CH_W-1:0] NO_CHANNEL = {CH_W{1'b1}};
+  localparam [4:0] LONG_NB = 5'd4;
 
   localparam [2:0] SL_FREE = 3'd0;
   localparam [2:0] SL_COLLECT = 3'd1;
@@ -118,6 +119,7 @@ module itz_facq #(
   reg [31:0] slot_frac_reg[0:SLOTS-1];
   reg [31:0] slot_doppler_reg[0:SLOTS-1];
   reg slot_long_reg[0:SLOTS-1];
+  reg [1:0] slot_edge_reg[0:SLOTS-1];
 
   // Engine control
   reg eng_start_reg;
@@ -197,11 +199,20 @@ module itz_facq #(
   wire [2:0] full_slot;
   wire [SLOTS*SIDX_W-1:0] ref_samples;
   reg [SLOTS-1:0] collecting;
-  // Count the record in code periods, one symbol a period for a 4,092-chip code
-  wire [9:0] engine_t = slot_long_reg[eng_slot_reg] ? {2'd0, cfg_t_ms[9:2]} : cfg_t_ms;
-  wire [4:0] engine_nb = slot_long_reg[eng_slot_reg] ? 5'd1 : cfg_nb;
-  wire [9:0] open_dumps = start_long_code ? {2'd0, cfg_t_ms[9:2]} + 10'd1 :
-      cfg_t_ms + {4'd0, cfg_nb, 1'b0} - 10'd1;
+  // A 4,092-chip code dumps every quarter period and takes its 4 ms symbol as the bit
+  wire [4:0] engine_nb = slot_long_reg[eng_slot_reg] ? LONG_NB : cfg_nb;
+  wire [4:0] open_nb = start_long_code ? LONG_NB : cfg_nb;
+  wire [9:0] open_dumps = cfg_t_ms + {4'd0, open_nb, 1'b0} - 10'd1;
+
+  // Find the quarter of the fine start and whether it lies on a quarter boundary
+  wire [1:0] start_quarter = (fst_code_chip >= 12'd3069) ? 2'd3 : (fst_code_chip >= 12'd2046) ?
+      2'd2 : (fst_code_chip >= 12'd1023) ? 2'd1 : 2'd0;
+  wire start_on_quarter = (fst_code_frac == 32'd0) && (fst_code_chip == quarter_chip(
+      start_quarter
+  ));
+  wire start_skip = start_long_code ? !start_on_quarter :
+      ((fst_code_chip != 12'd0) || (fst_code_frac != 32'd0));
+  wire [1:0] first_quarter = start_on_quarter ? start_quarter : start_quarter + 2'd1;
 
   wire                 fn_intake_finish = fn_intake_reg &&
       (((fn_state_reg == FN_RECORD) && fifo_in_ready && !fn_need_return_reg) ||
@@ -272,11 +283,12 @@ module itz_facq #(
       .rst_n            (rst_n),
       .start            (eng_start_reg),
       .cancel           (eng_active_reg && slot_abort_reg[eng_slot_reg]),
-      .cfg_t_ms         (engine_t),
+      .cfg_t_ms         (cfg_t_ms),
       .cfg_nb           (engine_nb),
       .cfg_nb0          (cfg_nb0),
       .cfg_nf_log2      (cfg_nf_log2),
       .long_code        (slot_long_reg[eng_slot_reg]),
+      .long_edge        (slot_edge_reg[eng_slot_reg]),
       .cfg_rate_thr     (cfg_rate_thr),
       .cfg_res_thr      (cfg_res_thr),
       .cfg_hz_to_nco    (cfg_hz_to_nco),
@@ -320,7 +332,7 @@ module itz_facq #(
       .rst_n      (rst_n),
       .open_valid (start_fire),
       .open_slot  (start_slot),
-      .open_skip  ((fst_code_chip != 12'd0) || (fst_code_frac != 32'd0)),
+      .open_skip  (start_skip),
       .open_start (fst_start),
       .open_dumps (open_dumps),
       .collecting (collecting),
@@ -406,6 +418,7 @@ module itz_facq #(
         slot_frac_reg[i] <= 32'd0;
         slot_doppler_reg[i] <= 32'd0;
         slot_long_reg[i] <= 1'b0;
+        slot_edge_reg[i] <= 2'd0;
       end
       eng_start_reg <= 1'b0;
       eng_slot_reg <= 3'd0;
@@ -453,6 +466,7 @@ module itz_facq #(
         slot_frac_reg[start_slot] <= fst_code_frac;
         slot_doppler_reg[start_slot] <= start_doppler;
         slot_long_reg[start_slot] <= start_long_code;
+        slot_edge_reg[start_slot] <= 2'd0 - first_quarter;
         if (start_revoked) begin
           slot_state_reg[start_slot] <= SL_DONE;
         end
@@ -605,6 +619,7 @@ module itz_facq #(
     input [2:0] index;
     reg [255:0] record;
     reg         processed;
+    reg [ 11:0] first_chip;
     begin
       processed = !slot_abort_reg[index];
       record = 256'd0;
@@ -621,16 +636,34 @@ module itz_facq #(
       if (!processed) begin
         record[159:128] = slot_frac_reg[index];
         record[171:160] = slot_chip_reg[index];
-      end else if (hold_tap_reg == 2'd0) begin
-        record[159:128] = 32'h8000_0000;
-      end else if (hold_tap_reg == 2'd2) begin
-        record[159:128] = 32'h8000_0000;
-        record[171:160] = slot_long_reg[index] ? 12'd4091 : 12'd1022;
+      end else begin
+        // R(0) of a 4,092-chip code starts at the quarter that follows its edge
+        first_chip = slot_long_reg[index] ? quarter_chip(2'd0 - slot_edge_reg[index]) : 12'd0;
+        record[171:160] = first_chip;
+        if (hold_tap_reg == 2'd0) begin
+          record[159:128] = 32'h8000_0000;
+        end else if (hold_tap_reg == 2'd2) begin
+          record[159:128] = 32'h8000_0000;
+          record[171:160] = (first_chip == 12'd0) ? (slot_long_reg[index] ? 12'd4091 : 12'd1022) :
+              first_chip - 12'd1;
+        end
       end
       record[191:176] = processed ? hold_res_stat_reg : 16'd0;
       record[223:192] = processed ? hold_doppler_reg : slot_doppler_reg[index];
       record[255:224] = processed ? hold_rate_reg : 32'd0;
       slot_record = record;
+    end
+  endfunction
+
+  function automatic [11:0] quarter_chip;
+    input [1:0] quarter;
+    begin
+      case (quarter)
+        2'd1: quarter_chip = 12'd1023;
+        2'd2: quarter_chip = 12'd2046;
+        2'd3: quarter_chip = 12'd3069;
+        default: quarter_chip = 12'd0;
+      endcase
     end
   endfunction
 

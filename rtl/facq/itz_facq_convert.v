@@ -8,7 +8,6 @@ module itz_facq_convert (
     input  wire        [ 9:0] job_bin,
     input  wire        [ 1:0] job_step,
     input  wire        [ 3:0] nf_log2,
-    input  wire               long_code,
     input  wire signed [26:0] rate,
     input  wire        [ 4:0] edge_b0,
     input  wire        [ 9:0] length,
@@ -25,14 +24,11 @@ module itz_facq_convert (
   localparam [21:0] TIME_TO_DOPPLER = 22'd2147484;
   localparam [20:0] RATE_TO_NCO = 21'd1074791;
   localparam [16:0] BIN_TO_DOPPLER = 17'd64000;
-  localparam signed [32:0] ALIAS_HALF = 33'sd16000;
-  localparam signed [32:0] ALIAS_ONE_HALF = 33'sd48000;
-  localparam signed [31:0] ALIAS_STEP = 32'sd32000;
 
   localparam [1:0] CV_IDLE = 2'd0;
   localparam [1:0] CV_SCALE = 2'd1;
   localparam [1:0] CV_MULTIPLY = 2'd2;
-  localparam [1:0] CV_FOLD = 2'd3;
+  localparam [1:0] CV_START = 2'd3;
 
   reg [1:0] state_reg;
   reg [2:0] step_reg;
@@ -42,8 +38,6 @@ module itz_facq_convert (
   reg signed [31:0] centre_doppler_reg;
   reg signed [37:0] time_rate_reg;
   reg signed [31:0] change_reg;
-  reg signed [32:0] alias_error_reg;
-  reg signed [31:0] alias_shift_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [63:0] rate_nco_reg;
   wire mul_busy;
@@ -56,10 +50,8 @@ module itz_facq_convert (
   wire mul_done;
 
   wire signed [31:0] offset_wide = {{2{offset_hz_reg[29]}}, offset_hz_reg};
-  wire [3:0] offset_shift = nf_log2 + {2'd0, long_code, 1'b0};
   wire [10:0] centre_time = {5'd0, edge_b0, 1'b0} + {1'b0, length};
-  wire [10:0] period_time = long_code ? {centre_time[8:0], 2'b00} : centre_time;
-  wire signed [31:0] doppler_start = centre_doppler_reg + alias_shift_reg - change_reg;
+  wire signed [31:0] doppler_start = centre_doppler_reg - change_reg;
 
   assign carr_rate = rate_nco_reg[31:0];
 
@@ -85,8 +77,6 @@ module itz_facq_convert (
       centre_doppler_reg <= 32'sd0;
       time_rate_reg <= 38'sd0;
       change_reg <= 32'sd0;
-      alias_error_reg <= 33'sd0;
-      alias_shift_reg <= 32'sd0;
       rate_q8 <= 32'sd0;
       doppler <= 32'sd0;
       carr_freq <= 64'd0;
@@ -116,10 +106,10 @@ module itz_facq_convert (
                   job_bin, nf_log2
               ), 2'b00} + {{11{job_step[1]}}, job_step} : 13'sd0;
               rate_q8 <= rate_round(rate);
-              time_rate_reg <= rate * $signed(period_time);
+              time_rate_reg <= rate * $signed(centre_time);
             end
             3'd1: offset_hz_reg <= bin_offset_reg * $signed({1'b0, BIN_TO_DOPPLER});
-            3'd2: offset_doppler_reg <= offset_wide >>> offset_shift;
+            3'd2: offset_doppler_reg <= offset_wide >>> nf_log2;
             default: begin
               centre_doppler_reg <= coarse_doppler + offset_doppler_reg;
               step_reg <= 3'd0;
@@ -131,37 +121,14 @@ module itz_facq_convert (
           endcase
         end
 
-        // Doppler change to the window centre, then the alias nearest the coarse Doppler moved on
-        CV_FOLD: begin
-          step_reg <= step_reg + 3'd1;
-          case (step_reg)
-            3'd0: begin
-              alias_error_reg <= {offset_doppler_reg[31], offset_doppler_reg} -
-                  {change_reg[31], change_reg};
-            end
-            3'd1: begin
-              if (!long_code || (alias_error_reg >= -ALIAS_HALF && alias_error_reg < ALIAS_HALF))
-              begin
-                alias_shift_reg <= 32'sd0;
-              end else if (alias_error_reg < -ALIAS_ONE_HALF) begin
-                alias_shift_reg <= ALIAS_STEP <<< 1;
-              end else if (alias_error_reg < -ALIAS_HALF) begin
-                alias_shift_reg <= ALIAS_STEP;
-              end else if (alias_error_reg < ALIAS_ONE_HALF) begin
-                alias_shift_reg <= -ALIAS_STEP;
-              end else begin
-                alias_shift_reg <= -(ALIAS_STEP <<< 1);
-              end
-            end
-            default: begin
-              doppler <= doppler_start;
-              step_reg <= 3'd1;
-              mul_a_reg <= {{33{doppler_start[31]}}, doppler_start};
-              mul_b_reg <= {1'b0, hz_to_nco};
-              mul_start_reg <= 1'b1;
-              state_reg <= CV_MULTIPLY;
-            end
-          endcase
+        // Doppler at the start of R(0), then its NCO frequency
+        CV_START: begin
+          doppler <= doppler_start;
+          step_reg <= 3'd1;
+          mul_a_reg <= {{33{doppler_start[31]}}, doppler_start};
+          mul_b_reg <= {1'b0, hz_to_nco};
+          mul_start_reg <= 1'b1;
+          state_reg <= CV_MULTIPLY;
         end
 
         CV_MULTIPLY: begin
@@ -171,8 +138,7 @@ module itz_facq_convert (
             case (step_reg)
               3'd0: begin
                 change_reg <= change_rounded[71:40];
-                state_reg  <= CV_FOLD;
-                step_reg   <= 3'd0;
+                state_reg  <= CV_START;
               end
               3'd1: begin
                 carr_freq <= mul_product[79:16];

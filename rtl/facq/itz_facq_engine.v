@@ -14,6 +14,7 @@ module itz_facq_engine #(
     input  wire [  6:0] cfg_nb0,
     input  wire [  3:0] cfg_nf_log2,
     input  wire         long_code,
+    input  wire [  1:0] long_edge,
     input  wire [ 15:0] cfg_rate_thr,
     input  wire [ 15:0] cfg_res_thr,
     input  wire [ 63:0] cfg_hz_to_nco,
@@ -83,6 +84,7 @@ module itz_facq_engine #(
   reg [6:0] bins_reg;
   reg [3:0] nf_log2_reg;
   reg long_reg;
+  reg [1:0] long_edge_reg;
   reg [9:0] length_reg;
   reg [9:0] products_reg;
   reg [9:0] dumps_reg;
@@ -198,6 +200,9 @@ module itz_facq_engine #(
   wire [2:0] below_slot = (job_slot == 3'd0) ? 3'd0 : job_slot - 3'd1;
   wire [2:0] above_slot = (job_slot == 3'd4) ? 3'd4 : job_slot + 3'd1;
   wire [6:0] bin_width = long_reg ? 7'd2 : 7'd1;
+  // A 4,092-chip code knows its symbol edge from the code phase, so only that hypothesis competes
+  wire metric_cell = (state_reg == ST_METRIC) && (metric_reg < nb_reg) &&
+      (!long_reg || (metric_reg == {3'd0, long_edge_reg}));
   wire signed [26:0] selected_rate = have_job_reg ? job_rate_reg : best_rate;
   wire [511:0] resid_bits = long_reg ? {384'd0, sign_bits} : data_bits;
 
@@ -234,7 +239,7 @@ module itz_facq_engine #(
       .issue_block  (issue_block),
       .issue_first  (issue_first),
       .issue_edge   (edge_count_reg),
-      .metric_valid ((state_reg == ST_METRIC) && (metric_reg < nb_reg)),
+      .metric_valid (metric_cell),
       .metric_edge  (metric_reg),
       .best_metric  (best_metric),
       .best_tap     (best_tap),
@@ -316,7 +321,6 @@ module itz_facq_engine #(
       .job_bin       (job_bin_reg),
       .job_step      (job_step_reg),
       .nf_log2       (nf_log2_reg),
-      .long_code     (long_reg),
       .rate          (selected_rate),
       .edge_b0       (best_edge),
       .length        (length_reg),
@@ -339,6 +343,7 @@ module itz_facq_engine #(
       bins_reg <= 7'd1;
       nf_log2_reg <= 4'd6;
       long_reg <= 1'b0;
+      long_edge_reg <= 2'd0;
       length_reg <= 10'd0;
       products_reg <= 10'd0;
       dumps_reg <= 10'd0;
@@ -417,6 +422,7 @@ module itz_facq_engine #(
                 cfg_nf_log2);
             step_reg <= step_value;
             long_reg <= long_code;
+            long_edge_reg <= long_edge;
             rate_thr_reg <= cfg_rate_thr;
             res_thr_reg <= cfg_res_thr;
             coarse_reg <= coarse_doppler;
@@ -558,7 +564,7 @@ module itz_facq_engine #(
           end
         end
 
-        // Dump signs of a 4 ms window against the earlier dumps
+        // Symbol signs of a 4,092-chip code against the earlier symbols
         ST_SIGN: begin
           if (cancel) begin
             aborted_reg <= 1'b1;
@@ -598,8 +604,9 @@ module itz_facq_engine #(
                 bin_power_reg[bin_slot] <= resid_power;
               end
 
-              // Skip the second sequence at NB = 1, where it is the first moved by Nf/2
-              if (!polarity_reg && (nb_reg != 5'd1)) begin
+              // Skip the second sequence at NB = 1, where it is the first moved by Nf/2, and for
+              // a 4,092-chip code, whose symbol decisions fix every sign
+              if (!polarity_reg && (nb_reg != 5'd1) && !long_reg) begin
                 polarity_reg <= 1'b1;
                 state_reg <= ST_JOB;
               end else if (bin_reg != bin_last_reg) begin
@@ -656,11 +663,9 @@ module itz_facq_engine #(
           3'd0:
           rate_reg <= high_dynamic ? RATE_FIRST + $signed({1'b0, bin_reg} * step_reg) : 27'sd0;
           3'd1: rate_full_reg <= rate_reg * $signed({1'b0, RATE_TO_PHASE});
-          // Scale by P^2 = 16 before rounding for a 4 ms period
           3'd2:
-          phase_step_reg <= long_reg ?
-              {{4{rate_full_reg[47]}}, rate_full_reg[47:20]} + {31'd0, rate_full_reg[19]} :
-              {{8{rate_full_reg[47]}}, rate_full_reg[47:24]} + {31'd0, rate_full_reg[23]};
+          phase_step_reg <= {{8{rate_full_reg[47]}}, rate_full_reg[47:24]} +
+              {31'd0, rate_full_reg[23]};
           default: increment_reg <= phase_step_reg * $signed({1'b0, nb_reg});
         endcase
       end

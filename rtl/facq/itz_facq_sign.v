@@ -1,4 +1,4 @@
-// Dump signs of a 4 ms window
+// Symbol signs of a 4,092-chip code
 
 module itz_facq_sign (
     input  wire         clk,
@@ -24,26 +24,28 @@ module itz_facq_sign (
   localparam [2:0] ST_PREP = 3'd1;
   localparam [2:0] ST_ANGLE = 3'd2;
   localparam [2:0] ST_STEP = 3'd3;
-  localparam [2:0] ST_GRAD = 3'd4;
-  localparam [2:0] ST_RUN = 3'd5;
-  localparam [2:0] ST_DRAIN = 3'd6;
+  localparam [2:0] ST_ALIAS = 3'd4;
+  localparam [2:0] ST_GRAD = 3'd5;
+  localparam [2:0] ST_RUN = 3'd6;
+  localparam [2:0] ST_DRAIN = 3'd7;
 
   localparam integer C_W = 30;
   localparam integer X_W = 32;
   localparam integer ANGLE_W = 16;
   localparam integer PHASE_W = 35;
   localparam integer Z_W = 17;
-  localparam integer REF_W = 20;
-  localparam integer DOT_W = Z_W + REF_W;
+  localparam integer SYM_W = 19;
+  localparam integer REF_W = 22;
+  localparam integer DOT_W = SYM_W + REF_W;
   localparam integer DECAY_SHIFT = 2;
   localparam [3:0] ANGLE_LAST = 4'd13;
-  localparam integer PIPE = 7;
+  localparam integer PIPE = 5;
   localparam [3:0] DRAIN_CYCLES = 4'd10;
 
   // Control
   reg [2:0] state_reg;
   reg [10:0] window_reg;
-  reg [6:0] issue_reg;
+  reg [9:0] issue_reg;
   reg [1:0] gap_reg;
   reg [3:0] count_reg;
   reg angle_phase_reg;
@@ -58,7 +60,12 @@ module itz_facq_sign (
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [41:0] span_product_reg;
   reg signed [52:0] origin_product_reg;
+  reg signed [42:0] centre_product_reg;
+  reg signed [42:0] predict_product_reg;
+  reg [31:0] alias_error_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [31:0] base_reg;
+  reg [31:0] predict_reg;
   reg [31:0] step_reg;
   reg [PHASE_W-1:0] phase_reg;
   reg [PHASE_W-1:0] grad_reg;
@@ -81,9 +88,15 @@ module itz_facq_sign (
   reg signed [32:0] sum_q_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decision loop
-  reg signed [Z_W-1:0] z_i_reg;
-  reg signed [Z_W-1:0] z_q_reg;
+  // Symbol sums and the decision loop
+  reg [1:0] dump_count_reg;
+  reg signed [SYM_W-1:0] sum_acc_i_reg;
+  reg signed [SYM_W-1:0] sum_acc_q_reg;
+  reg symbol_valid_reg;
+  reg symbol2_valid_reg;
+  reg symbol3_valid_reg;
+  reg signed [SYM_W-1:0] z_i_reg;
+  reg signed [SYM_W-1:0] z_q_reg;
   reg signed [DOT_W-1:0] dot_i_reg;
   reg signed [DOT_W-1:0] dot_q_reg;
   reg signed [REF_W-1:0] decay_i_reg;
@@ -106,17 +119,24 @@ module itz_facq_sign (
   wire [31:0] tap_word = rd_data[32*tap+:32];
   wire [9:0] first_offset = length - 10'd1;
   wire [9:0] span = length - 10'd2;
-  wire issue = (state_reg == ST_RUN) && (gap_reg == 2'd0) && ({4'd0, issue_reg} < window_reg);
+  wire [10:0] centre_span = {5'd0, edge_b0, 1'b0} + {1'b0, length} - 11'd5;
+  wire issue = (state_reg == ST_RUN) && (gap_reg == 2'd0) && ({1'b0, issue_reg} < window_reg);
   wire signed [X_W-1:0] coherent_i_wide = {{(X_W - C_W) {coherent_i[C_W-1]}}, coherent_i};
   wire signed [X_W-1:0] coherent_q_wide = {{(X_W - C_W) {coherent_q[C_W-1]}}, coherent_q};
   wire [PHASE_W-1:0] rate_grad = {phase_step, 3'd0};
   wire signed [Z_W-1:0] z_i_next = sum_i_reg[31:15];
   wire signed [Z_W-1:0] z_q_next = sum_q_reg[31:15];
+  wire signed [SYM_W-1:0] sum_base_i = (dump_count_reg == 2'd0) ? {SYM_W{1'b0}} : sum_acc_i_reg;
+  wire signed [SYM_W-1:0] sum_base_q = (dump_count_reg == 2'd0) ? {SYM_W{1'b0}} : sum_acc_q_reg;
+  wire signed [SYM_W-1:0] sum_next_i = sum_base_i + {{(SYM_W - Z_W) {z_i_next[Z_W-1]}}, z_i_next};
+  wire signed [SYM_W-1:0] sum_next_q = sum_base_q + {{(SYM_W - Z_W) {z_q_next[Z_W-1]}}, z_q_next};
+  wire signed [33:0] phase_step_five = {{2{phase_step[31]}}, phase_step} +
+      {phase_step[31], phase_step, 1'b0} + {phase_step, 2'b00};
   wire sign_negative = dot_reg[DOT_W];
 
   assign busy = (state_reg != ST_IDLE);
   assign rd_en = issue;
-  assign rd_addr = {5'd0, edge_b0} + {3'd0, issue_reg};
+  assign rd_addr = {5'd0, edge_b0} + issue_reg;
 
   itz_facq_sincos u_sincos (
       .index    (index_reg),
@@ -129,7 +149,7 @@ module itz_facq_sign (
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       window_reg <= 11'd0;
-      issue_reg <= 7'd0;
+      issue_reg <= 10'd0;
       gap_reg <= 2'd0;
       count_reg <= 4'd0;
       angle_phase_reg <= 1'b0;
@@ -141,6 +161,11 @@ module itz_facq_sign (
       square_reg <= 20'd0;
       span_product_reg <= 42'sd0;
       origin_product_reg <= 53'sd0;
+      centre_product_reg <= 43'sd0;
+      predict_product_reg <= 43'sd0;
+      alias_error_reg <= 32'd0;
+      base_reg <= 32'd0;
+      predict_reg <= 32'd0;
       step_reg <= 32'd0;
       phase_reg <= {PHASE_W{1'b0}};
       grad_reg <= {PHASE_W{1'b0}};
@@ -174,6 +199,7 @@ module itz_facq_sign (
           ST_PREP: begin
             square_reg <= {10'd0, first_offset} * {10'd0, first_offset};
             span_product_reg <= $signed(phase_step) * $signed({1'b0, span});
+            centre_product_reg <= $signed(phase_step) * $signed({1'b0, centre_span});
             count_reg <= 4'd0;
             angle_phase_reg <= 1'b0;
             state_reg <= ST_ANGLE;
@@ -202,19 +228,33 @@ module itz_facq_sign (
             end
             if (count_reg == 4'd0 && !angle_phase_reg) begin
               origin_product_reg <= $signed(phase_step) * $signed({1'b0, square_reg});
+              predict_product_reg <= centre_product_reg + {{9{phase_step_five[33]}}, phase_step_five};
             end
           end
 
-          // Add the window centre to the Doppler step
+          // Take a quarter of the four-dump angle and move it to the window centre
           ST_STEP: begin
-            step_reg  <= {angle_reg, 16'd0} + span_product_reg[32:1];
-            state_reg <= ST_GRAD;
+            base_reg <= {2'b00, angle_reg, 14'd0} + centre_product_reg[32:1];
+            predict_reg <= predict_product_reg[32:1];
+            state_reg <= ST_ALIAS;
+          end
+
+          // Choose the one of eight steps 125 Hz apart that lies nearest the rate's prediction
+          ST_ALIAS: begin
+            if (!angle_phase_reg) begin
+              alias_error_reg <= predict_reg - base_reg + 32'h1000_0000;
+              angle_phase_reg <= 1'b1;
+            end else begin
+              step_reg <= base_reg + {alias_error_reg[31:29], 29'd0};
+              angle_phase_reg <= 1'b0;
+              state_reg <= ST_GRAD;
+            end
           end
 
           ST_GRAD: begin
             phase_reg <= origin_product_reg[PHASE_W-1:0];
             grad_reg  <= {step_reg, 3'd0} - {span_product_reg[32:0], 2'd0};
-            issue_reg <= 7'd0;
+            issue_reg <= 10'd0;
             gap_reg   <= 2'd0;
             state_reg <= ST_RUN;
           end
@@ -223,11 +263,11 @@ module itz_facq_sign (
           ST_RUN: begin
             gap_reg <= gap_reg + 2'd1;
             if (issue) begin
-              issue_reg <= issue_reg + 7'd1;
+              issue_reg <= issue_reg + 10'd1;
               phase_reg <= phase_reg + grad_reg;
               grad_reg  <= grad_reg + rate_grad;
             end
-            if ({4'd0, issue_reg} == window_reg) begin
+            if ({1'b0, issue_reg} == window_reg) begin
               count_reg <= 4'd0;
               state_reg <= ST_DRAIN;
             end
@@ -271,7 +311,7 @@ module itz_facq_sign (
     end
   endfunction
 
-  // Wipe rate and Doppler off each dump and decide its sign
+  // Wipe rate and Doppler off each dump, sum each symbol and decide its sign
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {PIPE{1'b0}};
@@ -288,8 +328,14 @@ module itz_facq_sign (
       prod_is_reg <= 32'sd0;
       sum_i_reg <= 33'sd0;
       sum_q_reg <= 33'sd0;
-      z_i_reg <= {Z_W{1'b0}};
-      z_q_reg <= {Z_W{1'b0}};
+      dump_count_reg <= 2'd0;
+      sum_acc_i_reg <= {SYM_W{1'b0}};
+      sum_acc_q_reg <= {SYM_W{1'b0}};
+      symbol_valid_reg <= 1'b0;
+      symbol2_valid_reg <= 1'b0;
+      symbol3_valid_reg <= 1'b0;
+      z_i_reg <= {SYM_W{1'b0}};
+      z_q_reg <= {SYM_W{1'b0}};
       dot_i_reg <= {DOT_W{1'b0}};
       dot_q_reg <= {DOT_W{1'b0}};
       decay_i_reg <= {REF_W{1'b0}};
@@ -334,28 +380,43 @@ module itz_facq_sign (
       sum_i_reg <= prod_ic_reg + prod_qs_reg + 33'sd16384;
       sum_q_reg <= prod_qc_reg - prod_is_reg + 33'sd16384;
 
-      // Stage 6: projection on the reference and its decay
-      z_i_reg <= z_i_next;
-      z_q_reg <= z_q_next;
-      dot_i_reg <= z_i_next * ref_i_reg;
-      dot_q_reg <= z_q_next * ref_q_reg;
+      // Stage 6: sum the four dumps of a symbol
+      symbol_valid_reg <= 1'b0;
+      if (state_reg == ST_IDLE && start) begin
+        dump_count_reg <= 2'd0;
+      end else if (valid_reg[PIPE-1]) begin
+        dump_count_reg <= dump_count_reg + 2'd1;
+        sum_acc_i_reg  <= sum_next_i;
+        sum_acc_q_reg  <= sum_next_q;
+        if (dump_count_reg == 2'd3) begin
+          z_i_reg <= sum_next_i;
+          z_q_reg <= sum_next_q;
+          symbol_valid_reg <= 1'b1;
+        end
+      end
+
+      // Stage 7: projection on the reference and its decay
+      symbol2_valid_reg <= symbol_valid_reg && !cancel;
+      dot_i_reg <= z_i_reg * ref_i_reg;
+      dot_q_reg <= z_q_reg * ref_q_reg;
       decay_i_reg <= ref_i_reg - (ref_i_reg >>> DECAY_SHIFT);
       decay_q_reg <= ref_q_reg - (ref_q_reg >>> DECAY_SHIFT);
-
-      // Stage 7: projection sum and both updates
-      dot_reg <= dot_i_reg + dot_q_reg;
-      plus_i_reg <= decay_i_reg + z_wide(z_i_reg);
-      plus_q_reg <= decay_q_reg + z_wide(z_q_reg);
-      minus_i_reg <= decay_i_reg - z_wide(z_i_reg);
-      minus_q_reg <= decay_q_reg - z_wide(z_q_reg);
       z2_i_reg <= z_wide(z_i_reg);
       z2_q_reg <= z_wide(z_q_reg);
 
-      // Stage 8: sign and reference, the first dump starts the reference with sign +1
+      // Stage 8: projection sum and both updates
+      symbol3_valid_reg <= symbol2_valid_reg && !cancel;
+      dot_reg <= dot_i_reg + dot_q_reg;
+      plus_i_reg <= decay_i_reg + z2_i_reg;
+      plus_q_reg <= decay_q_reg + z2_q_reg;
+      minus_i_reg <= decay_i_reg - z2_i_reg;
+      minus_q_reg <= decay_q_reg - z2_q_reg;
+
+      // Stage 9: sign and reference, the first symbol starts the reference with sign +1
       if (state_reg == ST_IDLE && start) begin
         decision_reg <= 7'd0;
         sign_bits <= 128'd0;
-      end else if (valid_reg[PIPE-1]) begin
+      end else if (symbol3_valid_reg) begin
         decision_reg <= decision_reg + 7'd1;
         if (decision_reg == 7'd0) begin
           ref_i_reg <= z2_i_reg;
@@ -373,9 +434,9 @@ module itz_facq_sign (
   end
 
   function automatic signed [REF_W-1:0] z_wide;
-    input signed [Z_W-1:0] value;
+    input signed [SYM_W-1:0] value;
     begin
-      z_wide = {{(REF_W - Z_W) {value[Z_W-1]}}, value};
+      z_wide = {{(REF_W - SYM_W) {value[SYM_W-1]}}, value};
     end
   endfunction
 
