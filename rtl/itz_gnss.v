@@ -291,6 +291,7 @@ module itz_gnss #(
   wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc;
   wire [                          63:0] dump_code_frac;
   wire                                  dump_boc;
+  wire                                  dump_epoch_next;
 
   // Channel stop events from lanes
   wire                                  stop_valid;
@@ -890,6 +891,7 @@ module itz_gnss #(
       .dump_acc         (dump_acc),
       .dump_code_frac   (dump_code_frac),
       .dump_boc         (dump_boc),
+      .dump_epoch_next  (dump_epoch_next),
       .stop_valid       (stop_valid),
       .stop_ch          (stop_ch),
       .stop_reason      (stop_reason),
@@ -967,6 +969,7 @@ module itz_gnss #(
       .dump_acc             (dump_acc),
       .dump_code_frac       (dump_code_frac),
       .dump_boc             (dump_boc),
+      .dump_epoch_next      (dump_epoch_next),
       .stop_valid           (stop_valid),
       .stop_ch              (stop_ch),
       .cmd_valid            (lcmd_valid),

@@ -99,6 +99,8 @@ module itz_trk_atomic_sva #(
   logic [63:0] adv_g;
   logic [63:0] adv_t;
   logic adv_wrap;
+  logic adv_quarter;
+  logic adv_count;
   logic adv_last_period;
   logic [11:0] adv_k;
   logic [4:0] adv_period;
@@ -112,13 +114,17 @@ module itz_trk_atomic_sva #(
   assign adv_g = ref_g + {{32{ref_t[63]}}, ref_t[63:32]};
   assign adv_t = JERK_ON ? ref_t + {{32{ref_jc[31]}}, ref_jc} : ref_t;
   assign adv_wrap = adv_q_sum[64] && ({1'b0, ref_k} == ref_len - 13'd1);
+  // Fine mode of a 4,092-chip code also counts the ends of chips 1,022, 2,045 and 3,068
+  assign adv_quarter = adv_q_sum[64] && (ref_mode == `ITZ_MODE_FINE) && (ref_len == 13'd4092) &&
+      ((ref_k == 12'd1022) || (ref_k == 12'd2045) || (ref_k == 12'd3068));
+  assign adv_count = adv_wrap || adv_quarter;
   // A count of 31 stands for -1, left by a step back across the period end, and is never the last
   assign adv_last_period = (ref_period != 5'd31) && ({1'b0, ref_period} + 6'd1 >= {1'b0, ref_int_len});
   assign adv_k = adv_q_sum[64] ? (adv_wrap ? 12'd0 : ref_k + 12'd1) : ref_k;
-  assign adv_period = adv_wrap ? (adv_last_period ? 5'd0 : ref_period + 5'd1) : ref_period;
+  assign adv_period = adv_count ? (adv_last_period ? 5'd0 : ref_period + 5'd1) : ref_period;
   assign adv_sec = (adv_wrap && ref_sec_len != 7'd0) ?
       (({1'b0, ref_sec} + 8'd1 >= {1'b0, ref_sec_len}) ? 7'd0 : ref_sec + 7'd1) : ref_sec;
-  assign adv_boundary = adv_wrap && adv_last_period;
+  assign adv_boundary = adv_count && adv_last_period;
 
   // Apply the mailbox update on top of the advanced state
   logic [11:0] mask;

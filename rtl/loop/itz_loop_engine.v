@@ -42,6 +42,7 @@ module itz_loop_engine #(
     input  wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc,
     input  wire [                          63:0] dump_code_frac,
     input  wire                                  dump_boc,
+    input  wire                                  dump_epoch_next,
     // channel flags seen at job start
     input  wire                                  chan_active,
     input  wire                                  chan_stopping,
@@ -177,6 +178,7 @@ module itz_loop_engine #(
   reg signed [            AW-1:0] vlq_reg;
   reg        [              63:0] d_frac_reg;
   reg                             d_boc_reg;
+  reg                             d_epoch_reg;
 
   // Channel context
   wire                            is_current;
@@ -492,6 +494,7 @@ module itz_loop_engine #(
             d_sample_reg <= dump_sample;
             d_frac_reg   <= dump_code_frac;
             d_boc_reg    <= dump_boc;
+            d_epoch_reg  <= dump_epoch_next;
             vei_reg      <= dump_acc[0*2*AW+:AW];
             veq_reg      <= dump_acc[0*2*AW+AW+:AW];
             ei_reg       <= dump_acc[1*2*AW+:AW];
@@ -530,7 +533,8 @@ module itz_loop_engine #(
           if (!is_current) begin
             state_reg <= S_CMD;
           end else if (mode_reg == MODE_FINE) begin
-            state_reg <= (f_ho_reg && have_prev_reg) ? S_H_EDGE : S_MERGE;
+            // A 4,092-chip code switches only at the boundary that starts a code period
+            state_reg <= (f_ho_reg && have_prev_reg && d_epoch_reg) ? S_H_EDGE : S_MERGE;
           end else if (mode_reg == MODE_TRACK || mode_reg == MODE_HOLD) begin
             state_reg <= S_T_SCALE;
           end else begin

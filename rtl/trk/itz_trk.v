@@ -53,6 +53,7 @@ module itz_trk #(
     output wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc,
     output wire [                          63:0] dump_code_frac,
     output wire                                  dump_boc,
+    output wire                                  dump_epoch_next,
     output wire                                  stop_valid,
     output wire [                 `ITZ_CH_W-1:0] stop_ch,
     output wire [                           1:0] stop_reason,
@@ -440,6 +441,7 @@ module itz_trk #(
   assign dump_acc = fifo_out[`ITZ_TRK_DUMP_ACC_LSB+:ACC_BITS];
   assign dump_code_frac = fifo_out[`ITZ_TRK_DUMP_FRAC_LSB+:64];
   assign dump_boc = fifo_out[`ITZ_TRK_DUMP_BOC_LSB];
+  assign dump_epoch_next = fifo_out[`ITZ_TRK_DUMP_EPOCH_LSB];
   assign dump_sample = fifo_out[`ITZ_TRK_DUMP_SAMPLE_LSB+:`ITZ_SIDX_W];
   assign dump_mode = fifo_out[`ITZ_TRK_DUMP_MODE_LSB+:2];
   assign dump_gen = fifo_out[`ITZ_TRK_DUMP_GEN_LSB+:`ITZ_GEN_W];

@@ -51,7 +51,8 @@
 `define ITZ_TRK_DUMP_GEN_LSB       394
 `define ITZ_TRK_DUMP_CH_LSB        398
 `define ITZ_TRK_DUMP_BOC_LSB       404
-`define ITZ_TRK_DUMP_W             405
+`define ITZ_TRK_DUMP_EPOCH_LSB     405
+`define ITZ_TRK_DUMP_W             406
 
 // Latch word width
 `define ITZ_TRK_LATCH_W            192

@@ -53,6 +53,7 @@ module itz_trk_lane #(
 
   localparam integer BLK_W = `ITZ_SIDX_W - `ITZ_BLOCK_LOG2;
   localparam integer ACC_BITS = `ITZ_NUM_TAPS * 2 * `ITZ_ACC_W;
+  localparam [12:0] QUARTER_LENGTH = 13'd4092;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_LOAD = 4'd1;
@@ -106,6 +107,7 @@ module itz_trk_lane #(
   reg [63:0] boundary_frac_reg;
   reg [`ITZ_SIDX_W-1:0] boundary_sample_reg;
   reg [1:0] boundary_mode_reg;
+  reg boundary_epoch_reg;
   reg acc_done_reg;
   reg [ACC_BITS-1:0] acc_done_value_reg;
   reg dump_valid_reg;
@@ -165,6 +167,7 @@ module itz_trk_lane #(
 
   // Load the context and run the NCOs
   wire load = (state_reg == ST_LOAD);
+  wire quarter_mode = (mode_reg == `ITZ_MODE_FINE) && (len_reg == QUARTER_LENGTH);
 
   itz_trk_nco #(
       .HIGH_DYNAMIC(HIGH_DYNAMIC)
@@ -187,6 +190,7 @@ module itz_trk_lane #(
       .advance           (advance),
       .code_len          (len_reg),
       .sec_len           (sec_len_reg),
+      .quarter_mode      (quarter_mode),
       .apply_first       (state_reg == ST_APPLY1),
       .apply_second      (state_reg == ST_APPLY2),
       .upd_mask          (mb_reg[`ITZ_TRK_MB_MASK_LSB+:12]),
@@ -249,8 +253,10 @@ module itz_trk_lane #(
   assign code_slot = slot_reg;
   assign code_chip = (state_reg == ST_LEN) ? 12'd0 : window_start;
 
-  // Compare the chips left in the period with the reach of one block
-  wire [12:0] chips_left = len_reg - 13'd1 - {1'b0, chip};
+  // Compare the chips left to the next count end with the reach of one block
+  wire [12:0] count_last = !quarter_mode ? len_reg - 13'd1 : (chip < 12'd1023) ? 13'd1022 :
+      (chip < 12'd2046) ? 13'd2045 : (chip < 12'd3069) ? 13'd3068 : 13'd4091;
+  wire [12:0] chips_left = count_last - {1'b0, chip};
   wire [12:0] block_chips = {4'd0, code_freq[63:55]} + 13'd2;
   wire [4:0] period_next = period + 5'd1;
   wire last_period = (period_next >= int_len);
@@ -458,13 +464,15 @@ module itz_trk_lane #(
       boundary_mode_reg <= mode_reg;
     end
     if (capture_pending_reg) begin
-      boundary_frac_reg <= code_phase;
+      boundary_frac_reg  <= code_phase;
+      boundary_epoch_reg <= !quarter_mode || (chip == 12'd3069);
     end
     if (corr_dump) begin
       acc_done_value_reg <= corr_dump_acc;
     end
     if (acc_done_reg && boundary_valid_reg && !dump_valid_reg) begin
       dump_reg <= {
+        boundary_epoch_reg,
         boc_reg,
         ch_reg,
         gen_reg,

@@ -23,6 +23,7 @@ module itz_trk_nco #(
     input  wire        advance,
     input  wire [12:0] code_len,
     input  wire [ 6:0] sec_len,
+    input  wire        quarter_mode,
     input  wire        apply_first,
     input  wire        apply_second,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -76,7 +77,12 @@ module itz_trk_nco #(
   wire        last_sec = ({1'b0, sec_reg} + 8'd1 >= {1'b0, sec_len});
   wire        first_sec = (sec_reg == 7'd0);
 
-  assign end_of_integration = advance && period_wrap && last_period;
+  // Count quarter periods as well in quarter mode
+  wire        quarter_low = (code_chip_reg == 12'd1022) || (code_chip_reg == 12'd2045);
+  wire        quarter_chip = quarter_low || (code_chip_reg == 12'd3068);
+  wire        count_end = period_wrap || (quarter_mode && chip_carry && quarter_chip);
+
+  assign end_of_integration = advance && count_end && last_period;
 
   // Form the update terms
   wire [32:0] frac_sum = {1'b0, code_phase_reg[63:32]} + {1'b0, upd_code_frac};
@@ -115,8 +121,10 @@ module itz_trk_nco #(
       if (chip_carry) begin
         code_chip_reg <= last_chip ? 12'd0 : code_chip_reg + 12'd1;
       end
-      if (period_wrap) begin
+      if (count_end) begin
         period_reg <= last_period ? 5'd0 : period_next;
+      end
+      if (period_wrap) begin
         if (sec_len != 7'd0) begin
           sec_reg <= last_sec ? 7'd0 : sec_reg + 7'd1;
         end

@@ -121,7 +121,11 @@ def write_switch(out_dir, fine_freq, ho_freq, ho_rate, ho_phase, ho_code):
 
 
 def write_boc_handover(out_dir, sets, high_dynamic, suffix):
-    """Handover of a 4,092-chip BOC slot on set 0, then scripted 4 ms dumps on the set it selects."""
+    """Handover of a 4,092-chip BOC slot on set 0, then scripted 4 ms dumps on the set it selects.
+
+    The fine dumps are quarter periods from chip 100, so their epoch flags are 0, 0, 1, 0. The BOC
+    handover arrives after the first dump and switches at the code epoch after the third, and the
+    same dumps on a C/A slot switch after the second."""
     rng = random.Random(4092)
     fine_freq = round(1525.0 / FS * 2**64)
     ho_freq = round(1531.75 / FS * 2**64)
@@ -130,9 +134,14 @@ def write_boc_handover(out_dir, sets, high_dynamic, suffix):
     ho_code = 0x20
     ref = 3000000
     code_freq = model.Channel(sets[0], NOM_CODE).code_terms(fine_freq, 0, 0)[0]
-    bounds = fine_boundaries(ref, 100, 0x80000000, code_freq, 3, length=4092)
-    switch = model.switch_boundary(bounds[1][0], bounds[1][0] - bounds[0][0], bounds[1][1], bounds[0][1], code_freq)
-    assert switch == bounds[2][0], (switch, bounds)
+    bounds = fine_boundaries(ref, 100, 0x80000000, code_freq, 4, length=1023)
+    switch = model.switch_boundary(bounds[2][0], bounds[2][0] - bounds[1][0], bounds[2][1], bounds[1][1], code_freq)
+    assert switch == bounds[3][0], (switch, bounds)
+    ca_switch = model.switch_boundary(bounds[1][0], bounds[1][0] - bounds[0][0], bounds[1][1], bounds[0][1],
+                                      code_freq)
+    assert ca_switch == bounds[2][0], (ca_switch, bounds)
+    ca_freq, ca_phase, ca_code = model.handover(ca_switch, ref, ho_freq, ho_rate, ho_phase, ho_code, fine_freq)
+    ca_terms = model.Channel(sets[0], NOM_CODE, high_dynamic=high_dynamic).start(ca_freq, ho_rate, 0, 1, 2)
     chosen = model.handover_set(sets[0], True)
     assert chosen == 3 and model.handover_set(sets[0], False) == 0
     coefs = sets[chosen]
@@ -152,6 +161,8 @@ def write_boc_handover(out_dir, sets, high_dynamic, suffix):
         handle.write(" ".join([hex_word(freq, 64), hex_word(phase_step, 32), hex_word(code_step, 44),
                                hex_word(coefs[7] >> 16, 16), hex_word(code_terms[0], 64),
                                hex_word(code_terms[1], 32)]) + "\n")
+        handle.write(" ".join([hex_word(ca_freq, 64), hex_word(ca_phase, 32), hex_word(ca_code, 44),
+                               hex_word(ca_terms[0], 64), hex_word(ca_terms[1], 32)]) + "\n")
         handle.write("{}\n".format(count))
         sample = switch
         phase = 0.05

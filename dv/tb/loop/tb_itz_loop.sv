@@ -75,6 +75,7 @@ module tb_itz_loop_run #(
   logic [5*2*AW-1:0] dump_acc;
   logic [63:0] dump_code_frac = '0;
   logic dump_boc = 1'b0;
+  logic dump_epoch_next = 1'b1;
   logic stop_valid = 0;
   logic [5:0] stop_ch;
   logic cmd_valid;
@@ -272,10 +273,12 @@ module tb_itz_loop_run #(
 
   task automatic send_dump(input logic [5:0] ch, input logic [3:0] gen, input logic [1:0] mode,
                            input logic [SW-1:0] sample, input logic [5*2*AW-1:0] acc,
-                           input logic [63:0] frac = '0, input logic boc = 1'b0);
+                           input logic [63:0] frac = '0, input logic boc = 1'b0,
+                           input logic epoch_next = 1'b1);
     @(negedge clk);
     dump_code_frac = frac;
     dump_boc = boc;
+    dump_epoch_next = epoch_next;
     dump_ch = ch;
     dump_gen = gen;
     dump_mode = mode;
@@ -838,11 +841,13 @@ module tb_itz_loop_run #(
   task automatic test_boc_handover();
     cmd_t c;
     logic [SW-1:0] ref_sample, sample;
-    logic [SW-1:0] fine_sample[3];
-    logic [63:0] fine_frac[3];
-    logic [63:0] fine_freq, ho_freq, e_freq, e_code_freq, e_cfreq, d_freq;
+    logic [SW-1:0] fine_sample[4];
+    logic [63:0] fine_frac[4];
+    logic [63:0] fine_freq, ho_freq, e_freq, e_code_freq, e_cfreq, d_freq, a_freq, a_code_freq;
     logic [31:0] ho_rate, ho_phase, ho_code, e_phase, e_code_rate, e_rate, e_jerk, e_crate;
-    logic [43:0] e_code, e_step;
+    logic [31:0] a_phase, a_code_rate;
+    logic [43:0] e_code, e_step, a_code;
+    int switch_at;
     logic [15:0] e_spacing, e_status;
     logic [11:0] e_mask;
     logic [AW-1:0] t[10];
@@ -852,13 +857,16 @@ module tb_itz_loop_run #(
     if (bfd == 0) $fatal(1, "missing loop_boc4 vectors");
     if ($fscanf(bfd, "%h %h %h %h %h %h", ref_sample, fine_freq, ho_freq, ho_rate, ho_phase, ho_code) != 6)
       $fatal(1, "bad loop_boc4 header");
-    for (int j = 0; j < 3; j++)
+    for (int j = 0; j < 4; j++)
       if ($fscanf(bfd, "%h %h", fine_sample[j], fine_frac[j]) != 2) $fatal(1, "bad loop_boc4 fine line");
     if ($fscanf(bfd, "%h %h %h %h %h %h", e_freq, e_phase, e_code, e_spacing, e_code_freq, e_code_rate) != 6)
       $fatal(1, "bad loop_boc4 handover line");
+    if ($fscanf(bfd, "%h %h %h %h %h", a_freq, a_phase, a_code, a_code_freq, a_code_rate) != 5)
+      $fatal(1, "bad loop_boc4 C/A handover line");
     if ($fscanf(bfd, "%d", count) != 1) $fatal(1, "bad loop_boc4 count");
 
-    // Same fine run twice, on a BOC slot and on a C/A slot
+    // Same quarter-period fine dumps twice, on a BOC slot and on a C/A slot. The BOC handover waits
+    // for the dump whose next boundary is a code epoch.
     for (int boc = 1; boc >= 0; boc--) begin
       logic [5:0] ch = boc ? 6'd40 : 6'd41;
       $display("[tb %s] boc_handover: channel %0d, %s slot handed over from set 0", tag, ch,
@@ -867,7 +875,8 @@ module tb_itz_loop_run #(
       send_fst(ch, ref_sample, fine_freq);
       wait_cmd(c);
       check(c.kind == `ITZ_CMD_START && c.mode == `ITZ_MODE_FINE, "fine start");
-      for (int j = 0; j < 3; j++) begin
+      switch_at = boc ? 2 : 1;
+      for (int j = 0; j < (boc ? 4 : 3); j++) begin
         if (j == 1) begin
           ho_ref_sample = ref_sample;
           ho_carr_freq = ho_freq;
@@ -878,17 +887,26 @@ module tb_itz_loop_run #(
           send_handover(ch, 1'b1);
         end
         send_dump(ch, 4'd2, `ITZ_MODE_FINE, fine_sample[j], pack_taps(10, 10, 2000, 30, 9, 9), fine_frac[j],
-                  1'(boc));
+                  1'(boc), boc ? 1'(j == 2) : 1'b1);
         wait_cmd(c);
-        if (j != 1) begin
-          check(c.is_null, "fine dump answered by a null update");
-        end else begin
+        if (j != switch_at) begin
+          check(c.is_null, $sformatf("fine dump %0d answered by a null update", j));
+        end else if (boc) begin
           check(!c.is_null && c.mode == `ITZ_MODE_TRACK, "handover switches to track");
           check(c.carr_freq == e_freq, $sformatf("handover carrier frequency %h expected %h", c.carr_freq, e_freq));
           check(c.carr_phase == e_phase, $sformatf("handover phase step %h expected %h", c.carr_phase, e_phase));
           check({c.code_chip, c.code_frac} == e_code, $sformatf("handover code step %h expected %h",
                                                                 {c.code_chip, c.code_frac}, e_code));
           check(c.code_freq == e_code_freq && c.code_rate == e_code_rate, "handover code terms");
+        end else begin
+          check(!c.is_null && c.mode == `ITZ_MODE_TRACK, "handover switches to track");
+          check(c.carr_freq == a_freq, $sformatf("handover carrier frequency %h expected %h", c.carr_freq, a_freq));
+          check(c.carr_phase == a_phase, $sformatf("handover phase step %h expected %h", c.carr_phase, a_phase));
+          check({c.code_chip, c.code_frac} == a_code, $sformatf("handover code step %h expected %h",
+                                                                {c.code_chip, c.code_frac}, a_code));
+          check(c.code_freq == a_code_freq && c.code_rate == a_code_rate, "handover code terms");
+        end
+        if (j == switch_at) begin
           if (boc)
             check(c.mask[`ITZ_FLD_SPACING] && c.spacing == e_spacing,
                   $sformatf("BOC handover loads the spacing %h of set 3, mask %h spacing %h", e_spacing, c.mask,

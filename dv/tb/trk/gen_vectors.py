@@ -126,9 +126,9 @@ def write_scenario(out, sc, samples, slots):
             required = int(d["sample"] < sc.count - sc.required_margin and chan["until"] is None
                            and sc.name != "overrun")
             total += required
-            dump_lines.append("%d %d %d %d %d %x %d %d %s" % (
+            dump_lines.append("%d %d %d %d %d %x %d %d %d %s" % (
                 chan["ch"], chan["inc"], d["index"], required, d["sample"], d["frac"], d["mode"], d["boc"],
-                " ".join(str(a) for a in d["acc"])))
+                d["epoch"], " ".join(str(a) for a in d["acc"])))
         for index, upd in chan["updates"].items():
             upd_lines.append("%d %d %d %d %x %d %d %d %d %x %x %x %x %d %x %x %x %x %d" % (
                 chan["ch"], chan["inc"], index, upd.get("until", 0), upd["mask"], upd["mode"],
@@ -250,6 +250,47 @@ def scenario_secedge(slots, samples):
         if differ == 0:
             raise SystemExit("secedge: ch %d does not depend on the secondary chip of each tap"
                              % chan["ch"])
+    return sc
+
+
+def scenario_quarter(slots, samples):
+    fs = 8.184e6
+    sc = Scenario("quarter", 12, 90000)
+    fine_spacing = (128 << 8) | 64
+    # Fine 4,092-chip channels inside a quarter, on a quarter boundary and just before an epoch
+    sc.start(20, 43, 300, 4, 1, fine_spacing, nco_terms(fs, -1100.0, chip=3000, frac=0.4), mode=1)
+    sc.start(25, 44, 3000, 4, 1, fine_spacing, nco_terms(fs, -2500.0, rate=300.0, chip=1023),
+             mode=1, sec=24)
+    sc.start(30, 45, 500, 5, 1, fine_spacing, nco_terms(fs, 600.0, chip=4091, frac=0.9), mode=1,
+             sec=99)
+    # A C/A channel in fine mode keeps whole-period dumps
+    sc.start(35, 46, 700, 7, 1, fine_spacing, nco_terms(fs, 700.0, chip=1000, frac=0.5), mode=1,
+             sec=5)
+    # Switch to track at the boundary that starts a code period, with a step back of half a chip
+    track = update([tm.FLD_MODE, tm.FLD_CODE_PHASE, tm.FLD_SPACING], mode=2, code_chip=0xFFF,
+                   code_frac=0x8000_0000, spacing=(32 << 8) | 8)
+    sc.start(40, 47, 1000, 4, 1, fine_spacing, nco_terms(fs, -1100.0, chip=2500), mode=1,
+             sec=5, updates={4: track})
+    # Switch to track at a boundary inside the period, which ends quarter mode all the same
+    inside = update([tm.FLD_MODE, tm.FLD_CODE_PHASE], mode=2, code_chip=0, code_frac=0x8000_0000)
+    sc.start(45, 38, 1200, 4, 1, fine_spacing, nco_terms(fs, -1100.0, chip=2500), mode=1,
+             sec=5, updates={3: inside})
+    # Check the dump spans and the epoch flags against the quarter rule
+    for chan in sc.channels:
+        dumps, _ = tm.run_channel(chan["st"], chan["start"], sc.count, samples, slots,
+                                  chan["updates"])
+        length = slots[chan["st"].slot].length
+        per_chip = 2.0 ** 64 / chan["st"].cfreq
+        spans = [b["sample"] - a["sample"] for a, b in zip(dumps, dumps[1:])]
+        fine = [s for s, d in zip(spans, dumps[1:]) if d["mode"] == 1]
+        want = (1023 if length == 4092 else length) * per_chip
+        flags = "".join(str(d["epoch"]) for d in dumps)
+        print("quarter: ch %d, %d dumps, fine spans %s samples (%.0f expected), epoch flags %s" % (
+            chan["ch"], len(dumps), sorted(set(fine)), want, flags))
+        if not fine or any(abs(s - want) > 2.0 for s in fine):
+            raise SystemExit("quarter: ch %d fine dumps do not span %.0f samples" % (chan["ch"], want))
+        if length == 4092 and flags.count("1") in (0, len(flags)):
+            raise SystemExit("quarter: ch %d epoch flags do not follow the quarters" % chan["ch"])
     return sc
 
 
@@ -384,6 +425,7 @@ def main(out):
         write_scenario(out, build(slots), samples, slots)
     write_scenario(out, scenario_misc(slots, samples), samples, slots)
     write_scenario(out, scenario_secedge(slots, samples), samples, slots)
+    write_scenario(out, scenario_quarter(slots, samples), samples, slots)
     write_scenario(out, scenario_terrestrial(slots), samples, slots)
     print("vectors written to %s" % out)
 

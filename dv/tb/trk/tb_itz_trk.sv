@@ -69,6 +69,7 @@ module tb_itz_trk;
   logic [279:0] dump_acc;
   logic [63:0] dump_code_frac;
   logic dump_boc;
+  logic dump_epoch_next;
   logic stop_valid;
   logic [5:0] stop_ch;
   logic [1:0] stop_reason;
@@ -105,6 +106,7 @@ module tb_itz_trk;
   logic [279:0] dump_acc_h;
   logic [63:0] dump_code_frac_h;
   logic dump_boc_h;
+  logic dump_epoch_next_h;
   logic stop_valid_h;
   logic [5:0] stop_ch_h;
   logic [1:0] stop_reason_h;
@@ -131,6 +133,7 @@ module tb_itz_trk;
   logic [279:0] dump_acc_t;
   logic [63:0] dump_code_frac_t;
   logic dump_boc_t;
+  logic dump_epoch_next_t;
   logic stop_valid_t;
   logic [5:0] stop_ch_t;
   logic [1:0] stop_reason_t;
@@ -193,6 +196,7 @@ module tb_itz_trk;
       .dump_acc         (dump_acc_h),
       .dump_code_frac   (dump_code_frac_h),
       .dump_boc         (dump_boc_h),
+      .dump_epoch_next  (dump_epoch_next_h),
       .stop_valid       (stop_valid_h),
       .stop_ch          (stop_ch_h),
       .stop_reason      (stop_reason_h),
@@ -260,6 +264,7 @@ module tb_itz_trk;
       .dump_acc         (dump_acc_t),
       .dump_code_frac   (dump_code_frac_t),
       .dump_boc         (dump_boc_t),
+      .dump_epoch_next  (dump_epoch_next_t),
       .stop_valid       (stop_valid_t),
       .stop_ch          (stop_ch_t),
       .stop_reason      (stop_reason_t),
@@ -292,6 +297,7 @@ module tb_itz_trk;
   assign dump_acc = build_hd ? dump_acc_h : dump_acc_t;
   assign dump_code_frac = build_hd ? dump_code_frac_h : dump_code_frac_t;
   assign dump_boc = build_hd ? dump_boc_h : dump_boc_t;
+  assign dump_epoch_next = build_hd ? dump_epoch_next_h : dump_epoch_next_t;
   assign stop_valid = build_hd ? stop_valid_h : stop_valid_t;
   assign stop_ch = build_hd ? stop_ch_h : stop_ch_t;
   assign stop_reason = build_hd ? stop_reason_h : stop_reason_t;
@@ -370,6 +376,7 @@ module tb_itz_trk;
     longint unsigned frac;
     int mode;
     int boc;
+    int epoch;
     int acc[10];
   } dump_t;
 
@@ -480,9 +487,9 @@ module tb_itz_trk;
       code = $fscanf(fd, "%d", d.ch);
       if (code != 1) $fatal(1, "bad exp_dumps.txt");
       if (d.ch < 0) break;
-      code = $fscanf(fd, "%d %d %d %d %h %d %d", d.inc, d.index, d.required, d.sample, d.frac,
-                     d.mode, d.boc);
-      if (code != 7) $fatal(1, "bad dump line");
+      code = $fscanf(fd, "%d %d %d %d %h %d %d %d", d.inc, d.index, d.required, d.sample, d.frac,
+                     d.mode, d.boc, d.epoch);
+      if (code != 8) $fatal(1, "bad dump line");
       for (int k = 0; k < 10; k++) begin
         code = $fscanf(fd, "%d", d.acc[k]);
         if (code != 1) $fatal(1, "bad dump accumulator");
@@ -702,10 +709,10 @@ module tb_itz_trk;
         dump_t e;
         e = expected[exp_q[key].pop_front()];
         if (dump_sample != 48'(e.sample) || dump_code_frac != e.frac || dump_mode != 2'(e.mode) ||
-            dump_boc != 1'(e.boc)) begin
-          $display("MISMATCH %s: ch %0d dump %0d state: sample %0d/%0d frac %0h/%0h mode %0d/%0d boc %0d/%0d",
+            dump_boc != 1'(e.boc) || dump_epoch_next != 1'(e.epoch)) begin
+          $display("MISMATCH %s: ch %0d dump %0d state: sample %0d/%0d frac %0h/%0h mode %0d/%0d boc %0d/%0d epoch %0d/%0d",
                    scen, ch, e.index, dump_sample, e.sample, dump_code_frac, e.frac, dump_mode,
-                   e.mode, dump_boc, e.boc);
+                   e.mode, dump_boc, e.boc, dump_epoch_next, e.epoch);
           errors++;
         end
         for (int k = 0; k < 10; k++) begin
@@ -937,6 +944,7 @@ module tb_itz_trk;
     if (only != "") $display("[trk] running scenario %s only", only);
     if (only == "" || only == "corr") run_scenario("corr", 0);
     if (only == "" || only == "secedge") run_scenario("secedge", 0);
+    if (only == "" || only == "quarter") run_scenario("quarter", 0);
     if (only == "" || only == "control") run_scenario("control", 0);
     if (only == "" || only == "overrun") run_scenario("overrun", 0);
     if (only == "" || only == "misc") run_scenario("misc", 0);

@@ -6,6 +6,8 @@ import numpy as np
 M32 = (1 << 32) - 1
 M64 = (1 << 64) - 1
 M96 = (1 << 96) - 1
+QUARTER_LENGTH = 4092
+QUARTER_CHIPS = 1023
 
 FLD_MODE, FLD_SLOT, FLD_INT_LEN, FLD_SPACING = 0, 1, 2, 3
 FLD_CARR_FREQ, FLD_CARR_RATE, FLD_CARR_JERK = 4, 5, 6
@@ -22,6 +24,16 @@ def table():
 
 
 COS_T, SIN_T = table()
+
+
+def quarter_mode(st, slot):
+    """Fine mode of a 4,092-chip slot counts quarter periods."""
+    return st.mode == 1 and slot.length == QUARTER_LENGTH
+
+
+def epoch_next(st, slot):
+    """The next count end after a boundary with this state is a code epoch."""
+    return int(not quarter_mode(st, slot) or st.chip == 3 * QUARTER_CHIPS)
 
 
 def sext(value, bits):
@@ -111,11 +123,15 @@ class Segment:
         else:
             self.sec = np.full(m, st.sec, dtype=np.int64)
 
+        # Count ends: period ends, and in quarter mode every 1,023 chips
+        unit = QUARTER_CHIPS if quarter_mode(st, slot) else length
+        self.counts = chips // unit - st.chip // unit
+
         # Boundaries: first sample of a new integration
         # A period counter of -1, left by a step back across the period end, reaches 0 without a boundary
         wrap = np.zeros(m, dtype=bool)
-        wrap[1:] = self.periods[1:] > self.periods[:-1]
-        counted = st.period + self.periods
+        wrap[1:] = self.counts[1:] > self.counts[:-1]
+        counted = st.period + self.counts
         full = ((counted % st.int_len) == 0) & (counted > 0)
         self.boundaries = np.nonzero(wrap & full)[0]
 
@@ -168,7 +184,7 @@ class Segment:
         st.cphase = (int(self.code_hi[k]) << 32) | int(self.code_lo[k])
         st.chip = int(self.chips[k] % self.slot.length)
         st.sec = int(self.sec[k])
-        counted = st.period + int(self.periods[k])
+        counted = st.period + int(self.counts[k])
         st.period = counted % st.int_len if counted >= 0 else -1
         return st
 
@@ -253,7 +269,8 @@ def run_channel(st, start, end, samples, slots, updates, epoch=None, high_dynami
                 pending = None
                 cut = (k, bst)
             dumps.append(dict(index=index, sample=n + k, acc=total, frac=bst.cphase,
-                              mode=seg.st.mode, boc=slots[seg.st.slot].boc))
+                              mode=seg.st.mode, boc=slots[seg.st.slot].boc,
+                              epoch=epoch_next(bst, slots[seg.st.slot])))
             if index in updates:
                 pending = updates[index]
             index += 1
