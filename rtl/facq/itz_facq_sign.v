@@ -62,6 +62,7 @@ module itz_facq_sign (
   reg signed [52:0] origin_product_reg;
   reg signed [42:0] centre_product_reg;
   reg signed [42:0] predict_product_reg;
+  reg signed [33:0] five_reg;
   reg [31:0] alias_error_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [31:0] base_reg;
@@ -130,8 +131,7 @@ module itz_facq_sign (
   wire signed [SYM_W-1:0] sum_base_q = (dump_count_reg == 2'd0) ? {SYM_W{1'b0}} : sum_acc_q_reg;
   wire signed [SYM_W-1:0] sum_next_i = sum_base_i + {{(SYM_W - Z_W) {z_i_next[Z_W-1]}}, z_i_next};
   wire signed [SYM_W-1:0] sum_next_q = sum_base_q + {{(SYM_W - Z_W) {z_q_next[Z_W-1]}}, z_q_next};
-  wire signed [33:0] phase_step_five = {{2{phase_step[31]}}, phase_step} +
-      {phase_step[31], phase_step, 1'b0} + {phase_step, 2'b00};
+  wire signed [33:0] phase_step_five = {{2{phase_step[31]}}, phase_step} + {phase_step, 2'b00};
   wire sign_negative = dot_reg[DOT_W];
 
   assign busy = (state_reg != ST_IDLE);
@@ -163,6 +163,7 @@ module itz_facq_sign (
       origin_product_reg <= 53'sd0;
       centre_product_reg <= 43'sd0;
       predict_product_reg <= 43'sd0;
+      five_reg <= 34'sd0;
       alias_error_reg <= 32'd0;
       base_reg <= 32'd0;
       predict_reg <= 32'd0;
@@ -200,6 +201,7 @@ module itz_facq_sign (
             square_reg <= {10'd0, first_offset} * {10'd0, first_offset};
             span_product_reg <= $signed(phase_step) * $signed({1'b0, span});
             centre_product_reg <= $signed(phase_step) * $signed({1'b0, centre_span});
+            five_reg <= phase_step_five;
             count_reg <= 4'd0;
             angle_phase_reg <= 1'b0;
             state_reg <= ST_ANGLE;
@@ -227,8 +229,8 @@ module itz_facq_sign (
               end
             end
             if (count_reg == 4'd0 && !angle_phase_reg) begin
-              origin_product_reg <= $signed(phase_step) * $signed({1'b0, square_reg});
-              predict_product_reg <= centre_product_reg + {{9{phase_step_five[33]}}, phase_step_five};
+              origin_product_reg  <= $signed(phase_step) * $signed({1'b0, square_reg});
+              predict_product_reg <= centre_product_reg + {{9{five_reg[33]}}, five_reg};
             end
           end
 
