@@ -12,15 +12,11 @@ Features not built
   with status 5, because at two samples per chip the coarse code phase is
   known only to a quarter chip, where the BOC(1,1) correlation is no larger
   than at the -1/2 and +1/2 chip fine taps.
-- At a 4 ms code period the fine-mode carrier NCO runs without a rate, so
-  the Doppler change over the record plus the offset at R(0) must stay
-  under about 100 Hz, and the coarse Doppler must lie within 62.5 Hz of the
-  Doppler at R(0), or the result is 125 or 250 Hz off. The specification's
-  500 Hz/s over 500 ms is therefore not reached for 4,092-chip codes.
-- At a 4 ms code period both fine statistics are at most T' times their
-  noise estimate, so a record shorter than about T = 64 ms cannot pass the
-  chi-square thresholds at Pfa 1e-3. The BOC end-to-end cases use T = 64
-  ms.
+- The fine statistics of a 4,092-chip code do not follow the chi-square
+  law, because sign selection over T/4 blocks of four products and the
+  decided symbol signs make noise partly coherent. Its thresholds must be
+  set from noise-only runs of the bit-accurate model at the T in use, and
+  no false-alarm figure of a 4,092-chip code has been measured.
 
 Targets and tests not met
 -------------------------
@@ -240,9 +236,8 @@ Weaknesses found by reasoning or probes
 - PLL lock, code lock and C/N0 in a measurement record are read when the
   record is built, not at S_e, as the interface specification states.
 - A symbol change inside the 4 ms block of a snapshot splits the coarse
-  peak of a memory code by about a bin, more than the 62.5 Hz that fine
-  acquisition of a 4 ms code needs. The end-to-end case places a code epoch
-  near the start of the snapshot and searches on a quarter-bin grid.
+  peak of a memory code by about a bin. The end-to-end case places a code
+  epoch near the start of the snapshot and searches on a quarter-bin grid.
 - ``top:obs_irq_drop`` takes about 450 s of CPU time, because about 34
   symbols of 131,000 cycles each must fill the navigation FIFOs behind the
   halted ring.

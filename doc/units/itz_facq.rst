@@ -249,8 +249,11 @@ When the rate test fails the candidate fails and no FFT job is issued.
 Otherwise the residual stage evaluates the bins ``k*-W`` to ``k*+W`` that
 lie in ``0 .. NB0`` (bin 0 alone in the terrestrial build), on tap ``t*``
 and edge ``b0*``. ``W`` is 1 for a C/A code, where each bin is run with both
-data sequences (polarities), and 2 for a long code, where each bin is run
-once with the data signs of its symbol decisions (below). The jobs run in
+data sequences (polarities), and 4 for a long code, where each bin is run
+once with the data signs of its symbol decisions (below). The products of a
+long code span four dumps, so the main lobe of the rate transform is about
+500 Hz/s wide at T = 500 ms, and noise moves its peak by several bins more
+often than the coherent residual transform does. The jobs run in
 the order ``k`` ascending, then polarity 0 and 1. At ``NB = 1`` only
 polarity 0 is run (see Bit signs).
 
@@ -286,20 +289,23 @@ min(L, Nf)``:
    (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1), ``x``
    and ``y`` fit 32 bits signed, and ``a`` is kept modulo 2^16.
 2. ``a`` is the phase of four dumps at 2.5 dumps after the start of R(0),
-   up to half a cycle (the sign of the first block). In 2^-32 cycle per
-   dump, the base step at the window centre is ``w0 = ((a << 14) + ((q_k
-   (2 b0* + L - 5)) >>> 1)) mod 2^32`` and the step that the bin's rate
-   predicts there is ``p = ((q_k (2 b0* + L)) >>> 1) mod 2^32``. The
-   decisions use ``w = (w0 + s 2^29) mod 2^32`` with ``s = ((((p - w0) mod
-   2^32) + 2^28) mod 2^32) >> 29`` (0 to 7), the one of the eight steps
-   125 Hz apart that lies nearest to ``p``.
+   up to half a cycle (the sign of the first block), so the Doppler step
+   per dump is known only up to 125 Hz. In 2^-32 cycle per dump, the base
+   step at the window centre is ``w0 = ((a << 14) + ((q_k (2 b0* + L - 5))
+   >>> 1)) mod 2^32``, and its aliases are ``w_s = (w0 + s 2^29) mod 2^32``
+   for ``s = 0 .. 7``. For each ``s`` in that order, steps 3 and 4 are run
+   with ``w_s`` and the symbol energy ``E_s = sum over j of Z_I(j)^2 +
+   Z_Q(j)^2`` is formed (exact, below 2^45). The decisions use ``w =
+   w_s*``, where ``s*`` is the first ``s`` with the largest ``E_s``.
 3. For ``m = 0 .. Wd-1`` with ``n = b0* + m`` and ``v`` as in the transform
-   input below, ``u = (((q_k v^2) >>> 3) + m w)[31:24]``, ``z_I = (R_I(n)
+   input below, ``u = (((q_k v^2) >>> 3) + m w)[31:24]`` (``w_s`` in place
+   of ``w`` in an energy pass), ``z_I = (R_I(n)
    Cs[u] + R_Q(n) Sn[u] + 2^14) >>> 15`` and ``z_Q = (R_Q(n) Cs[u] - R_I(n)
    Sn[u] + 2^14) >>> 15`` (17 bits signed).
 4. Symbol ``j`` (``0 .. Wd/4 - 1``) sums its four dumps, ``Z(j) = z(4j) +
    z(4j+1) + z(4j+2) + z(4j+3)`` per component (19 bits signed).
-5. The reference starts at ``Y = Z(0)`` with ``D_0 = +1``. For ``j = 1 ..
+5. In a last pass with ``w``, the reference starts at ``Y = Z(0)`` with
+   ``D_0 = +1``. For ``j = 1 ..
    Wd/4 - 1``, ``D_j = +1`` when ``Z_I(j) Y_I + Z_Q(j) Y_Q >= 0`` and ``-1``
    otherwise, and then ``Y = Y - (Y >>> 2) + D_j Z(j)`` per component.
    ``Y`` stays below 2^20 in magnitude and is held in 22 bits signed.
@@ -307,18 +313,20 @@ min(L, Nf)``:
 The residual transform of a long code then uses ``D'_j = D_j``, one sign per
 symbol of four dumps. The decay of ``1 - 2^-2`` per symbol was chosen for
 the earlier design with one 4 ms dump per symbol and has not been swept
-again for the symbol sums. Step 2 needs the Doppler at the window centre
-within 62.5 Hz of ``p``, that is, the coarse Doppler within about 62.5 Hz
-of the Doppler at R(0), less the rate error times ``t_c``. A step one alias
-off turns the reference by a quarter cycle per dump, so the symbol sums lose
-most of their power and the decisions fail.
+again for the symbol sums. A step one alias off turns each dump by an
+eighth of a cycle, which leaves 2.61/4 of the symbol amplitude (3.7 dB
+less energy), and a step two aliases off cancels the symbol. The energy
+therefore finds the step without the coarse Doppler, and the transform
+keeps its span of 1,000 Hz. ``Y`` cannot overflow, because ``|Z| <= 2^18``
+keeps it at or below ``2^20 + 4``.
 
 The hardware forms ``u`` without a multiply per dump. It keeps the phase in
 2^-35 cycle, starts it at ``q_k (L - 1)^2`` with the increment ``8 w - 4
 q_k (L - 2)``, and after every dump adds the increment to the phase and
 ``8 q_k`` to the increment, both modulo 2^35. ``u`` is bits 34 to 27 of the
 phase. A decision must be written before the projection of the next symbol
-reads the reference, and one dump is taken every fourth cycle.
+reads the reference, and one dump is taken every fourth cycle in every
+pass.
 
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
@@ -333,8 +341,7 @@ For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
 This removes ``pi alpha (t - t_c)^2`` around the window centre ``t_c = (b0*
 + L/2) Ts``, so the residual tone is the Doppler at ``t_c`` and a rate error
 does not bias it. The ``Nf`` bins span 1,000 Hz, so the coarse Doppler must
-lie within 500 Hz of the signal, or the tone folds into the wrong bin (62.5
-Hz for a long code, see Symbol decisions). When ``Nf < L`` only the first ``Nf`` dumps are used, so
+lie within 500 Hz of the signal, or the tone folds into the wrong bin. When ``Nf < L`` only the first ``Nf`` dumps are used, so
 set ``Nf >= T``. The input energy is ``E_x = sum over m of x_I^2 + x_Q^2``.
 
 The job is one forward transform of ``Nf`` points. Output ``X`` at natural
@@ -355,8 +362,9 @@ neighbour shows the side. Without the steps, truths near a bin boundary land
 in the wrong half bin whenever the noise moves the peak by a little. The
 residual test passes when ``Pa* * 256 >= FA_RES_THR * E_x`` of that job. For
 an unnormalized transform ``E|X(i)|^2 = E_x`` under noise, so the chi-square
-threshold with two degrees of freedom over ``6 Nf`` cells (``5 Nf`` for a
-long code) is ``ln(6 Nf / Pfa)``. Residual statistic (record word 2, [63:48]): ``sat(Pa* * 2^8 >>
+threshold with two degrees of freedom over ``6 Nf`` cells is ``ln(6 Nf /
+Pfa)``. A long code runs ``9 Nf`` cells, and its statistics do not follow
+the chi-square law (see Known limits). Residual statistic (record word 2, [63:48]): ``sat(Pa* * 2^8 >>
 bitlen(E_x))`` to 16 bits.
 
 Results
@@ -396,9 +404,11 @@ The results are then:
      - ``b0*`` (the edge from Dispatch for a long code)
    * - Code phase at R(0)
      - chip, 2^-32 chip
-     - tap 0: chip ``c0``, fraction 2^31. Tap 1: ``c0``, 0. Tap 2: chip
-       ``(c0 - 1) mod len``, fraction 2^31. ``c0`` is 0 for a C/A code and
-       ``1023 q0`` for a long code (see Dispatch).
+     - tap 0: chip ``(c0 - 1) mod len``, fraction 2^31. Tap 1: ``c0``, 0.
+       Tap 2: chip ``c0``, fraction 2^31. ``c0`` is 0 for a C/A code and
+       ``1023 q0`` for a long code (see Dispatch). The signal lies half a
+       chip behind the replica when the early tap wins, as the handover
+       step says.
 
 Both products of ``Dc`` and ``d0`` are exact before the floor shift
 (``2147484 = round(2^40 / 512000)``, the 2^-8 Hz per 2^-16 Hz/s over half a
@@ -526,9 +536,10 @@ about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
 each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a
 hypothesis must finish before its next block enters, so products are then
 issued every fourth cycle. A long code (``NB = 4``) takes about ``3 (NB0 +
-1) (T + 28)`` cycles for the rate stage and up to five residual jobs of one
-polarity each, and each job is preceded by its symbol decisions of about
-``4 Wd + 50`` cycles (2,050 at ``T = 500``).
+1) (T + 28)`` cycles for the rate stage and up to nine residual jobs of one
+polarity each, and each job is preceded by nine passes of its symbol
+decisions of about ``4 Wd + 20`` cycles each (18,200 at ``T = 500``), about
+300,000 cycles (0.7 ms) in all at ``T = 500`` and ``Nf = 1,024``.
 
 Handover
 --------
@@ -632,18 +643,20 @@ Known limits
 ------------
 
 - Code lengths other than 1,023 and 4,092 chips are retired with status 5.
-- A long code needs the coarse Doppler within about 62.5 Hz of the Doppler
-  at R(0), because the symbol decisions choose their Doppler step among
-  steps 125 Hz apart (see Symbol decisions). The coarse search of a
-  4,092-chip code must deliver that accuracy.
+- The statistics of a long code do not follow the chi-square law. Sign
+  selection over ``J = T/4`` blocks raises the noise-only rate statistic
+  with ``J``, and the decided symbol signs make noise partly coherent in
+  the residual transform. Set both thresholds of a long code from
+  noise-only runs of the model at the ``T`` in use.
 - The fine-mode carrier NCO runs without a rate, so the Doppler moves by
   ``alpha T`` over the record (250 Hz at 500 Hz/s and T = 500 ms), and a 1
   ms dump loses the factor ``sinc(f Ts)`` of its amplitude, 0.9 dB at 250 Hz
   and 1.5 dB at 312 Hz.
-- The terrestrial build takes the rate as zero. A long code then keeps ``pi
-  alpha (t - t_c)^2`` of the signal in its symbol decisions and its
-  transform, so its record holds only while ``|alpha| T / 2`` stays well
-  below 62.5 Hz (about 25 Hz, T = 100 ms at 400 Hz/s).
+- The terrestrial build takes the rate as zero. Its record Doppler is then
+  the Doppler at ``t_c`` (``Dc = 0``), and a long code keeps ``pi alpha (t -
+  t_c)^2`` of the signal in its symbol decisions and its transform, so its
+  record holds only while ``|alpha| T / 2`` stays well below the 125 Hz of a
+  symbol alias (about 25 Hz, T = 100 ms at 400 Hz/s).
 - BOC candidates searched at two samples per chip are retired with status 5.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.

@@ -637,15 +637,16 @@ module itz_facq #(
         record[159:128] = slot_frac_reg[index];
         record[171:160] = slot_chip_reg[index];
       end else begin
-        // R(0) of a 4,092-chip code starts at the quarter that follows its edge
+        // R(0) of a 4,092-chip code starts at the quarter that follows its edge. The signal lies
+        // half a chip behind the replica when the early tap wins and half a chip ahead for the late.
         first_chip = slot_long_reg[index] ? quarter_chip(2'd0 - slot_edge_reg[index]) : 12'd0;
         record[171:160] = first_chip;
         if (hold_tap_reg == 2'd0) begin
           record[159:128] = 32'h8000_0000;
-        end else if (hold_tap_reg == 2'd2) begin
-          record[159:128] = 32'h8000_0000;
           record[171:160] = (first_chip == 12'd0) ? (slot_long_reg[index] ? 12'd4091 : 12'd1022) :
               first_chip - 12'd1;
+        end else if (hold_tap_reg == 2'd2) begin
+          record[159:128] = 32'h8000_0000;
         end
       end
       record[191:176] = processed ? hold_res_stat_reg : 16'd0;

@@ -75,7 +75,8 @@ module itz_facq_engine #(
   localparam integer M_W = 60;
   localparam signed [26:0] RATE_FIRST = -27'sd32768000;
   localparam [20:0] RATE_TO_PHASE = 21'd1099512;
-  localparam integer BIN_SPAN = 5;
+  localparam integer BIN_SPAN = 9;
+  localparam [3:0] BIN_LAST = 4'd8;
 
   // Control
   reg [4:0] state_reg;
@@ -192,14 +193,14 @@ module itz_facq_engine #(
   wire [67:0] rate_stat_full = {best_metric, 8'd0} >> noise_bits_reg;
   wire [71:0] res_lhs = {job_power_reg, 8'd0};
   wire [71:0] res_stat_full = {job_power_reg, 8'd0} >> energy_bits_reg;
-  wire [2:0] bin_slot = bin_offset_full[2:0];
+  wire [3:0] bin_slot = bin_offset_full[3:0];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [6:0] job_offset_full = job_bin_index_reg - bin_first_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] job_slot = job_offset_full[2:0];
-  wire [2:0] below_slot = (job_slot == 3'd0) ? 3'd0 : job_slot - 3'd1;
-  wire [2:0] above_slot = (job_slot == 3'd4) ? 3'd4 : job_slot + 3'd1;
-  wire [6:0] bin_width = long_reg ? 7'd2 : 7'd1;
+  wire [3:0] job_slot = job_offset_full[3:0];
+  wire [3:0] below_slot = (job_slot == 4'd0) ? 4'd0 : job_slot - 4'd1;
+  wire [3:0] above_slot = (job_slot == BIN_LAST) ? BIN_LAST : job_slot + 4'd1;
+  wire [6:0] bin_width = long_reg ? 7'd4 : 7'd1;
   // A 4,092-chip code knows its symbol edge from the code phase, so only that hypothesis competes
   wire metric_cell = (state_reg == ST_METRIC) && (metric_reg < nb_reg) &&
       (!long_reg || (metric_reg == {3'd0, long_edge_reg}));
@@ -548,7 +549,8 @@ module itz_facq_engine #(
             if (rate_ge_reg && !cancel) begin
               residual_reg <= 1'b1;
               tap_reg <= best_tap;
-              // Evaluate two bins either side at a 4 ms period, where the rate stage resolves less
+              // Evaluate four bins either side for a 4,092-chip code, whose products of four dumps
+              // resolve the rate less well
               bin_reg <= (best_bin < bin_width) ? 7'd0 : best_bin - bin_width;
               bin_first_reg <= (best_bin < bin_width) ? 7'd0 : best_bin - bin_width;
               for (i = 0; i < BIN_SPAN; i = i + 1) begin

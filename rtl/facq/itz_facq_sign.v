@@ -20,14 +20,15 @@ module itz_facq_sign (
     output reg  [127:0] sign_bits
 );
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_PREP = 3'd1;
-  localparam [2:0] ST_ANGLE = 3'd2;
-  localparam [2:0] ST_STEP = 3'd3;
-  localparam [2:0] ST_ALIAS = 3'd4;
-  localparam [2:0] ST_GRAD = 3'd5;
-  localparam [2:0] ST_RUN = 3'd6;
-  localparam [2:0] ST_DRAIN = 3'd7;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_PREP = 4'd1;
+  localparam [3:0] ST_ANGLE = 4'd2;
+  localparam [3:0] ST_STEP = 4'd3;
+  localparam [3:0] ST_GRAD = 4'd4;
+  localparam [3:0] ST_RUN = 4'd5;
+  localparam [3:0] ST_DRAIN = 4'd6;
+  localparam [3:0] ST_CHOOSE = 4'd7;
+  localparam [3:0] ST_NEXT = 4'd8;
 
   localparam integer C_W = 30;
   localparam integer X_W = 32;
@@ -37,13 +38,17 @@ module itz_facq_sign (
   localparam integer SYM_W = 19;
   localparam integer REF_W = 22;
   localparam integer DOT_W = SYM_W + REF_W;
+  localparam integer SQUARE_W = 2 * SYM_W - 1;
+  localparam integer ENERGY_W = 45;
+  localparam [3:0] DECISION_PASS = 4'd8;
   localparam integer DECAY_SHIFT = 2;
   localparam [3:0] ANGLE_LAST = 4'd13;
   localparam integer PIPE = 5;
   localparam [3:0] DRAIN_CYCLES = 4'd10;
 
   // Control
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
+  reg [3:0] pass_reg;
   reg [10:0] window_reg;
   reg [9:0] issue_reg;
   reg [1:0] gap_reg;
@@ -61,13 +66,11 @@ module itz_facq_sign (
   reg signed [41:0] span_product_reg;
   reg signed [52:0] origin_product_reg;
   reg signed [42:0] centre_product_reg;
-  reg signed [42:0] predict_product_reg;
-  reg signed [33:0] five_reg;
-  reg [31:0] alias_error_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [31:0] base_reg;
-  reg [31:0] predict_reg;
   reg [31:0] step_reg;
+  reg [ENERGY_W-1:0] best_energy_reg;
+  reg [2:0] best_alias_reg;
   reg [PHASE_W-1:0] phase_reg;
   reg [PHASE_W-1:0] grad_reg;
 
@@ -113,6 +116,10 @@ module itz_facq_sign (
   reg signed [REF_W-1:0] z2_q_reg;
   reg signed [REF_W-1:0] ref_i_reg;
   reg signed [REF_W-1:0] ref_q_reg;
+  reg [SQUARE_W-1:0] square_i_reg;
+  reg [SQUARE_W-1:0] square_q_reg;
+  reg [SQUARE_W:0] symbol_energy_reg;
+  reg [ENERGY_W-1:0] energy_reg;
   reg [6:0] decision_reg;
 
   wire [15:0] table_cos;
@@ -131,7 +138,6 @@ module itz_facq_sign (
   wire signed [SYM_W-1:0] sum_base_q = (dump_count_reg == 2'd0) ? {SYM_W{1'b0}} : sum_acc_q_reg;
   wire signed [SYM_W-1:0] sum_next_i = sum_base_i + {{(SYM_W - Z_W) {z_i_next[Z_W-1]}}, z_i_next};
   wire signed [SYM_W-1:0] sum_next_q = sum_base_q + {{(SYM_W - Z_W) {z_q_next[Z_W-1]}}, z_q_next};
-  wire signed [33:0] phase_step_five = {{2{phase_step[31]}}, phase_step} + {phase_step, 2'b00};
   wire sign_negative = dot_reg[DOT_W];
 
   assign busy = (state_reg != ST_IDLE);
@@ -148,6 +154,7 @@ module itz_facq_sign (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
+      pass_reg <= 4'd0;
       window_reg <= 11'd0;
       issue_reg <= 10'd0;
       gap_reg <= 2'd0;
@@ -162,12 +169,10 @@ module itz_facq_sign (
       span_product_reg <= 42'sd0;
       origin_product_reg <= 53'sd0;
       centre_product_reg <= 43'sd0;
-      predict_product_reg <= 43'sd0;
-      five_reg <= 34'sd0;
-      alias_error_reg <= 32'd0;
       base_reg <= 32'd0;
-      predict_reg <= 32'd0;
       step_reg <= 32'd0;
+      best_energy_reg <= {ENERGY_W{1'b0}};
+      best_alias_reg <= 3'd0;
       phase_reg <= {PHASE_W{1'b0}};
       grad_reg <= {PHASE_W{1'b0}};
       done <= 1'b0;
@@ -201,7 +206,6 @@ module itz_facq_sign (
             square_reg <= {10'd0, first_offset} * {10'd0, first_offset};
             span_product_reg <= $signed(phase_step) * $signed({1'b0, span});
             centre_product_reg <= $signed(phase_step) * $signed({1'b0, centre_span});
-            five_reg <= phase_step_five;
             count_reg <= 4'd0;
             angle_phase_reg <= 1'b0;
             state_reg <= ST_ANGLE;
@@ -229,28 +233,16 @@ module itz_facq_sign (
               end
             end
             if (count_reg == 4'd0 && !angle_phase_reg) begin
-              origin_product_reg  <= $signed(phase_step) * $signed({1'b0, square_reg});
-              predict_product_reg <= centre_product_reg + {{9{five_reg[33]}}, five_reg};
+              origin_product_reg <= $signed(phase_step) * $signed({1'b0, square_reg});
             end
           end
 
           // Take a quarter of the four-dump angle and move it to the window centre
           ST_STEP: begin
-            base_reg <= {2'b00, angle_reg, 14'd0} + centre_product_reg[32:1];
-            predict_reg <= predict_product_reg[32:1];
-            state_reg <= ST_ALIAS;
-          end
-
-          // Choose the one of eight steps 125 Hz apart that lies nearest the rate's prediction
-          ST_ALIAS: begin
-            if (!angle_phase_reg) begin
-              alias_error_reg <= predict_reg - base_reg + 32'h1000_0000;
-              angle_phase_reg <= 1'b1;
-            end else begin
-              step_reg <= base_reg + {alias_error_reg[31:29], 29'd0};
-              angle_phase_reg <= 1'b0;
-              state_reg <= ST_GRAD;
-            end
+            base_reg  <= {2'b00, angle_reg, 14'd0} + centre_product_reg[32:1];
+            step_reg  <= {2'b00, angle_reg, 14'd0} + centre_product_reg[32:1];
+            pass_reg  <= 4'd0;
+            state_reg <= ST_GRAD;
           end
 
           ST_GRAD: begin
@@ -278,9 +270,33 @@ module itz_facq_sign (
           ST_DRAIN: begin
             count_reg <= count_reg + 4'd1;
             if (count_reg == DRAIN_CYCLES) begin
-              done <= 1'b1;
-              state_reg <= ST_IDLE;
+              if (pass_reg == DECISION_PASS) begin
+                done <= 1'b1;
+                state_reg <= ST_IDLE;
+              end else begin
+                state_reg <= ST_CHOOSE;
+              end
             end
+          end
+
+          // Keep the first alias with the largest symbol energy
+          ST_CHOOSE: begin
+            if (pass_reg == 4'd0 || energy_reg > best_energy_reg) begin
+              best_energy_reg <= energy_reg;
+              best_alias_reg  <= pass_reg[2:0];
+            end
+            state_reg <= ST_NEXT;
+          end
+
+          // Try the next alias, or decide the signs with the chosen one after the eighth
+          ST_NEXT: begin
+            if (pass_reg == DECISION_PASS - 4'd1) begin
+              step_reg <= base_reg + {best_alias_reg, 29'd0};
+            end else begin
+              step_reg <= base_reg + {pass_reg[2:0] + 3'd1, 29'd0};
+            end
+            pass_reg  <= pass_reg + 4'd1;
+            state_reg <= ST_GRAD;
           end
 
           default: state_reg <= ST_IDLE;
@@ -338,6 +354,10 @@ module itz_facq_sign (
       symbol3_valid_reg <= 1'b0;
       z_i_reg <= {SYM_W{1'b0}};
       z_q_reg <= {SYM_W{1'b0}};
+      square_i_reg <= {SQUARE_W{1'b0}};
+      square_q_reg <= {SQUARE_W{1'b0}};
+      symbol_energy_reg <= {(SQUARE_W + 1) {1'b0}};
+      energy_reg <= {ENERGY_W{1'b0}};
       dot_i_reg <= {DOT_W{1'b0}};
       dot_q_reg <= {DOT_W{1'b0}};
       decay_i_reg <= {REF_W{1'b0}};
@@ -397,8 +417,10 @@ module itz_facq_sign (
         end
       end
 
-      // Stage 7: projection on the reference and its decay
+      // Stage 7: projection on the reference, its decay and the symbol squares
       symbol2_valid_reg <= symbol_valid_reg && !cancel;
+      square_i_reg <= square(z_i_reg);
+      square_q_reg <= square(z_q_reg);
       dot_i_reg <= z_i_reg * ref_i_reg;
       dot_q_reg <= z_q_reg * ref_q_reg;
       decay_i_reg <= ref_i_reg - (ref_i_reg >>> DECAY_SHIFT);
@@ -406,19 +428,26 @@ module itz_facq_sign (
       z2_i_reg <= z_wide(z_i_reg);
       z2_q_reg <= z_wide(z_q_reg);
 
-      // Stage 8: projection sum and both updates
+      // Stage 8: projection sum, both updates and the symbol energy
       symbol3_valid_reg <= symbol2_valid_reg && !cancel;
+      symbol_energy_reg <= {1'b0, square_i_reg} + {1'b0, square_q_reg};
       dot_reg <= dot_i_reg + dot_q_reg;
       plus_i_reg <= decay_i_reg + z2_i_reg;
       plus_q_reg <= decay_q_reg + z2_q_reg;
       minus_i_reg <= decay_i_reg - z2_i_reg;
       minus_q_reg <= decay_q_reg - z2_q_reg;
 
-      // Stage 9: sign and reference, the first symbol starts the reference with sign +1
+      // Stage 9: energy of an alias pass, or sign and reference in the decision pass, where the
+      // first symbol starts the reference with sign +1
+      if (state_reg == ST_GRAD) begin
+        energy_reg <= {ENERGY_W{1'b0}};
+      end else if (symbol3_valid_reg) begin
+        energy_reg <= energy_reg + {{(ENERGY_W - SQUARE_W - 1) {1'b0}}, symbol_energy_reg};
+      end
       if (state_reg == ST_IDLE && start) begin
         decision_reg <= 7'd0;
         sign_bits <= 128'd0;
-      end else if (symbol3_valid_reg) begin
+      end else if (symbol3_valid_reg && pass_reg == DECISION_PASS) begin
         decision_reg <= decision_reg + 7'd1;
         if (decision_reg == 7'd0) begin
           ref_i_reg <= z2_i_reg;
@@ -434,6 +463,18 @@ module itz_facq_sign (
       end
     end
   end
+
+  // The square of a 19-bit value fits 37 bits, so the sign bit of the product is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [SQUARE_W-1:0] square;
+    input signed [SYM_W-1:0] value;
+    reg signed [2*SYM_W-1:0] product;
+    begin
+      product = value * value;
+      square  = product[SQUARE_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic signed [REF_W-1:0] z_wide;
     input signed [SYM_W-1:0] value;
