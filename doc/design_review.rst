@@ -209,8 +209,8 @@ open, and stands in the known issues of the README.
    * - C13
      - Fine acquisition retired every 4,092-chip BOC(1,1) memory-code candidate with status 5, because its stages took 1 ms dumps only.
      - major
-     - The record is counted in 4 ms code periods (T' = floor(T / 4), NB' = 1), the rate phase step scales by P^2, the residual stage evaluates two rate bins either side, and the 125 Hz sign alias is resolved against the coarse Doppler moved by the rate, as written in the ``itz_facq`` document.
-     - ``facq`` unit test (``boc_4092``, ``boc_4092_data``, ``boc_4092_36``), which fails on the old design (status 5 on every candidate), and ``top:boc_mem_r8`` in both builds against the bit-accurate model. ``boc_4092`` records and handovers are compared bit for bit with the model, and its trial count against the model's binomial floor (987 of 1,000 fresh trials, counted by the generator).
+     - Fine mode of a 4,092-chip code dumps every 1,023 chips, so its R(n) runs through the stages of a C/A code with NB = 4, the symbol edge taken from the code phase and per-symbol sign decisions, and a handover switches to 4 ms track dumps at a code epoch, as written in the ``itz_facq``, ``itz_trk`` and ``itz_loop`` documents. The first fix counted the record in 4 ms code periods, which left the fine NCO without a rate over 4 ms dumps and lost a Doppler change of more than about 100 Hz.
+     - ``facq`` unit test (``boc_4092``, ``boc_4092_data``, ``boc_4092_36``, ``boc_target_200``, ``boc_rate_limits``, ``boc_t_20``, ``boc_t_100``, ``boc_terrestrial``), ``trk`` unit test (``quarter``), ``loop`` unit test (``boc_handover``) and the top-level BOC cases of ``dv/tb/top/gen_boc.py``. The first fix failed the old design with status 5 on every candidate.
    * - C14
      - A fine start selected loop coefficient set 0 for every handover, so one configuration could not hand over BOC(1,1) and C/A channels at once.
      - major
@@ -296,3 +296,28 @@ open, and stands in the known issues of the README.
      - minor
      - The table is read only below the hypothesis count, and the absent upper neighbour is loaded as zero.
      - ``itz_cacq_stage_sva`` (``a_table_read_written``), which fails the ``cacq`` unit test on the old design (case 0, at the first search), and the read-before-write checker of the top-level tests, which no longer lists the staging table (``top:search_time`` passes, 1,476,548 cycles). Found with ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` on the netlist of the old design. The gate-level run of the new netlist fails for another reason (X-pessimism in the code feeder, see the known issues) before the staging window runs, so it does not show the change.
+   * - C34
+     - The symbol decisions of a 4,092-chip code took the one of eight Doppler steps 125 Hz apart that lay nearest the coarse Doppler moved on by the rate, so a coarse Doppler more than about 62.5 Hz off gave a wrong step, and the decisions and the record 125 or 250 Hz wrong. The requirements' trials with M_f = T step the coarse Doppler by 500 Hz, so the signal lies anywhere within 250 Hz (a double-precision model of the first design: 52 of 200 right at T = 500 ms).
+     - critical
+     - Each residual job forms the symbol energy of all eight steps and decides the signs with the first step of the largest energy, so the Doppler span of a long code is the 1,000 Hz of the residual transform, as for C/A (``itz_facq`` document, Symbol decisions).
+     - ``facq`` unit test, ``boc_alias`` (Doppler at R(0) 90 and 160 Hz off the coarse value). On the first design (ccb4f1c) it gave 125 Hz wrong Doppler on both candidates (3,965.1 Hz against 4,089.9 Hz and -2,390.9 Hz against -2,265.8 Hz). The truth check of the new design and the 200-trial target at 250 Hz are listed in the known issues until they are run.
+   * - C35
+     - The record code phase of a winning early tap was half a chip ahead of the replica and that of a late tap half a chip behind, the opposite of the handover step (row C21), so the record and the loaded code phase differed by one chip (for example chip 3,069.5 against 3,068.5 at c0 = 3,069). The rule came from the C/A path.
+     - major
+     - Early tap: chip ``(c0 - 1) mod len`` with fraction 2^31. Late tap: chip ``c0`` with fraction 2^31. This applies to both code lengths and changes the C/A record whenever an outer tap wins.
+     - ``facq`` unit test, ``boc_4092_data`` (late tap at a code error of -1/2 chip), where the first design records chip 3,068 and the new design chip 3,069, both with fraction 2^31. The check of the record code phase against the truth is listed in the known issues until it is run.
+   * - C36
+     - With NB = 4 neither fine statistic of a 4,092-chip code follows the chi-square law: sign selection over T/4 blocks raises the noise-only rate statistic (300 of 300 noise-only trials passed the 12.18 threshold at T = 500 ms in a double-precision model) and the decided symbol signs make noise partly coherent in the residual transform.
+     - major
+     - None in the design. The thresholds of a long code must be set from noise-only runs of the bit-accurate model at the T in use (``itz_facq`` document, Known limits). Open.
+     - Not covered: no noise-only run of a 4,092-chip code has been made. Listed in the known issues.
+   * - C37
+     - In the terrestrial build the record Doppler of a 4,092-chip code is the Doppler at the window centre (Dc = 0) while the record calls it the Doppler at R(0), and a rate of 400 Hz/s leaves about 22 Hz at the switch that no test budgets.
+     - minor
+     - The ``itz_facq`` document states that the terrestrial record Doppler is that at t_c and that a long code holds only while ``|alpha| T / 2`` stays well below 125 Hz. The terrestrial top-level cases use T = 20 ms.
+     - Terrestrial runs of ``top:boc_rate_pos_long`` and ``top:boc_rate_neg_long`` (make test-long). Open until they have run.
+   * - C38
+     - The products of a 4,092-chip code span four dumps, so the rate main lobe is about 500 Hz/s wide at T = 500 ms, and the best rate bin lay three to eight bins from the truth in 4 of 200 trials of a double-precision model, outside the two bins either side that the residual stage evaluated.
+     - major
+     - The residual stage evaluates four bins either side for a long code (nine jobs of one polarity).
+     - ``facq`` unit test. A case whose best rate bin lies three or more bins off has been requested and is open until it runs.
