@@ -696,8 +696,7 @@ simulator, and every product must take the same number of cycles.
 
 Model comparison. The generator runs the bit-accurate model
 (``dv/model/itz_model/facq.py``) on the 12 trials above, on every processed
-corner-case candidate and on every trial of the 4,092-chip cases (with ``P =
-4``). The testbench compares the status, bit edge, both statistics, code
+corner-case candidate and on every trial of the 4,092-chip cases. The testbench compares the status, bit edge, both statistics, code
 phase, Doppler and rate of each record, and ``ho_carr_freq``,
 ``ho_carr_rate``, ``ho_code_step``, ``ho_bit_edge`` and ``ho_ref_sample`` of
 each pass, bit for bit. A difference fails the test. The model includes the
@@ -768,31 +767,46 @@ from the model's own.
    * - ``not_handed_over``
      - BOC at 2.048 Msps, a 2,046-chip code, a sideband mode on a C/A slot
      - status 5, channel 63, propagated code phase against the model
+   * - ``boc_target_200``
+     - 4,092-chip BOC code, 4.096 Msps, 30 dB-Hz, T = 500 ms, NB0 = 64, Nf =
+       1,024, 25-chip secondary code at a random phase, a random data sign
+       on every symbol, symbol edge from the random code phase of the fine
+       start, rate within 500 Hz/s, Doppler at R(0) within 250 Hz of the
+       coarse Doppler, the first 12 of 200 trials (``+trials=200`` for all)
+     - records and handovers against the model, symbol edge, rate within
+       half a rate bin and Doppler at ``t_c`` within half a residual bin in
+       at least 95% of the trials
+   * - ``boc_rate_limits``
+     - as ``boc_target_200`` at +500 and -500 Hz/s
+     - model, and the truth criterion in every trial
+   * - ``boc_t_20``, ``boc_t_100``
+     - T = 20 ms (Nf = 64, 45 dB-Hz), T = 100 ms (Nf = 128, 36 dB-Hz)
+     - model, edge and Doppler. The rate is printed but not checked, as in
+       ``t_20`` and ``t_100``
+   * - ``boc_terrestrial``
+     - as ``boc_target_200`` at rate 0 on the terrestrial build
+     - model, and the truth criterion in every trial
    * - ``boc_4092``
-     - 4,092-chip BOC code (``P = 4``), 4.096 Msps, 30 dB-Hz, T = 500 ms
-       (``T' = 125``), NB0 = 64, Nf = 128, pilot with a 25-chip secondary
-       code at a random phase, rate within 150 Hz/s, Doppler at R(0) within
-       25 Hz of the coarse Doppler, the first 8 of 100 trials
-     - records and handovers against the model, fine start values against
-       the Dispatch formulas, and the count of pass records with bit edge 0,
-       rate within half a rate bin and Doppler at ``t_c`` within half a
-       residual bin at or above the binomial floor (see below)
+     - as ``boc_target_200`` on a pilot, the first 8 of 100 trials
+       (``+boc_trials=100`` for all)
+     - model, and the count of correct trials at or above the binomial
+       floor (below)
    * - ``boc_4092_data``
-     - as ``boc_4092`` with a random data sign on every dump, rates of
-       +150 and -150 Hz/s with Doppler offsets of +25 and -25 Hz, and a
-       code error of -1/2 chip at 33 dB-Hz, where the late tap wins
-     - records and handovers against the model, and the truth criterion of
-       ``boc_4092`` in every trial
+     - random data, +450 and -450 Hz/s, and a code error of -1/2 chip at
+       33 dB-Hz, where the late tap wins
+     - model, and the truth criterion in every trial
    * - ``boc_4092_36``
-     - as ``boc_4092`` at 36 dB-Hz with a random data sign on every dump, 4
-       trials
-     - records and handovers against the model, and the truth criterion of
-       ``boc_4092`` in every trial
+     - 36 dB-Hz, random data, 4 trials
+     - model, and the truth criterion in every trial
    * - ``boc_4092_abort``
-     - as ``boc_4092`` at 36 dB-Hz, a stop of the channel in the first cycle
-       of the dump decisions, then a normal candidate
+     - 36 dB-Hz, a stop of the channel in the first cycle of the symbol
+       decisions, then a normal candidate
      - aborted record, then a pass whose record and handover match the
        model
+   * - ``boc_alias``, ``boc_alias_edge``
+     - 36 dB-Hz with the Doppler at R(0) +90 and -160 Hz off the coarse
+       value, and T = 100 ms at 40 dB-Hz with +62.5 and -62.5 Hz, 16 trials
+     - model
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
        candidate on the same channel before that stop
@@ -810,59 +824,28 @@ from the model's own.
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
 
-At ``P = 4`` and 30 dB-Hz the method itself misses a few of the trials (see
-Known limits), so ``boc_4092`` is checked against the success rate of the
-model rather than against a fixed share. The generator runs the bit-accurate
-model on 1,000 trials of the same signal model drawn from a seed of their
-own, writes the count of correct trials to ``boc_4092_rate.txt`` beside the
-vectors, and the testbench computes the floor from it. A missing or
-unreadable count stops the test. The script
-``dv/tb/facq/boc_expectation.py`` gives the same figures together with the
-method in double precision, the product signs of the rate stage and the
-true signs (``--fresh 1000``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - 100 ``boc_4092`` trials
-     - 1,000 fresh trials
-   * - Bit-accurate model
-     - 98 (the unit misses the same 2)
-     - 987
-   * - Same method in double precision
-     - 99 (its miss is shared with the model)
-     - 993
-   * - Product signs in double precision
-     - 71
-     - 642
-   * - Double precision with the true dump signs
-     - not run
-     - 996
-   * - Model, trials without a wrong dump sign
-     - not run
-     - 637 of 639
-   * - Model, trials with one or more
-     - not run
-     - 350 of 361
-
-The case passes when its count of correct trials reaches the binomial floor
-at the fresh model rate, which is the smallest count whose lower tail stays
-within 1% (7 of the default 8 trials and 95 of 100 at ``p = 0.987``). Add
-``+boc_trials=100`` to the simulation command to run all 100 trials of
-``boc_4092``. ``boc_4092_data`` prints a ``KNOWN`` line when it misses its
-criterion. A 4,092-chip candidate that is not processed (status 2 to 5) is
-an error.
+A 4,092-chip code at 30 dB-Hz misses a few trials by the method itself, so
+``boc_4092`` is checked against the success rate of the model rather than
+against a fixed share. The generator runs the bit-accurate model on 1,000
+trials of the same signal model drawn from a seed of their own, writes the
+count of correct trials to ``boc_4092_rate.txt`` beside the vectors, and the
+testbench computes the floor from it, the smallest count whose lower
+binomial tail stays within 1%. A missing or unreadable count stops the test.
+A 4,092-chip candidate that is not processed (status 2 to 5) is an error.
+``dv/tb/facq/boc_expectation.py`` gives the figures of the model and of the
+method in double precision.
 
 ``dv/tb/facq/check_boc_taps.py`` runs the tracking lane model on a
 noise-free 4,092-chip BOC(1,1) signal at 16.368 Msps with the fine-start
-spacing. It checks one dump every 65,472 samples (4 ms) and, relative to the
-prompt, -1/2 on the taps at -1/2 and +1/2 chip and 0 at -1 and +1 chip, each
-within 0.02.
+spacing, once with a dump every code period (65,472 samples) and once with
+a dump every quarter period (16,368 samples), as in fine mode. It checks the
+dump spacing and, relative to the prompt, -1/2 on the taps at -1/2 and +1/2
+chip and 0 at -1 and +1 chip, within 0.02 for whole periods and within
+0.05 and 0.1 for quarter periods, whose 1,023 chips of a random code leave a
+larger spread.
 
-Every ``boc_4092`` record of the 100 trials is a pass, so no fail record of
-a 4,092-chip code is compared with the model, and in the default run every
-compared candidate passes. Late and aborted records and the rate-stage cells other than
+In the default run every compared 4,092-chip candidate passes, so no fail
+record of a 4,092-chip code is compared with the model. Late and aborted records and the rate-stage cells other than
 the best one are not compared. Noise-only trials, the false-alarm
 rate and threshold settings against the chi-square prediction are not run
 here.
