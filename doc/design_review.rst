@@ -300,12 +300,12 @@ open, and stands in the known issues of the README.
      - The symbol decisions of a 4,092-chip code took the one of eight Doppler steps 125 Hz apart that lay nearest the coarse Doppler moved on by the rate, so a coarse Doppler more than about 62.5 Hz off gave a wrong step, and the decisions and the record 125 or 250 Hz wrong. The requirements' trials with M_f = T step the coarse Doppler by 500 Hz, so the signal lies anywhere within 250 Hz (a double-precision model of the first design: 52 of 200 right at T = 500 ms).
      - critical
      - Each residual job forms the symbol energy of all eight steps and decides the signs with the first step of the largest energy, so the Doppler span of a long code is the 1,000 Hz of the residual transform, as for C/A (``itz_facq`` document, Symbol decisions).
-     - ``facq`` unit test, ``boc_alias`` (Doppler at R(0) 90 and 160 Hz off the coarse value). On the first design (ccb4f1c) it gave 125 Hz wrong Doppler on both candidates (3,965.1 Hz against 4,089.9 Hz and -2,390.9 Hz against -2,265.8 Hz). The truth check of the new design and the 200-trial target at 250 Hz are listed in the known issues until they are run.
+     - ``facq`` unit test, ``boc_alias`` (Doppler at R(0) 90 and 160 Hz off the coarse value, truth checked), which fails on the first design with both Doppler values 125 Hz off (3,965.1 Hz against 4,089.9 Hz and -2,390.9 Hz against -2,265.8 Hz), and ``boc_target_200`` with the Doppler at R(0) within 250 Hz.
    * - C35
      - The record code phase of a winning early tap was half a chip ahead of the replica and that of a late tap half a chip behind, the opposite of the handover step (row C21), so the record and the loaded code phase differed by one chip (for example chip 3,069.5 against 3,068.5 at c0 = 3,069). The rule came from the C/A path.
      - major
      - Early tap: chip ``(c0 - 1) mod len`` with fraction 2^31. Late tap: chip ``c0`` with fraction 2^31. This applies to both code lengths and changes the C/A record whenever an outer tap wins.
-     - ``facq`` unit test, ``boc_4092_data`` (late tap at a code error of -1/2 chip), where the first design records chip 3,068 and the new design chip 3,069, both with fraction 2^31. The check of the record code phase against the truth is listed in the known issues until it is run.
+     - ``facq`` unit test, ``boc_4092_data`` (late tap at a code error of -1/2 chip, record code phase checked against the truth) and ``ca_outer_tap`` (C/A code errors of -0.45 and +0.45 chip at 36 dB-Hz), which both fail on the first design on the record code phase against the truth. The first design records chip 3,068 and the new design chip 3,069 in ``boc_4092_data``, both with fraction 2^31.
    * - C36
      - With NB = 4 neither fine statistic of a 4,092-chip code follows the chi-square law: sign selection over T/4 blocks raises the noise-only rate statistic (300 of 300 noise-only trials passed the 12.18 threshold at T = 500 ms in a double-precision model) and the decided symbol signs make noise partly coherent in the residual transform.
      - major
@@ -320,4 +320,4 @@ open, and stands in the known issues of the README.
      - The products of a 4,092-chip code span four dumps, so the rate main lobe is about 500 Hz/s wide at T = 500 ms, and the best rate bin lay three to eight bins from the truth in 4 of 200 trials of a double-precision model, outside the two bins either side that the residual stage evaluated.
      - major
      - The residual stage evaluates four bins either side for a long code (nine jobs of one polarity).
-     - ``facq`` unit test. A case whose best rate bin lies three or more bins off has been requested and is open until it runs.
+     - ``facq`` unit test, ``boc_rate_bins`` (138.2 Hz/s, best rate bin 4.2 bins off), which fails on the first design (rate 171.9 Hz/s, Doppler 248 Hz off).
