@@ -676,7 +676,7 @@ values of the model and, for the dispatch arithmetic, the model's
 evaluation of the formulas in Dispatch. Both builds are instantiated, and the
 terrestrial case runs on the build with ``HIGH_DYNAMIC = 0``. The bound
 assertions of ``dv/sva/itz_facq_sva.sv`` and ``dv/sva/itz_facq_sign_sva.sv``
-(read port sharing and read spacing of the dump decisions) are active in
+(read port sharing and read spacing of the symbol decisions) are active in
 every run.
 
 ``make unit U=facq`` runs the first 6 of the 200 target trials, 6 more
@@ -806,7 +806,15 @@ from the model's own.
    * - ``boc_alias``, ``boc_alias_edge``
      - 36 dB-Hz with the Doppler at R(0) +90 and -160 Hz off the coarse
        value, and T = 100 ms at 40 dB-Hz with +62.5 and -62.5 Hz, 16 trials
-     - model
+     - model, and for ``boc_alias`` the truth criterion in every trial
+   * - ``boc_rate_bins``
+     - one trial at 138.2 Hz/s whose best rate-stage bin lies 4.2 bins from
+       the truth
+     - model, and the truth criterion
+   * - ``ca_outer_tap``
+     - C/A code errors of -0.45 and +0.45 chip at 36 dB-Hz, where an outer
+       tap wins
+     - model, and the record code phase against the truth
    * - ``stale_stop``
      - pass, host release whose stop arrives 3,000 cycles later, a second
        candidate on the same channel before that stop
@@ -843,6 +851,26 @@ dump spacing and, relative to the prompt, -1/2 on the taps at -1/2 and +1/2
 chip and 0 at -1 and +1 chip, within 0.02 for whole periods and within
 0.05 and 0.1 for quarter periods, whose 1,023 chips of a random code leave a
 larger spread.
+
+``scripts/run_tests.sh facq`` passes every case, with 190 of 190 compared
+records and handovers equal to the model. Figures of the 4,092-chip target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Correct trials
+   * - ``python3 dv/model/targets/fine_trials.py --boc`` (bit-accurate
+       model, 200 trials, Doppler at R(0) within 250 Hz)
+     - 195 of 200, double precision 196
+   * - same, ``--trials 2000 --seed 7``
+     - 1,940 of 2,000
+   * - ``python3 dv/tb/facq/boc_expectation.py
+       build/facq/boc_target_200/facq_cases.txt --case boc_target_200``
+       (the 200 trials of ``boc_target_200``, bit-accurate model)
+     - 192 of 200, double precision 194
+   * - ``boc_4092`` fresh trials of the generator (``boc_4092_rate.txt``)
+     - 976 of 1,000
 
 In the default run every compared 4,092-chip candidate passes, so no fail
 record of a 4,092-chip code is compared with the model. Late and aborted records and the rate-stage cells other than
