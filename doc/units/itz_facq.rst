@@ -307,8 +307,8 @@ min(L, Nf)``:
 5. In a last pass with ``w``, the reference starts at ``Y = Z(0)`` with
    ``D_0 = +1``. For ``j = 1 ..
    Wd/4 - 1``, ``D_j = +1`` when ``Z_I(j) Y_I + Z_Q(j) Y_Q >= 0`` and ``-1``
-   otherwise, and then ``Y = Y - (Y >>> 2) + D_j Z(j)`` per component.
-   ``Y`` stays below 2^20 in magnitude and is held in 22 bits signed.
+   otherwise, and then ``Y = Y - (Y >>> 2) + D_j Z(j)`` per component,
+   held in 22 bits signed.
 
 The residual transform of a long code then uses ``D'_j = D_j``, one sign per
 symbol of four dumps. The decay of ``1 - 2^-2`` per symbol was chosen for
