@@ -8,6 +8,8 @@ from .fft import round_half_away
 MASK64 = (1 << 64) - 1
 MASK48 = (1 << 48) - 1
 CA_CHIPS = 1023
+MEMORY_CHIPS = 4092
+MEMORY_SYMBOL = 4
 CA_CODE_INC = 1023 << 21
 BOC_INC_LIMIT = 1 << 30
 
@@ -55,11 +57,20 @@ def config(fa_cfg):
 
 
 def record_config(fa_cfg, period=1):
-    """T and NB that the engine takes for a code of `period` 1 ms periods: T' = floor(T / P) and NB' = 1."""
+    """T and NB that the engine takes for a code of `period` 1 ms periods. Fine dumps are 1 ms for both codes,
+    and a 4,092-chip code has a symbol of one code period (NB = 4) whatever FA_CFG holds."""
     t, nb, nb0, log2_nf = config(fa_cfg)
     if period > 1:
-        return t // period, 1, nb0, log2_nf
+        return t, MEMORY_SYMBOL, nb0, log2_nf
     return t, nb, nb0, log2_nf
+
+
+def symbol_edge(code_chip, code_frac):
+    """Symbol edge b0 of a 4,092-chip code from its code phase at the fine start. R(0) is the first whole
+    quarter-period dump, and b0 counts its dumps up to the next code period."""
+    position = (code_chip << 32) + code_frac
+    quarter = -(-position // (CA_CHIPS << 32))
+    return (MEMORY_SYMBOL - quarter) % MEMORY_SYMBOL
 
 
 def fa_cfg_word(t, nb, nb0, log2_nf):
@@ -75,13 +86,13 @@ def requantize(dumps_iq):
     return sat((x + half) >> shift, 16), shift
 
 
-def rate_bins(nb0, high_dynamic, period=1):
-    """a_k in 2^-16 Hz/s and q_k in 2^-32 cycle per dump squared, for dumps of `period` ms."""
+def rate_bins(nb0, high_dynamic):
+    """a_k in 2^-16 Hz/s and q_k in 2^-32 cycle per 1 ms dump squared."""
     if not high_dynamic:
         return np.array([0], dtype=np.int64), np.array([0], dtype=np.int64)
     k = np.arange(nb0 + 1, dtype=np.int64)
     a = -32768000 + k * STEP_TABLE[nb0]
-    q = (a * (1099512 * period * period) + (1 << 23)) >> 24
+    q = (a * 1099512 + (1 << 23)) >> 24
     return a, q
 
 
@@ -123,26 +134,41 @@ def vector_angle(c_i, c_q):
     return z & 0xFFFF
 
 
-def dump_signs(r, tap, b0, length, nf, q_k, c):
-    """Sign of each window dump against a decaying sum of the earlier decided dumps, after rate and Doppler
-    wipe-off. Returns the signs (+1 or -1) of the first min(length, nf) dumps and the Doppler step."""
+def symbol_signs(r, tap, b0, length, nf, q_k, c):
+    """Sign of each 4 ms symbol of a 4,092-chip code in the window, decided against a decaying sum of the
+    earlier decided symbols after rate and Doppler wipe-off. Returns the signs (+1 or -1) of the first
+    min(length, nf) / 4 symbols and the Doppler step w."""
     window = min(length, nf)
+    q_k = int(q_k)
     angle = vector_angle(int(c[0]), int(c[1]))
-    step = ((angle << 16) + ((int(q_k) * (length - 2)) >> 1)) & 0xFFFFFFFF
+
+    # 4 ms product angle to a 1 ms step, its 125 Hz alias nearest to the rate-moved coarse Doppler
+    base = ((angle << 14) + ((q_k * (2 * b0 + length - 5)) >> 1)) & 0xFFFFFFFF
+    predicted = ((q_k * (2 * b0 + length)) >> 1) & 0xFFFFFFFF
+    alias = ((((predicted - base) & 0xFFFFFFFF) + (1 << 28)) & 0xFFFFFFFF) >> 29
+    step = (base + (alias << 29)) & 0xFFFFFFFF
+
+    # wipe rate and Doppler off every dump
     m = np.arange(window, dtype=np.int64)
     v = 2 * m + 1 - length
-    u = ((((int(q_k) * v * v) >> 3) + m * step) & 0xFFFFFFFF) >> 24
+    u = ((((q_k * v * v) >> 3) + m * step) & 0xFFFFFFFF) >> 24
     rn = r[tap, b0 + m]
     z_i = (rn[:, 0] * COS_TABLE[u] + rn[:, 1] * SIN_TABLE[u] + (1 << 14)) >> 15
     z_q = (rn[:, 1] * COS_TABLE[u] - rn[:, 0] * SIN_TABLE[u] + (1 << 14)) >> 15
-    s_i, s_q = int(z_i[0]), int(z_q[0])
+
+    # decide each symbol sum against the decaying reference
+    sum_i = z_i.reshape(-1, MEMORY_SYMBOL).sum(axis=1)
+    sum_q = z_q.reshape(-1, MEMORY_SYMBOL).sum(axis=1)
+    y_i, y_q = int(sum_i[0]), int(sum_q[0])
     signs = [1]
-    for j in range(1, window):
-        sign = 1 if int(z_i[j]) * s_i + int(z_q[j]) * s_q >= 0 else -1
+    for j in range(1, len(sum_i)):
+        sign = 1 if int(sum_i[j]) * y_i + int(sum_q[j]) * y_q >= 0 else -1
         signs.append(sign)
-        s_i = s_i - (s_i >> SIGN_DECAY_SHIFT) + sign * int(z_i[j])
-        s_q = s_q - (s_q >> SIGN_DECAY_SHIFT) + sign * int(z_q[j])
-    return np.array(signs, dtype=np.int64), step
+        y_i = y_i - (y_i >> SIGN_DECAY_SHIFT) + sign * int(sum_i[j])
+        y_q = y_q - (y_q >> SIGN_DECAY_SHIFT) + sign * int(sum_q[j])
+        if max(abs(y_i), abs(y_q)) >= 1 << 21:
+            raise OverflowError("symbol reference beyond 22 bits")
+    return np.array(signs, dtype=np.int64), {"angle": angle, "base": base, "alias": alias, "step": step}
 
 
 def products(r, t, nb):
@@ -155,12 +181,14 @@ def products(r, t, nb):
     return sat((np.stack([p_i, p_q], axis=-1) + (1 << 11)) >> 12, 18)
 
 
-def rate_stage(r, t, nb, nb0, high_dynamic, period=1):
-    """Rate-stage statistics of every cell. Returns a dict of the best cell and the per-cell data."""
+def rate_stage(r, t, nb, nb0, high_dynamic, edges=None):
+    """Rate-stage statistics of every cell, over the edge hypotheses `edges` (all NB by default). Returns a dict
+    of the best cell and the per-cell data."""
+    edges = list(range(nb)) if edges is None else list(edges)
     d = products(r, t, nb)
     count = d.shape[1]
     noise = np.sum(d[:, :t, 0] ** 2 + d[:, :t, 1] ** 2, axis=1)
-    a, q = rate_bins(nb0, high_dynamic, period)
+    a, q = rate_bins(nb0, high_dynamic)
     blocks_per_edge = t // nb
     n = np.arange(count, dtype=np.int64)
     if high_dynamic:
@@ -169,14 +197,14 @@ def rate_stage(r, t, nb, nb0, high_dynamic, period=1):
         e = derotate(d[:, None, :, :], index[None, :, :])
     else:
         e = d[:, None, :, :]
-    cells = np.zeros((3, len(a), nb), dtype=np.int64)
-    for b0 in range(nb):
+    cells = np.zeros((3, len(a), len(edges)), dtype=np.int64)
+    for index, b0 in enumerate(edges):
         used = e[:, :, b0:b0 + blocks_per_edge * nb].reshape(3, len(a), blocks_per_edge, nb, 2)
         c, _ = block_signs_all(used.sum(axis=3))
-        cells[:, :, b0] = c[..., 0] ** 2 + c[..., 1] ** 2
+        cells[:, :, index] = c[..., 0] ** 2 + c[..., 1] ** 2
     # first cell with the largest statistic, tap outermost, then bin, then edge
-    tap, k, b0 = np.unravel_index(int(np.argmax(cells)), cells.shape)
-    best = {"m": int(cells[tap, k, b0]), "tap": int(tap), "k": int(k), "b0": int(b0)}
+    tap, k, index = np.unravel_index(int(np.argmax(cells)), cells.shape)
+    best = {"m": int(cells[tap, k, index]), "tap": int(tap), "k": int(k), "b0": int(edges[index])}
     best["noise"] = int(noise[best["tap"]])
     best["noise_all"] = noise
     best["a"] = a
@@ -186,7 +214,7 @@ def rate_stage(r, t, nb, nb0, high_dynamic, period=1):
     return best
 
 
-def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic, period=1):
+def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic, long_code=False):
     """One residual transform. Returns (peak, i, g, energy, exponent)."""
     nf = 1 << log2_nf
     blocks_per_edge = t // nb
@@ -207,10 +235,10 @@ def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic, 
         data.append(data[-1] * sigma[j])
     data = np.array(data, dtype=np.int64) * np.where(np.arange(blocks_per_edge) % 2 == 1, -1, 1) ** polarity
 
-    # at P = 4 each dump sign is decided against the earlier dumps instead
+    # a long code decides each symbol against the earlier symbols instead
     step = None
-    if period > 1:
-        window_signs, step = dump_signs(r, tap, b0, length, nf, q_k, c)
+    if long_code:
+        window_signs, step = symbol_signs(r, tap, b0, length, nf, q_k, c)
         data = np.ones(blocks_per_edge, dtype=np.int64)
         data[:len(window_signs)] = window_signs
 
@@ -240,28 +268,15 @@ def residual_job(r, d, tap, k, b0, polarity, t, nb, log2_nf, q_k, high_dynamic, 
             "signs": data, "step": step}
 
 
-def alias_step(x, period):
-    """Whole 125 Hz steps (2^-8 Hz) that move a 4 ms residual tone to within 62.5 Hz of the rate-moved coarse
-    Doppler, where x is the residual offset less the Doppler change to the window centre."""
-    if period == 1:
-        return 0
-    if x < -48000:
-        return 64000
-    if x < -16000:
-        return 32000
-    if x < 16000:
-        return 0
-    if x < 48000:
-        return -32000
-    return -64000
+def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_dynamic=True, period=1, edge=None):
+    """Rate and residual stages of one candidate from its kept 1 ms dumps (3, D, 2).
 
-
-def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_dynamic=True, period=1):
-    """Rate and residual stages of one candidate from its kept dumps (3, D, 2).
-
-    `period` is the code period in ms (4 for a 4,092-chip code). Returns a dict with the pass flag,
-    the statistics and the record values.
+    `period` is the code period in ms (4 for a 4,092-chip code), whose symbol edge `edge` (b0) the dispatch
+    takes from the code phase. Returns a dict with the pass flag, the statistics and the record values.
     """
+    long_code = period > 1
+    if long_code and edge is None:
+        raise ValueError("a 4,092-chip code needs its symbol edge")
     t, nb, nb0, log2_nf = record_config(fa_cfg, period)
     nf = 1 << log2_nf
     depth = t + 2 * nb - 1
@@ -270,8 +285,8 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
         raise ValueError(f"{dumps_iq.shape[1]} dumps, {depth} needed")
     r, shift = requantize(dumps_iq[:, :depth])
 
-    # rate stage
-    best = rate_stage(r, t, nb, nb0, high_dynamic, period)
+    # rate stage, at the known edge alone for a long code
+    best = rate_stage(r, t, nb, nb0, high_dynamic, [edge] if long_code else None)
     rate_pass = best["m"] * (1 << 8) >= (rate_thr & 0xFFFF) * best["noise"]
     rate_statistic = min((best["m"] << 8) >> bitlen(best["noise"]), 0xFFFF)
     result = {
@@ -286,15 +301,15 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
 
     # residual stage on the neighbouring bins
     if rate_pass:
-        # two bins either side at P = 4, where the rate stage resolves the rate less well
-        width = 2 if period > 1 else 1
+        # two bins either side for a long code, whose symbol blocks resolve the rate less well
+        width = 2 if long_code else 1
         bins = [k for k in range(best["k"] - width, best["k"] + width + 1) if 0 <= k < len(a)]
-        # At NB = 1 the second sequence is the first moved by Nf/2, so only the first is run
-        polarities = (0,) if nb == 1 else (0, 1)
+        # At NB = 1 the second sequence is the first moved by Nf/2, and a long code decides its symbol signs
+        polarities = (0,) if nb == 1 or long_code else (0, 1)
         for k in bins:
             for polarity in polarities:
                 result["jobs"].append(residual_job(r, best["d"], best["tap"], k, best["b0"], polarity, t, nb,
-                                                  log2_nf, q[k], high_dynamic, period))
+                                                  log2_nf, q[k], high_dynamic, long_code))
         chosen = result["jobs"][0]
         for job in result["jobs"][1:]:
             if job["peak"] > chosen["peak"]:
@@ -312,25 +327,33 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
             h = 1 if upper > lower else (-1 if upper < lower else 0)
         rate = int(a[chosen["k"]]) + h * (STEP_TABLE[nb0] >> 2)
         kf = chosen["i"] if chosen["i"] < nf // 2 else chosen["i"] - nf
-        change = (rate * (2 * best["b0"] + length) * 2147484 * period + (1 << 39)) >> 40
-        # residual bins are 1000 / (P Nf) Hz wide
-        offset = ((4 * kf + chosen["g"]) * 64000) >> (log2_nf + period.bit_length() - 1)
-        doppler_centre = coarse_doppler + offset + alias_step(offset - change, period)
+        change = (rate * (2 * best["b0"] + length) * 2147484 + (1 << 39)) >> 40
+        offset = ((4 * kf + chosen["g"]) * 64000) >> log2_nf
+        doppler_centre = coarse_doppler + offset
     else:
         rate = int(a[best["k"]])
-        change = (rate * (2 * best["b0"] + length) * 2147484 * period + (1 << 39)) >> 40
+        change = (rate * (2 * best["b0"] + length) * 2147484 + (1 << 39)) >> 40
         doppler_centre = coarse_doppler
     doppler_start = doppler_centre - change
+
+    # code phase at R(0), which starts a quarter period of a long code
+    length_chips = CA_CHIPS * period
+    first_chip = CA_CHIPS * ((MEMORY_SYMBOL - best["b0"]) % MEMORY_SYMBOL) if long_code else 0
     result.update(
         passed=bool(rate_pass and result["residual_pass"]),
         rate=rate,
         record_rate=(rate + 128) >> 8,
         doppler_centre=doppler_centre,
         doppler_start=doppler_start,
-        code_chip=(0, 0, CA_CHIPS * period - 1)[best["tap"]],
+        code_chip=(first_chip, first_chip, (first_chip - 1) % length_chips)[best["tap"]],
         code_frac=(1 << 31, 0, 1 << 31)[best["tap"]],
     )
     return result
+
+
+def edge_hypotheses(period, nb):
+    """Edge hypotheses of the rate test's cell count: one for a long code, whose edge is known."""
+    return 1 if period > 1 else nb
 
 
 def handover_supported(candidate, periods=(1, 4)):
@@ -437,34 +460,33 @@ def self_test(verbose=True):
                     or abs(doppler_error) > 1000.0 / (1 << log2_nf) / 2 or not result["passed"]):
                 raise AssertionError("fine acquisition missed a 45 dB-Hz signal")
 
-    # 4 ms dumps of a 4,092-chip code with a sign on every dump
+    # quarter-period dumps of a 4,092-chip code with a sign on every symbol
     period = 4
     for trial in range(2):
-        t, nb0, log2_nf = 500, 64, 7
-        depth = t // period + 1
-        # the fine NCO has no rate, keep the Doppler excursion of the record inside the 4 ms dump's response
-        alpha = rng.uniform(-150, 150)
-        f0 = rng.uniform(-25, 25)
-        ts = period * 1e-3
-        times = (np.arange(depth) + 0.5) * ts
-        signs = 1.0 - 2.0 * rng.integers(0, 2, size=depth)
-        phase = 2.0 * np.pi * (f0 * times + alpha * times * times / 2.0)
-        amplitude = np.sqrt(10.0 ** 4.5 * ts)
-        taps = np.array([0.5, 1.0, 0.5])
-        values = amplitude * taps[:, None] * (signs * np.sinc((f0 + alpha * times) * ts) * np.exp(1j * phase))[None, :]
-        values = values + (rng.standard_normal((3, depth)) + 1j * rng.standard_normal((3, depth))) / np.sqrt(2.0)
+        t, nb0, log2_nf = 500, 64, 9
+        depth = t + 2 * MEMORY_SYMBOL - 1
+        alpha = rng.uniform(-500, 500)
+        f0 = rng.uniform(-50, 50)
+        b0 = int(rng.integers(0, MEMORY_SYMBOL))
+        bits = rng.integers(0, 2, size=depth // MEMORY_SYMBOL + 2)
+        values = rn.dumps(depth, 45.0, f0, alpha, b0, MEMORY_SYMBOL, bits, rng=rng, boc=True)
         result = fine_acquisition(rn.to_dump_words(values, 2048.0), fa_cfg_word(t, 20, nb0, log2_nf), 4000, 4000, 0,
-                                  True, period)
-        length = result["window"]
-        truth = f0 + alpha * (result["b0"] + length / 2.0) * ts
+                                  True, period, edge=b0)
+        truth = rn.truth_doppler_at_centre(f0, alpha, b0, MEMORY_SYMBOL, t)
         rate_error = result["rate"] / 65536.0 - alpha
         doppler_error = result["doppler_centre"] / 256.0 - truth
+        first_chip = CA_CHIPS * ((MEMORY_SYMBOL - b0) % MEMORY_SYMBOL)
         if verbose:
-            print(f"facq self-test P=4: edge {result['b0']}, rate error {rate_error:+.2f} Hz/s, Doppler error "
-                  f"{doppler_error:+.3f} Hz, passed {result['passed']}")
-        if (result["b0"] != 0 or abs(rate_error) > 1000.0 / nb0 / 2 or result["code_chip"] not in (0, 4091)
-                or abs(doppler_error) > 1000.0 / period / (1 << log2_nf) / 2 or not result["passed"]):
-            raise AssertionError("fine acquisition missed a 45 dB-Hz signal with 4 ms dumps")
+            print(f"facq self-test 4,092 chips: edge {result['b0']} (true {b0}), rate error {rate_error:+.2f} Hz/s, "
+                  f"Doppler error {doppler_error:+.3f} Hz, code chip {result['code_chip']}, passed {result['passed']}")
+        if (result["b0"] != b0 or abs(rate_error) > 1000.0 / nb0 / 2 or result["code_chip"] != first_chip
+                or abs(doppler_error) > 1000.0 / (1 << log2_nf) / 2 or not result["passed"]):
+            raise AssertionError("fine acquisition missed a 45 dB-Hz signal of a 4,092-chip code")
+
+    # symbol edges of the dispatch examples
+    for chip, frac, edge in ((3000, 5, 1), (4091, 0, 0), (1023, 0, 3), (0, 0, 0), (0, 1, 3), (3069, 0, 1)):
+        if symbol_edge(chip, frac) != edge:
+            raise AssertionError(f"symbol edge of chip {chip} fraction {frac}")
 
     # propagated code phase against floating point
     rate = 32.736e6

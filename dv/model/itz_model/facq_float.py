@@ -4,6 +4,8 @@ import numpy as np
 
 DUMP_S = 1e-3
 RATE_SPAN_HZ_S = 1000.0
+LONG_SYMBOL = 4
+SYMBOL_DECAY = 0.75
 
 
 def rate_bins(nb0, high_dynamic):
@@ -33,7 +35,8 @@ def select_signs(blocks):
 
 
 def rate_stage(r, t, nb, nb0, high_dynamic):
-    """Statistic of every cell (tap, k, b0) for a batch of R(n), r of shape (batch, 3, D)."""
+    """Statistic of every cell (tap, k, b0) for a batch of R(n), r of shape (batch, 3, D). Returns the
+    statistics, the block signs, the coherent sums C, the noise estimates and the bin rates."""
     count = t + nb - 1
     d = r[..., nb:nb + count] * np.conj(r[..., :count])
     noise = np.sum(np.abs(d[..., :t]) ** 2, axis=-1)
@@ -47,15 +50,39 @@ def rate_stage(r, t, nb, nb0, high_dynamic):
     # combine the blocks of every edge hypothesis
     blocks = block_sums(e, nb, t // nb, nb)
     c, sigma = select_signs(blocks)
-    return np.abs(c) ** 2, sigma, noise, rates
+    return np.abs(c) ** 2, sigma, c, noise, rates
 
 
-def residual_job(r, sigma, rate, b0, polarity, t, nb, nf):
+def symbol_decisions(r, total, rate, b0, length, nf):
+    """Symbol signs of a 4,092-chip code in the window, decided against a decaying sum of the earlier symbols
+    after rate and Doppler wipe-off. The Doppler step comes from the angle of the bin's coherent sum C, with
+    its 125 Hz alias nearest to the rate-moved coarse Doppler."""
+    window = min(length, nf)
+    base = np.angle(total) / LONG_SYMBOL + 2.0 * np.pi * rate * DUMP_S ** 2 * (2 * b0 + length - 5) / 2.0
+    predicted = 2.0 * np.pi * rate * DUMP_S ** 2 * (2 * b0 + length) / 2.0
+    alias = 2.0 * np.pi / 8.0
+    step = base + alias * np.round((predicted - base) / alias)
+    m = np.arange(window)
+    v = 2 * m + 1 - length
+    z = r[b0 + m] * np.exp(-2j * np.pi * rate * DUMP_S ** 2 * v * v / 8.0 - 1j * step * m)
+    sums = z.reshape(-1, LONG_SYMBOL).sum(axis=1)
+    signs = np.ones(len(sums))
+    reference = sums[0]
+    for j in range(1, len(sums)):
+        signs[j] = 1 if (sums[j] * np.conj(reference)).real >= 0 else -1
+        reference = SYMBOL_DECAY * reference + signs[j] * sums[j]
+    return signs
+
+
+def residual_job(r, sigma, rate, b0, polarity, t, nb, nf, symbol_signs=None):
     """One residual transform on tap samples r (D,). Returns (peak, i, g, energy)."""
     blocks = t // nb
     length = blocks * nb
     data = np.concatenate([[1], np.cumprod(sigma[:blocks - 1])])
     data = data * np.where(np.arange(blocks) % 2 == 1, -1, 1) ** polarity
+    if symbol_signs is not None:
+        data = np.ones(blocks)
+        data[:len(symbol_signs)] = symbol_signs
 
     # remove the rate around the window centre
     m = np.arange(min(length, nf))
@@ -73,12 +100,16 @@ def residual_job(r, sigma, rate, b0, polarity, t, nb, nf):
     return {"peak": float(power[i]), "i": i, "g": g, "energy": energy}
 
 
-def fine_acquisition(dumps, t, nb, nb0, log2_nf, rate_ratio, residual_ratio, high_dynamic=True):
+def fine_acquisition(dumps, t, nb, nb0, log2_nf, rate_ratio, residual_ratio, high_dynamic=True, edges=None):
     """Fine stage of a batch of candidates from complex dumps (batch, 3, D).
 
-    The thresholds are ratios (the 8.8 register values divided by 256).
+    The thresholds are ratios (the 8.8 register values divided by 256). `edges` gives the known symbol edge
+    of each candidate of a 4,092-chip code, whose 1 ms dumps then carry a symbol of 4 dumps (nb is taken as 4).
     Returns one dict per candidate with the pass flag and the decided values.
     """
+    long_code = edges is not None
+    if long_code:
+        nb = LONG_SYMBOL
     nf = 1 << max(6, log2_nf)
     nb0 = min(max(nb0, 1), 64)
     depth = t + 2 * nb - 1
@@ -86,28 +117,36 @@ def fine_acquisition(dumps, t, nb, nb0, log2_nf, rate_ratio, residual_ratio, hig
     if r.ndim == 2:
         r = r[None]
     r = r[..., :depth]
-    statistic, sigma, noise, rates = rate_stage(r, t, nb, nb0, high_dynamic)
+    statistic, sigma, total, noise, rates = rate_stage(r, t, nb, nb0, high_dynamic)
     step = RATE_SPAN_HZ_S / nb0 if high_dynamic else 0.0
     length = (t // nb) * nb
 
     results = []
     for index in range(r.shape[0]):
-        # take the first largest cell, tap outermost, then k, then b0
-        flat = int(np.argmax(statistic[index]))
-        tap, k, b0 = np.unravel_index(flat, statistic[index].shape)
-        tap, k, b0 = int(tap), int(k), int(b0)
+        # take the first largest cell, tap outermost, then k, then b0 (the known edge of a long code)
+        if long_code:
+            b0 = int(edges[index])
+            tap, k = np.unravel_index(int(np.argmax(statistic[index, :, :, b0])), statistic.shape[1:3])
+            tap, k = int(tap), int(k)
+        else:
+            flat = int(np.argmax(statistic[index]))
+            tap, k, b0 = np.unravel_index(flat, statistic[index].shape)
+            tap, k, b0 = int(tap), int(k), int(b0)
         m = statistic[index, tap, k, b0]
         w = noise[index, tap]
         result = {"tap": tap, "k": k, "b0": b0, "m": float(m), "noise": float(w),
                   "rate_pass": bool(m >= rate_ratio * w), "residual_pass": False, "jobs": []}
 
-        # residual jobs on the neighbouring bins, one polarity at NB = 1 and both otherwise
+        # residual jobs on the neighbouring bins, one polarity at NB = 1 and for a long code, both otherwise
         if result["rate_pass"]:
-            for kk in (k - 1, k, k + 1):
+            width = 2 if long_code else 1
+            for kk in range(k - width, k + width + 1):
                 if 0 <= kk < len(rates):
-                    for polarity in ((0,) if nb == 1 else (0, 1)):
+                    for polarity in ((0,) if nb == 1 or long_code else (0, 1)):
+                        signs = symbol_decisions(r[index, tap], total[index, tap, kk, b0], rates[kk], b0, length,
+                                                 nf) if long_code else None
                         job = residual_job(r[index, tap], sigma[index, tap, kk, b0], rates[kk], b0, polarity,
-                                           t, nb, nf)
+                                           t, nb, nf, signs)
                         job.update(k=kk, polarity=polarity)
                         result["jobs"].append(job)
             # take the first job at the largest peak, treating rounding-level differences as ties
@@ -160,6 +199,27 @@ def self_test(verbose=True):
             if (result["b0"] != b0 or abs(rate_error) > rate_limit + 1e-9
                     or abs(doppler_error) > 1000.0 / (1 << log2_nf) / 2 or not result["passed"]):
                 raise AssertionError("double-precision fine acquisition missed a 45 dB-Hz signal")
+
+
+    # 4,092-chip code: 1 ms dumps, a symbol of four dumps and the edge known from the code phase
+    t, nb0, log2_nf = 500, 64, 9
+    depth = t + 2 * LONG_SYMBOL - 1
+    for trial in range(3):
+        alpha = rng.uniform(-500, 500)
+        f0 = rng.uniform(-30, 30)
+        b0 = int(rng.integers(0, LONG_SYMBOL))
+        values = rn.dumps(depth, 45.0, f0, alpha, b0, LONG_SYMBOL, rng.integers(0, 2, size=depth // LONG_SYMBOL + 2),
+                          rng=rng, boc=True)
+        result = fine_acquisition(values, t, 20, nb0, log2_nf, 15.0, 15.0, True, edges=[b0])[0]
+        truth = rn.truth_doppler_at_centre(f0, alpha, b0, LONG_SYMBOL, t)
+        rate_error = result["rate"] - alpha
+        doppler_error = result["doppler_centre"] - truth
+        if verbose:
+            print(f"facq_float self-test 4,092 chips: edge {result['b0']} (true {b0}), rate error {rate_error:+.2f} "
+                  f"Hz/s, Doppler error {doppler_error:+.3f} Hz, passed {result['passed']}")
+        if (result["b0"] != b0 or abs(rate_error) > 1000.0 / nb0 / 2 + 1e-9
+                or abs(doppler_error) > 1000.0 / (1 << log2_nf) / 2 or not result["passed"]):
+            raise AssertionError("double-precision fine acquisition missed a 45 dB-Hz signal of a 4,092-chip code")
 
 
 if __name__ == "__main__":

@@ -52,11 +52,12 @@ class Code:
 
 
 def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code_freq, spacing=FINE_SPACING,
-              carr_phase=0, sec=0, int_len=1):
+              carr_phase=0, sec=0, int_len=1, dump_chips=None):
     """Open-loop channel from sample `start`: every dump of the next `count` samples.
 
     `samples` is the front-end output (n, 2) counted from enable. The NCOs carry no rate or jerk,
-    which is the state of a fine-mode channel. Returns a list of dumps, each with the boundary sample
+    which is the state of a fine-mode channel. `dump_chips` below the code length dumps every that many
+    chips instead of at the code period ends. Returns a list of dumps, each with the boundary sample
     and the five taps as [I, Q] pairs.
     """
     n = np.arange(count + 1, dtype=object)
@@ -71,10 +72,14 @@ def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code
     carries = np.array([t >> 64 for t in total], dtype=np.int64)
     visible = np.array([(t >> 57) & 127 for t in total], dtype=np.int64)
     chips = code_chip + carries
-    periods = chips // code.length
-    boundaries = np.nonzero(periods[1:] > periods[:-1])[0] + 1
-    full = (periods[boundaries] % int_len) == 0
-    boundaries = boundaries[full]
+    if dump_chips:
+        quarters = chips // dump_chips
+        boundaries = np.nonzero(quarters[1:] > quarters[:-1])[0] + 1
+    else:
+        periods = chips // code.length
+        boundaries = np.nonzero(periods[1:] > periods[:-1])[0] + 1
+        full = (periods[boundaries] % int_len) == 0
+        boundaries = boundaries[full]
 
     # wipe-off and taps
     block = np.asarray(samples[start:start + count], dtype=np.int64)
@@ -109,25 +114,35 @@ def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code
     return dumps
 
 
+def fine_dump_chips(code):
+    """Chips of a fine-mode dump: the code period, or a quarter period (1,023 chips) of a 4,092-chip code."""
+    return facq.CA_CHIPS if code.length == facq.MEMORY_CHIPS else code.length
+
+
 def fine_dumps(samples, candidate, code, hz_to_nco, nom_code_freq, depth):
     """Kept fine-mode dumps R(0) .. R(depth-1) of one candidate, shape (3, depth, 2), and the first sample of R(0)."""
     start = facq.dispatch(candidate, hz_to_nco, nom_code_freq)
     carr = start["carr"]
     code_freq = fine_code_freq(carr, nom_code_freq)
     fine_start = candidate["fine_start"]
+    dump_chips = fine_dump_chips(code)
     periods = depth + 4
-    count = int(math.ceil(periods * code.length * 2.0 ** 64 / code_freq)) + 1
+    count = int(math.ceil(periods * dump_chips * 2.0 ** 64 / code_freq)) + 1
     if fine_start + count > len(samples):
         raise ValueError(f"fine start {fine_start} needs {count} samples, the file has {len(samples) - fine_start}")
-    dumps = correlate(samples, fine_start, count, code, carr, start["code_chip"], start["code_frac"], code_freq)
+    dumps = correlate(samples, fine_start, count, code, carr, start["code_chip"], start["code_frac"], code_freq,
+                      dump_chips=dump_chips if dump_chips < code.length else None)
 
-    # the first dump is partial unless the fine start is a code epoch
-    later = dumps if start["epoch_start"] else dumps[1:]
+    # the first dump is partial unless the fine start is a dump boundary
+    aligned = start["code_chip"] % dump_chips == 0 and start["code_frac"] == 0
+    later = dumps if aligned else dumps[1:]
     kept = later[:depth]
     if len(kept) < depth:
         raise ValueError(f"{len(kept)} fine dumps, {depth} needed")
     values = np.array([[d["taps"][tap] for d in kept] for tap in (1, 2, 3)], dtype=np.int64)
     return values, kept[0]["first"], {"carr": carr, "code_freq": code_freq, "dispatch": start,
+                                      "edge": facq.symbol_edge(start["code_chip"], start["code_frac"])
+                                      if dump_chips < code.length else None,
                                       "samples": [d["sample"] for d in kept],
                                       "next": [d["sample"] for d in later[depth:]]}
 
@@ -141,7 +156,7 @@ def process(samples, candidate, code, registers, sequence, high_dynamic=True, ch
                                          registers["nom_code_freq"], depth)
     doppler = sext(candidate["doppler_hz"], 32)
     result = facq.fine_acquisition(values, registers["fa_cfg"], registers["rate_thr"], registers["res_thr"],
-                                   doppler, high_dynamic, period)
+                                   doppler, high_dynamic, period, edge=info["edge"])
     record = facq.pass_record(result, candidate, sequence, channel, reference)
     info.update(reference=reference, depth=depth, dumps=values)
     return record, result, info
@@ -151,13 +166,20 @@ def self_test(verbose=True):
     """Per-sample reading of the NCO and correlator equations against the vector form."""
     rng = np.random.default_rng(31)
     chips = rng.integers(0, 2, size=1023)
+    long_chips = rng.integers(0, 2, size=facq.MEMORY_CHIPS)
     samples = rng.integers(-7, 8, size=(30000, 2))
-    for boc in (False, True):
-        code = Code(chips, boc, 25 if boc else 0, 0x1234567 if boc else 0)
+
+    # C/A, BOC on a 1,023-chip code, and a 4,092-chip BOC code in quarter-period fine dumps
+    for values, boc, quarter, chip0 in ((chips, False, False, 700), (chips, True, False, 700),
+                                        (long_chips, True, True, 3500)):
+        length = len(values)
+        code = Code(values, boc, 25 if boc else 0, 0x1234567 if boc else 0)
+        dump_chips = facq.CA_CHIPS if quarter else length
         freq = int(rng.integers(0, 1 << 62))
         code_freq = int(round(1.023e6 / 8.184e6 * 2.0 ** 64)) + int(rng.integers(-1 << 40, 1 << 40))
-        chip0, frac0, start = 700, int(rng.integers(0, 1 << 32)), 123
-        got = correlate(samples, start, 20000, code, freq, chip0, frac0, code_freq, sec=3)
+        frac0, start = int(rng.integers(0, 1 << 32)), 123
+        got = correlate(samples, start, 20000, code, freq, chip0, frac0, code_freq, sec=3,
+                        dump_chips=dump_chips if quarter else None)
         carr = 0
         phase = frac0 << 32
         chip = chip0
@@ -172,12 +194,12 @@ def self_test(verbose=True):
             x = 128 * chip + (phase >> 57)
             for tap, offset in enumerate((-128, -64, 0, 64, 128)):
                 position = x + offset
-                neg = int(chips[(position >> 7) % 1023])
+                neg = int(values[(position >> 7) % length])
                 if boc:
                     neg ^= (position >> 6) & 1
                     # a tap across a period edge takes the neighbouring secondary chip
                     whole = chip + (((phase >> 57) + offset) >> 7)
-                    tap_sec = (sec - 1) % 25 if whole < 0 else ((sec + 1) % 25 if whole >= 1023 else sec)
+                    tap_sec = (sec - 1) % 25 if whole < 0 else ((sec + 1) % 25 if whole >= length else sec)
                     neg ^= (0x1234567 >> tap_sec) & 1
                 sign = -1 if neg else 1
                 acc[tap][0] += sign * yi
@@ -187,16 +209,20 @@ def self_test(verbose=True):
             if phase >> 64:
                 phase &= M64
                 chip += 1
-                if chip == 1023:
+
+                # the secondary index moves at the code wrap alone, a quarter end only dumps
+                if chip == length:
                     chip = 0
                     if boc:
                         sec = (sec + 1) % 25
+                if chip % dump_chips == 0:
                     want.append({"sample": start + k + 1, "taps": acc})
                     acc = [[0, 0] for _ in range(5)]
-        if [(d["sample"], d["taps"]) for d in got] != [(d["sample"], d["taps"]) for d in want]:
-            raise AssertionError(f"lane model differs from the per-sample reading (boc {boc})")
-    if verbose:
-        print(f"lane self-test: dumps of a C/A and a BOC channel match the per-sample equations")
+        if [(d["sample"], d["taps"]) for d in got] != [(d["sample"], d["taps"]) for d in want] or not want:
+            raise AssertionError(f"lane model differs from the per-sample reading (boc {boc}, length {length})")
+        if verbose:
+            print(f"lane self-test: {len(want)} dumps of a {length}-chip {'BOC' if boc else 'C/A'} channel"
+                  f"{' in quarter periods' if quarter else ''} match the per-sample equations")
 
 
 if __name__ == "__main__":

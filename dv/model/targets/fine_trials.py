@@ -9,7 +9,7 @@ import time
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from itz_model import facq, rn  # noqa: E402
+from itz_model import facq, facq_float, rn  # noqa: E402
 
 REQUIRED = 0.95
 CN0_DBHZ = 30.0
@@ -20,6 +20,14 @@ LOG2_NF = 9
 DUMP_SCALE = 4096.0
 PFA = 1e-3
 
+# 4,092-chip BOC(1,1) code: 1 ms dumps of a quarter period, one symbol per 4 ms period
+BOC_NB = 4
+BOC_SECONDARY = "0011100000001010110110010"
+
+# Half the quarter-bin Doppler grid of a 4 ms coherent search, the accuracy that the alias choice of the symbol
+# decisions needs (within 62.5 Hz)
+BOC_OFFSET_HZ = 31.25
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -28,9 +36,14 @@ def main():
     parser.add_argument("--seed", type=int, default=500)
     parser.add_argument("--code-error", type=float, default=0.0,
                         help="largest code error in chips, drawn uniformly (the requirement draws none)")
+    parser.add_argument("--boc", action="store_true", help="4,092-chip BOC(1,1) code with a 25-chip secondary code")
+    parser.add_argument("--boc-offset", type=float, default=BOC_OFFSET_HZ,
+                        help="largest Doppler offset at R(0) from the coarse Doppler of a BOC trial, Hz")
     args = parser.parse_args()
     trials = args.trials or (20 if args.quick else 200)
     mode = ("quick" if args.quick else "full") + ("_code_error" if args.code_error else "")
+    if args.boc:
+        return boc_trials(args, trials, "boc_" + mode)
     rng = np.random.default_rng(args.seed)
 
     # chi-square thresholds of the unit document, two degrees of freedom
@@ -71,6 +84,72 @@ def main():
     fraction = correct / trials
     print(f"MEASURE fine_correct_{mode} {correct}/{trials} ({100 * fraction:.1f}%)")
     print(f"MEASURE fine_passed_{mode} {passed}/{trials}")
+    if fraction < REQUIRED:
+        print(f"FAIL {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
+        return 1
+    print(f"PASS {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
+    return 0
+
+
+def boc_trials(args, trials, mode):
+    """The same trials on the quarter-period dumps of a 4,092-chip BOC(1,1) code. The symbol edge follows from a
+    random code phase at the fine start, and each symbol carries its data sign and the signal's and the replica's
+    secondary chips."""
+    rng = np.random.default_rng(args.seed)
+    edges = 1
+    rate_cells = 3 * (NB0 + 1) * edges
+    rate_thr = int(np.ceil(np.log(rate_cells / PFA) * 256))
+    res_thr = int(np.ceil(np.log(6 * (1 << LOG2_NF) / PFA) * 256))
+    rate_bin = 1000.0 / NB0
+    residual_bin = 1000.0 / (1 << LOG2_NF)
+    depth = T_MS + 2 * BOC_NB - 1
+    print(f"fine trials, 4,092-chip BOC(1,1): {trials} at {CN0_DBHZ} dB-Hz, T={T_MS} ms, 1 ms dumps, symbol of "
+          f"{BOC_NB} dumps, NB0={NB0}, Nf={1 << LOG2_NF}, code error within {args.code_error} chip, rate threshold "
+          f"{rate_thr}/256, residual threshold {res_thr}/256")
+
+    correct = 0
+    passed = 0
+    float_correct = 0
+    start = time.time()
+    for trial in range(trials):
+        f0 = rng.uniform(-args.boc_offset, args.boc_offset)
+        alpha = rng.uniform(-500.0, 500.0)
+        b0 = int(rng.integers(0, BOC_NB))
+        phase = int(rng.integers(0, len(BOC_SECONDARY)))
+        data = rng.choice([-1, 1], size=depth // BOC_NB + 2)
+        code_error = rng.uniform(-args.code_error, args.code_error)
+
+        # sign k covers the period k after the fine start, whose replica secondary index is k
+        signs = rn.symbol_signs(len(data), [int(c) for c in BOC_SECONDARY], phase, 0, data)
+        values = rn.dumps(depth, CN0_DBHZ, f0, alpha, b0, BOC_NB, (1 - signs) // 2, code_error=code_error, rng=rng,
+                          boc=True)
+        result = facq.fine_acquisition(rn.to_dump_words(values, DUMP_SCALE),
+                                       facq.fa_cfg_word(T_MS, NB, NB0, LOG2_NF), rate_thr, res_thr, 0,
+                                       high_dynamic=True, period=4, edge=b0)
+        truth = rn.truth_doppler_at_centre(f0, alpha, b0, BOC_NB, T_MS)
+        rate_error = result["rate"] / 65536.0 - alpha
+        doppler_error = result["doppler_centre"] / 256.0 - truth
+        good = (result["b0"] == b0 and abs(rate_error) <= rate_bin / 2 and abs(doppler_error) <= residual_bin / 2)
+        correct += good
+        passed += result["passed"]
+        if not good:
+            print(f"MISS trial {trial}: edge {result['b0']} (true {b0}), rate error {rate_error:+.2f} Hz/s, "
+                  f"Doppler error {doppler_error:+.3f} Hz, f0 {f0:+.1f} Hz, rate {alpha:+.1f} Hz/s, "
+                  f"passed {result['passed']}")
+
+        # same method in double precision on the same dumps
+        reference = facq_float.fine_acquisition(values, T_MS, NB, NB0, LOG2_NF, rate_thr / 256.0, res_thr / 256.0,
+                                                True, edges=[b0])[0]
+        float_correct += (reference["passed"] and abs(reference["rate"] - alpha) <= rate_bin / 2
+                          and abs(reference["doppler_centre"] - truth) <= residual_bin / 2)
+        if (trial + 1) % 20 == 0:
+            print(f"  {trial + 1} trials, {correct} correct, {passed} passed both tests, {float_correct} correct in "
+                  f"double precision, {time.time() - start:.0f} s")
+
+    fraction = correct / trials
+    print(f"MEASURE fine_correct_{mode} {correct}/{trials} ({100 * fraction:.1f}%)")
+    print(f"MEASURE fine_passed_{mode} {passed}/{trials}")
+    print(f"MEASURE fine_correct_{mode}_float {float_correct}/{trials}")
     if fraction < REQUIRED:
         print(f"FAIL {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
         return 1

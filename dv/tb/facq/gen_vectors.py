@@ -25,10 +25,17 @@ DUMP_SCALE = 4096.0
 ACC_MAX = 2**27 - 1
 CA_INC_2048 = 1023 << 21
 CA_INC_4096 = 1023 << 20
-MODEL_ACTIONS = (0, 4, 5, 9)
+MODEL_ACTIONS = (0, 4, 5, 9, 13)
 MEMORY_LENGTH = 4092
+MEMORY_QUARTER = 1023
+MEMORY_NB = 4
+# Doppler at R(0) against the coarse Doppler: half the quarter-bin grid of a 4 ms search
+MEMORY_RESIDUAL_HZ = 31.25
+MEMORY_NB0 = 64
+MEMORY_PFA = 1e-3
 BOC_INC_LIMIT = 2**30
 SECONDARY_CODE = "0011100000001010110110010"
+TERRESTRIAL_CASES = ("terrestrial", "boc_terrestrial")
 
 # Tap offsets in chips and the noise correlation between the taps
 TAP_OFFSETS = (-0.5, 0.0, 0.5)
@@ -97,13 +104,14 @@ def dumps(rng, count, nb, edge, rate, residual, data, cn0_dbhz, code_error):
     return taps
 
 
-def memory_dumps(rng, count, rate, residual, signs, cn0_dbhz, code_error):
-    """R(n) of a 4,092-chip BOC code, one 4 ms dump a symbol."""
-    period = 4e-3
-    t = (np.arange(count) + 0.5) * period
+def memory_dumps(rng, count, edge, rate, residual, signs, cn0_dbhz, code_error):
+    """R(n) of a 4,092-chip BOC code, one 1 ms dump a quarter period, sign k on the dumps of symbol k."""
+    n = np.arange(count)
+    t = (n + 0.5) * 1e-3
     freq = residual + rate * t
-    amplitude = math.sqrt(10 ** (cn0_dbhz / 10) * period)
-    carrier = amplitude * np.sinc(freq * period) * signs * np.exp(
+    sign = signs[(n - edge) // MEMORY_NB + 1]
+    amplitude = math.sqrt(10 ** (cn0_dbhz / 10) * 1e-3)
+    carrier = amplitude * np.sinc(freq * 1e-3) * sign * np.exp(
         2j * np.pi * (residual * t + 0.5 * rate * t * t))
     chol = np.linalg.cholesky(BOC_COVARIANCE)
     white = (rng.normal(size=(3, count)) + 1j * rng.normal(size=(3, count))) / math.sqrt(2)
@@ -113,14 +121,27 @@ def memory_dumps(rng, count, rate, residual, signs, cn0_dbhz, code_error):
 
 
 def memory_signs(rng, count, random_data):
-    """Data, signal secondary chip and replica secondary chip of each dump."""
+    """Sign of the symbols 0 .. count-1, symbol k in the k-th code period from the fine start: data, signal
+    secondary chip and replica secondary chip, which starts at index 0 in the period of the fine start."""
     chips = np.array([-1 if c == "1" else 1 for c in SECONDARY_CODE])
     phase = int(rng.integers(len(SECONDARY_CODE)))
-    n = np.arange(count)
-    signs = chips[(n + phase) % len(chips)] * chips[n % len(chips)]
+    k = np.arange(count)
+    signs = chips[(k + phase) % len(chips)] * chips[k % len(chips)]
     if random_data:
         signs = signs * rng.choice([-1, 1], size=count)
     return signs
+
+
+def memory_edge(chip, frac):
+    """First dump of R(0) and its symbol edge from the code phase at the fine start. R(0) begins at the first
+    quarter-period boundary at or after the start, and the edge b0 counts its dumps to the next period start."""
+    position = chip * 2**32 + frac
+    quarter = -(-position // (MEMORY_QUARTER * 2**32))
+    return (MEMORY_NB - quarter) % MEMORY_NB, (quarter * MEMORY_QUARTER) % MEMORY_LENGTH
+
+
+def memory_depth(t_ms):
+    return t_ms + 2 * MEMORY_NB - 1
 
 
 def quantize(value):
@@ -138,10 +159,10 @@ def handover_values(result, hz_to_nco, nom_code_freq):
 
 def model_line(job):
     """Expected record fields of one processed candidate from the bit-accurate model."""
-    words, config, coarse_q8, high_dynamic, hz_to_nco, nom_code_freq, period = job
+    words, config, coarse_q8, high_dynamic, hz_to_nco, nom_code_freq, period, edge = job
     t_ms, nb, nb0, nf_log2, rate_thr, res_thr, _ = config
     result = facq.fine_acquisition(words, facq.fa_cfg_word(t_ms, nb, nb0, nf_log2), rate_thr, res_thr,
-                                   coarse_q8, high_dynamic, period)
+                                   coarse_q8, high_dynamic, period, edge=edge)
 
     freq, rate, step = handover_values(result, hz_to_nco, nom_code_freq)
     # Check the handover formulas against the model's own function
@@ -166,9 +187,10 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
     for index, cand in enumerate(candidates):
         length = cand.get("len", 1023)
         memory = (length == MEMORY_LENGTH)
-        count = t_ms // 4 + 1 if memory else t_ms + 2 * nb - 1
-        rate = cand.get("rate", rng.uniform(-150.0, 150.0) if memory else rng.uniform(-500.0, 500.0))
-        residual = cand.get("residual", rng.uniform(-25.0, 25.0) if memory else rng.uniform(-250.0, 250.0))
+        count = memory_depth(t_ms) if memory else t_ms + 2 * nb - 1
+        rate = cand.get("rate", rng.uniform(-500.0, 500.0))
+        residual = cand.get("residual", rng.uniform(-MEMORY_RESIDUAL_HZ, MEMORY_RESIDUAL_HZ) if memory
+                            else rng.uniform(-250.0, 250.0))
         edge = 0 if memory else cand.get("edge", int(rng.integers(nb)))
         cn0 = cand.get("cn0", 30.0)
         data = rng.choice([-1, 1], size=count // nb + 3)
@@ -200,16 +222,26 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
             raise SystemExit("%s cand %d: model dispatch %s differs from the document %s" % (
                 name, index, (chip, frac, carrier), document))
         tap = expected_tap(code_error, boc) if memory else -1
-        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+
+        # The symbol edge of a 4,092-chip code follows from the code phase at the fine start
+        r0_chip = 0
+        if memory:
+            edge, r0_chip = memory_edge(chip, frac)
+        symbol = MEMORY_NB if memory else nb
+        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
             index, cand.get("action", 0), offset, coarse_q8 & 0xFFFFFFFF, snap, start - snap,
             chip, frac, carrier & 0xFFFFFFFF, carrier >> 32, edge,
-            round(rate * 65536), round(residual * 65536), increment, length, boc, sideband, sb_rot, tap)]
+            round(rate * 65536), round(residual * 65536), increment, length, boc, sideband, sb_rot, tap,
+            count, symbol, r0_chip)]
         blocks.append(text)
         if cand.get("action", 0) in (2, 10, 11):
             continue
         if memory:
-            signs = memory_signs(rng, count, cand.get("random_data", False))
-            taps = memory_dumps(rng, count, rate, residual, signs, cn0, code_error)
+            signs = memory_signs(rng, count // MEMORY_NB + 2, cand.get("random_data", False))
+            # A start on a period epoch puts R(0) in the first period, so sign 1 is that of period 0
+            if chip == 0 and frac == 0:
+                signs = np.concatenate([[1], signs])
+            taps = memory_dumps(rng, count, edge, rate, residual, signs, cn0, code_error)
         else:
             taps = dumps(rng, count, nb, edge, rate, residual, data, cn0, code_error)
         words = np.zeros((3, count, 2), dtype=np.int64)
@@ -218,8 +250,8 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
                 words[k, n, 0] = quantize(tap[n].real)
                 words[k, n, 1] = quantize(tap[n].imag)
         if index in modelled and cand.get("action", 0) in MODEL_ACTIONS:
-            jobs.append((len(blocks) - 1, (words, config, coarse_q8, name != "terrestrial", hz_to_nco,
-                                           nom_code_freq, 4 if memory else 1)))
+            jobs.append((len(blocks) - 1, (words, config, coarse_q8, name not in TERRESTRIAL_CASES, hz_to_nco,
+                                           nom_code_freq, 4 if memory else 1, edge if memory else None)))
         text.append(None)
         for n in range(count):
             values = []
@@ -247,6 +279,15 @@ def write_memory_rate(out_dir, config, pool):
     print("bit-accurate model: %d of %d fresh boc_4092 trials correct" % (correct, FRESH_TRIALS), flush=True)
     with open(out_dir + "/boc_4092_rate.txt", "w") as handle:
         handle.write("%d %d\n" % (correct, FRESH_TRIALS))
+
+
+def memory_config(t_ms, log2_nf):
+    """FA_CFG fields and the chi-square thresholds at Pfa 1e-3 of a 4,092-chip case: T, NB, NB0, log2 Nf,
+    rate and residual thresholds and the enable."""
+    rate_cells = 3 * (MEMORY_NB0 + 1) * facq.edge_hypotheses(4, MEMORY_NB)
+    rate_thr = int(math.ceil(math.log(rate_cells / MEMORY_PFA) * 256))
+    res_thr = int(math.ceil(math.log(6 * (1 << log2_nf) / MEMORY_PFA) * 256))
+    return (t_ms, 20, MEMORY_NB0, log2_nf, rate_thr, res_thr, 1)
 
 
 def main():
@@ -308,24 +349,32 @@ def main():
                    alias, SAMPLE_RATE, set(range(len(alias))), pool)
 
         # Draw each 4,092-chip case from a seed of its own, so that a single case reruns alike
-        memory_config = (500, 20, 64, 7, 16 * 256, 24 * 256, 1)
         boc = {"len": MEMORY_LENGTH, "inc": CA_INC_4096, "boc": 1}
+        memory_base = memory_config(500, 10)
         memory_cases = [
-            ("boc_4092", [dict(boc) for _ in range(100)]),
-            ("boc_4092_data", [dict(boc, random_data=True, rate=150.0, residual=25.0),
-                               dict(boc, random_data=True, rate=-150.0, residual=-25.0),
-                               dict(boc, random_data=True, code_error=-0.5, cn0=33.0)]),
-            ("boc_4092_36", [dict(boc, random_data=True, cn0=36.0) for _ in range(4)]),
-            ("boc_4092_abort", [dict(boc, action=12, cn0=36.0), dict(boc, cn0=36.0)]),
+            ("boc_4092", memory_base, [dict(boc) for _ in range(100)]),
+            ("boc_4092_data", memory_base, [dict(boc, random_data=True, rate=450.0, residual=30.0),
+                                              dict(boc, random_data=True, rate=-450.0, residual=-30.0),
+                                              dict(boc, random_data=True, code_error=-0.5, cn0=33.0)]),
+            ("boc_4092_36", memory_base, [dict(boc, random_data=True, cn0=36.0) for _ in range(4)]),
+            ("boc_4092_abort", memory_base, [dict(boc, action=12, cn0=36.0), dict(boc, cn0=36.0)]),
+            ("boc_target_200", memory_base, [dict(boc, random_data=True) for _ in range(200)]),
+            ("boc_rate_limits", memory_base, [dict(boc, random_data=True, rate=500.0),
+                                                dict(boc, random_data=True, rate=-500.0)]),
+            ("boc_t_20", memory_config(20, 6), [dict(boc, random_data=True, cn0=45.0, action=5)]),
+            ("boc_t_100", memory_config(100, 7), [dict(boc, random_data=True, cn0=36.0, action=5)]),
+            ("boc_terrestrial", memory_base, [dict(boc, random_data=True, rate=0.0) for _ in range(3)]),
+            ("boc_alias", memory_base, [dict(boc, random_data=True, cn0=36.0, residual=90.0, action=13),
+                                        dict(boc, random_data=True, cn0=36.0, residual=-160.0, action=13)]),
         ]
-        for index, (name, candidates) in enumerate(memory_cases):
+        for index, (name, config, candidates) in enumerate(memory_cases):
             if only is not None and name != only:
                 continue
             print("writing case %s (%d candidates)" % (name, len(candidates)), flush=True)
-            write_case(handle, np.random.default_rng(MEMORY_SEED + index), name, memory_config, candidates,
+            write_case(handle, np.random.default_rng(MEMORY_SEED + index), name, config, candidates,
                        SAMPLE_RATE, set(range(len(candidates))), pool)
             if name == "boc_4092":
-                write_memory_rate(out_dir, memory_config, pool)
+                write_memory_rate(out_dir, config, pool)
         handle.write("END\n")
     print("wrote %s" % path)
 

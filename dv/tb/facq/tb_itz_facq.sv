@@ -238,6 +238,8 @@ module tb_itz_facq;
   int     truth_tap          [MAX_CAND];
   int     cand_dumps         [MAX_CAND];
   int     cand_periods       [MAX_CAND];
+  int     cand_symbol        [MAX_CAND];
+  int     cand_r0_chip       [MAX_CAND];
   real    truth_rate         [MAX_CAND];
   real    truth_resid        [MAX_CAND];
   int     dump_base          [MAX_CAND];
@@ -257,6 +259,7 @@ module tb_itz_facq;
   int     errors;
   int     trials_limit;
   int     boc_trials_limit;
+  int     boc_target_limit;
   bit     selected           [MAX_CAND];
 
   // Channel pool and dump streams
@@ -412,7 +415,8 @@ module tb_itz_facq;
     ch_cand[c] = k;
     // The first dump of a channel ends a code period after its start, far beyond this gap
     ch_first_dump[c] = cycle_count + 16;
-    ch_pos[c] = (exp_chip[k] == 0 && exp_frac[k] == 0) ? 0 : -1;
+    // Fine dumps end every 1,023 chips, also for a 4,092-chip code
+    ch_pos[c] = (exp_chip[k] % 1023 == 0 && exp_frac[k] == 0) ? 0 : -1;
     ch_stop_at[c] = (action[k] == 1) ? 150 : -1;
     ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 : (action[k] == 12) ? 1 : 0;
     ch_halt[c] = 0;
@@ -471,8 +475,7 @@ module tb_itz_facq;
               fdump_sample <= first_sample[k][47:0];
               fdump_acc <= {6{28'h0001234}};
             end else begin
-              fdump_sample <= first_sample[k][47:0] +
-                  48'(period_samples * cand_periods[k] * (ch_pos[c] + 1));
+              fdump_sample <= first_sample[k][47:0] + 48'(period_samples * (ch_pos[c] + 1));
               for (int w = 0; w < 6; w++) begin
                 fdump_acc[28*w+:28] <= dump_words[dump_base[k]+6*ch_pos[c]+w][27:0];
               end
@@ -670,13 +673,13 @@ module tb_itz_facq;
       late_count++;
     end
     case (action[k])
-      0, 4, 5, 9: begin
-        // Count the record in code periods of the candidate
-        record_t = (cand_periods[k] == 4) ? cfg_t_ms / 4 : cfg_t_ms;
-        record_nb = (cand_periods[k] == 4) ? 1 : cfg_nb;
-        dump_period = real'(cand_periods[k]) * 1e-3;
+      0, 4, 5, 9, 13: begin
+        // Every record holds 1 ms dumps, a symbol of a 4,092-chip code is one code period of 4 dumps
+        record_t = cfg_t_ms;
+        record_nb = cand_symbol[k];
+        dump_period = 1e-3;
         half_rate = 500.0 / real'(cfg_nb0);
-        half_res = 500.0 / real'(cand_periods[k] * (1 << cfg_nf_log2));
+        half_res = 500.0 / real'(1 << cfg_nf_log2);
         rate_hz = real'(rate) / 256.0;
         centre = (real'(edge_value) + real'((record_t / record_nb) * record_nb) / 2.0) * dump_period;
         est_centre = real'(doppler) / 256.0 + rate_hz * centre;
@@ -690,9 +693,14 @@ module tb_itz_facq;
           ok_rate = 1'b1;
         end
         ok_doppler = (est_centre - true_centre <= half_res) && (true_centre - est_centre <= half_res);
-        ok_tap = (truth_tap[k] < 0) || tap_phase_ok(truth_tap[k], code_len[k], record);
+        ok_tap = (truth_tap[k] < 0) || tap_phase_ok(truth_tap[k], code_len[k], cand_r0_chip[k], record);
         if (status == 0 && ok_edge && ok_rate && ok_doppler && ok_tap) begin
           correct++;
+        end else if (action[k] == 13) begin
+          // Beyond the coarse accuracy that the alias choice needs, only the model comparison counts
+          $display("INFO %s cand %0d beyond the alias range: edge %0d/%0d rate %.3f/%.3f doppler %.3f/%.3f",
+                   case_name, k, edge_value, truth_edge[k], rate_hz, truth_rate[k], est_centre,
+                   true_centre);
         end else begin
           misses++;
           $display(
@@ -780,10 +788,11 @@ module tb_itz_facq;
   endfunction
 
   // Code phase at R(0) of the tap the signal model favours
-  function automatic bit tap_phase_ok(input int tap, input int length, input logic [255:0] record);
+  function automatic bit tap_phase_ok(input int tap, input int length, input int r0_chip,
+                                      input logic [255:0] record);
     logic [11:0] chip;
     logic [31:0] frac;
-    chip = (tap == 2) ? 12'(length - 1) : 12'd0;
+    chip = (tap == 2) ? 12'((r0_chip + length - 1) % length) : 12'(r0_chip);
     frac = (tap == 1) ? 32'd0 : 32'h8000_0000;
     return (record[171:160] == chip) && (record[159:128] == frac);
   endfunction
@@ -792,7 +801,7 @@ module tb_itz_facq;
     string tag;
     int t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, count, period;
     int index, act, off, edge_value, chip, have_model, len_value, boc_value, sb_value, rot_value;
-    int tap_value;
+    int tap_value, dumps_value, symbol_value, r0_value;
     longint inc_value;
     longint coarse, snap, gap, frac, carr_lo, carr_hi, rate_q16, resid_q16, hz, nom_lo, nom_hi;
     longint field[12];
@@ -840,7 +849,7 @@ module tb_itz_facq;
     for (int c = 0; c < count; c++) begin
       rc = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           tag,
           index,
           act,
@@ -860,9 +869,12 @@ module tb_itz_facq;
           boc_value,
           sb_value,
           rot_value,
-          tap_value
+          tap_value,
+          dumps_value,
+          symbol_value,
+          r0_value
       );
-      if (rc != 20 || tag != "CAND") begin
+      if (rc != 23 || tag != "CAND") begin
         $fatal(1, "vector file: bad CAND line in %s", case_name);
       end
       action[c] = act;
@@ -883,7 +895,9 @@ module tb_itz_facq;
       truth_edge[c] = edge_value;
       truth_tap[c] = tap_value;
       cand_periods[c] = (len_value == 4092) ? 4 : 1;
-      cand_dumps[c] = (len_value == 4092) ? t_ms / 4 + 1 : t_ms + 2 * nb - 1;
+      cand_dumps[c] = dumps_value;
+      cand_symbol[c] = symbol_value;
+      cand_r0_chip[c] = r0_value;
       truth_rate[c] = real'(rate_q16) / 65536.0;
       truth_resid[c] = real'(resid_q16) / 65536.0;
       rc = $fscanf(fd, "%s %d", tag, have_model);
@@ -1068,8 +1082,12 @@ module tb_itz_facq;
       vec_dir = ".";
     end
     trace = $test$plusargs("trace");
-    if (!$value$plusargs("trials=%d", trials_limit)) begin
+    // +trials sets both target cases, by default 6 C/A trials with the model subset and 12 BOC trials
+    if ($value$plusargs("trials=%d", trials_limit)) begin
+      boc_target_limit = trials_limit;
+    end else begin
       trials_limit = 6;
+      boc_target_limit = 12;
     end
     if (!$value$plusargs("boc_trials=%d", boc_trials_limit)) begin
       boc_trials_limit = 8;
@@ -1121,14 +1139,15 @@ module tb_itz_facq;
       correct = 0;
       misses = 0;
       late_count = 0;
-      terrestrial = (case_name == "terrestrial");
+      terrestrial = (case_name == "terrestrial" || case_name == "boc_terrestrial");
       release_stop_delay = (case_name == "stale_stop") ? 3000 : 20;
 
       // Run the first trials and the trials that carry model values
       run_count = 0;
       for (int k = 0; k < cand_count; k++) begin
         selected[k] = (case_name == "target_200") ? ((k < trials_limit) || model_valid[k]) :
-            (case_name == "boc_4092") ? (k < boc_trials_limit) : 1'b1;
+            (case_name == "boc_4092") ? (k < boc_trials_limit) :
+            (case_name == "boc_target_200") ? (k < boc_target_limit) : 1'b1;
         run_count += int'(selected[k]);
       end
       $display("[%0d] case %s: %0d candidates, T=%0d NB=%0d NB0=%0d Nf=%0d", cycle_count,
@@ -1167,6 +1186,12 @@ module tb_itz_facq;
         $display("MEASURE facq_correct %0d/%0d", correct, run_count);
         if (correct * 100 < 95 * run_count) begin
           $display("ERROR target: %0d of %0d correct, 95%% required", correct, run_count);
+          errors++;
+        end
+      end else if (case_name == "boc_target_200") begin
+        $display("MEASURE facq_boc_correct %0d/%0d", correct, run_count);
+        if (correct * 100 < 95 * run_count) begin
+          $display("ERROR boc_target_200: %0d of %0d correct, 95%% required", correct, run_count);
           errors++;
         end
       end else if (case_name == "boc_4092") begin
