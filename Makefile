@@ -19,6 +19,7 @@ TOP_TESTS += top:obs_irq_sync top:obs_irq top:stop_restart top:load top:obs_boc_
              top:obs_fine_boc_r2 top:ring_full \
              top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \
              top:regs top_terr:regs top:obs_time_mark
+TOP_TESTS += top:boc_rate_pos top:boc_rate_neg top_terr:boc_rate_pos top_terr:boc_rate_neg
 TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 
 # Units whose mutants run in CI

@@ -21,6 +21,11 @@ top:boc_ca_r8|
 top:obs_irq_drop|
 facq:target_200|+trials=200
 facq:boc_4092|+boc_trials=100
+facq:boc_target_200|+trials=200
+top:boc_rate_pos_long|
+top:boc_rate_neg_long|
+top_terr:boc_rate_pos_long|
+top_terr:boc_rate_neg_long|
 sync:lowcn0_long|"
 
 # Build each testbench once

@@ -50,6 +50,25 @@ CASES = {
     "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
     "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(88.0, 92.0)),
 }
+
+# Memory code at a fixed rate of +-450 Hz/s. The short cases collect T = 20 ms and stop a few ms after the switch
+# to track mode. The long ones collect T = 100 ms, which resolves the 125 Hz/s rate bins, and run to lock and two
+# epochs (make test-long). The terrestrial build takes the rate as zero, and its record is good only while the
+# Doppler moves well below the 4 ms symbol over T, so it collects T = 20 ms and gets later epochs. The negative
+# cases start 2.3 ms later, which puts R(0) in another quarter of the code period.
+FINE_SHORT = {"t": 20, "nb": 20, "nb0": 8, "log2_nf": 6}
+FINE_LONG = {"t": 100, "nb": 20, "nb0": 8, "log2_nf": 7}
+CASES.update({
+    "boc_rate_pos": dict(rate=8.184e6, code="boc", seed=45, cn0=48.0, rate_hz_s=450.0, fine=FINE_SHORT,
+                         epochs_ms=(12.0,), handover_only=True),
+    "boc_rate_neg": dict(rate=8.184e6, code="boc", seed=46, cn0=48.0, rate_hz_s=-450.0, fine=FINE_SHORT,
+                         epochs_ms=(12.0,), handover_only=True, fine_shift_ms=2.3),
+    "boc_rate_pos_long": dict(rate=8.184e6, code="boc", seed=45, cn0=48.0, rate_hz_s=450.0, fine=FINE_LONG,
+                              epochs_ms=(64.0, 68.0), terr_fine=FINE_SHORT, terr_epochs_ms=(160.0, 164.0)),
+    "boc_rate_neg_long": dict(rate=8.184e6, code="boc", seed=46, cn0=48.0, rate_hz_s=-450.0, fine=FINE_LONG,
+                              epochs_ms=(64.0, 68.0), terr_fine=FINE_SHORT, terr_epochs_ms=(160.0, 164.0),
+                              fine_shift_ms=2.3),
+})
 LOCK_MARGIN_MS = 8.0
 
 # The terrestrial build takes the 194 Hz/s of boc_mem_r32 as zero at the handover, outside the 2 Hz/s that
@@ -58,10 +77,10 @@ LOCK_MARGIN_MS = 8.0
 # stays inside the bounds from the pair at 92 and 96 ms on (3.8 Hz at most), and 112 and 116 ms leave
 # more margin (2.8 Hz against 4.15 Hz). Both builds check lock and the bounds.
 
-# Loop model runs per build: noise seeds, and code periods from the last collected dump to the switch
-# (the handover waits for the next fine dump and switches at the boundary after it)
+# Loop model runs per build: noise seeds, and the fine dumps after the last collected one that the handover
+# can take (it waits for the next fine dump and switches at the code-period boundary after it)
 PREDICT_SEEDS = 12
-SWITCH_PERIODS = (2, 3)
+SWITCH_DUMPS = (2, 3)
 
 # Search: output rate, log2 N, blocks, hypotheses and their spacing in bins around the truth. The memory code
 # needs a coarse Doppler within 62.5 Hz of the signal (itz_facq known limit), so its grid is a quarter bin.
@@ -185,18 +204,18 @@ def predict_case(coefficients, rate, kind, cn0, handover, signal, high_dynamic, 
     latest = 0
     doppler = 0.0
     code = 0.0
-    for periods in SWITCH_PERIODS:
-        t_switch = handover["switch"](periods)
+    for switch in handover["switch"]:
+        t_switch = switch / rate
         freq_error = handover["doppler"] + handover["rate"] * (t_switch - handover["centre"]) - signal.doppler_at(
             t_switch)
         for seed in range(1, PREDICT_SEEDS + 1):
             sign = 1.0 if seed % 2 else -1.0
             history = predict_tracking(coefficients, rate, kind, cn0, freq_error, signal.rate_hz_s, handover["rate"],
-                                       sign * handover["code_error"], max(epoch_dumps[periods]) + 1, seed,
+                                       sign * handover["code_error"], max(epoch_dumps[switch]) + 1, seed,
                                        high_dynamic)
             unlocked = [dump for dump, entry in enumerate(history) if not entry[1]]
-            latest = max(latest, periods + (unlocked[-1] + 1 if unlocked else 0))
-            for dump in epoch_dumps[periods]:
+            latest = max(latest, handover["lag"][switch] + (unlocked[-1] + 1 if unlocked else 0))
+            for dump in epoch_dumps[switch]:
                 doppler = max(doppler, abs(history[dump][0]))
                 code = max(code, abs(history[dump][2]))
     return latest, doppler, code
@@ -217,6 +236,7 @@ def make_signal(case, rng):
         signal.prn = prn
     signal.doppler_hz = float(rng.uniform(-4e3, 4e3))
     signal.rate_hz_s = float(rng.choice([-1, 1]) * rng.uniform(100.0, 300.0))
+    signal.rate_hz_s = case.get("rate_hz_s", signal.rate_hz_s)
     signal.code_phase_chips = float(rng.uniform(0, len(signal.code)))
     signal.carrier_phase_cycles = float(rng.uniform())
     signal.cn0_dbhz = case["cn0"]
@@ -228,24 +248,29 @@ def build(out_dir, name, case, target):
     kind = case["code"]
     search = SEARCH[kind]
     loops = LOOPS[kind]
-    fine_settings = FINES[kind]
+    fine_settings = case.get(f"{target}_fine", case.get("fine", FINES[kind]))
     rng = np.random.default_rng(case["seed"])
     signal = make_signal(case, rng)
     code = signal.code
     length = len(code)
     period = length // siggen.CA_LEN
     period_samples = period * rate / 1e3
+
+    # Fine dumps are 1 ms long for both codes, a quarter period of the memory code
+    dump_chips = siggen.CA_LEN
+    dump_samples = rate / 1e3
+    dumps_per_period = length // dump_chips
     n = 1 << search["log2n"]
     output = search["output"]
 
     # sample span: snapshot, search, fine collection, tracking
     snapshot_inputs = int(search["blocks"] * n * rate / output)
-    fine_start = snapshot_inputs + int(SEARCH_MARGIN * rate / 8.184e6)
+    fine_start = snapshot_inputs + int(SEARCH_MARGIN * rate / 8.184e6) + int(case.get("fine_shift_ms", 0.0) * 1e-3 * rate)
     t_record, nb_record, _, _ = facq.record_config(facq.fa_cfg_word(fine_settings["t"], fine_settings["nb"],
                                                                     fine_settings["nb0"], fine_settings["log2_nf"]),
                                                    period)
     depth = t_record + 2 * nb_record - 1
-    collect_end_estimate = fine_start + (depth + 1) * period_samples
+    collect_end_estimate = fine_start + (depth + 1) * dump_samples
     build_ticks = {suffix: [int(collect_end_estimate + (ms * 1e-3 + 0.37e-3) * rate)
                             for ms in case.get(f"{suffix}_epochs_ms", case["epochs_ms"])] for suffix in ("hd", "terr")}
     ticks = build_ticks[target]
@@ -352,19 +377,19 @@ def build(out_dir, name, case, target):
             signal_sequence = candidate["sequence"]
             reference = info["reference"]
             chips_ref = float(signal.chips_at(np.array([reference / rate]))[0])
-            first_period = int(round(chips_ref / length))
-            truth_edge = (-(first_period + signal.bit_offset_periods)) % nb_record
-            centre = reference + (fine["b0"] + fine["window"] / 2.0) * period_samples
+            first_dump = int(round(chips_ref / dump_chips))
+            truth_edge = (-(first_dump + signal.bit_offset_periods * dumps_per_period)) % nb_record
+            centre = reference + (fine["b0"] + fine["window"] / 2.0) * dump_samples
             doppler_centre = signal.doppler_at(centre / rate)
             doppler_error = fine["doppler_centre"] / 256.0 - doppler_centre
             rate_error = fine["rate"] / 65536.0 - signal.rate_hz_s
-            half_residual = 1000.0 / period / (1 << fine_settings["log2_nf"]) / 2.0
-            rate_checked = high_dynamic and t_record * period > 20
+            half_residual = 1000.0 / (1 << fine_settings["log2_nf"]) / 2.0
+            rate_checked = high_dynamic and t_record > 20
             print(f"gen_boc: {suffix} truth edge {truth_edge}, Doppler at the window centre {doppler_centre:.2f} Hz "
                   f"(model error {doppler_error:+.2f}), rate error {rate_error:+.1f} Hz/s")
             if fine["b0"] != truth_edge or abs(doppler_error) > half_residual or not fine["passed"] or (
                     rate_checked and abs(rate_error) > 1000.0 / fine_settings["nb0"] / 2):
-                alias = 1000.0 / period / 2.0
+                alias = 1000.0 / nb_record / 2.0
                 if period > 1 and fine["passed"] and abs(abs(doppler_error) - alias) <= half_residual:
                     known["truth"] = ALIAS_REASON
                     print(f"gen_boc: the model shows the {alias:.0f} Hz alias in the {suffix} build")
@@ -376,7 +401,8 @@ def build(out_dir, name, case, target):
             handovers[suffix] = {
                 "centre": centre / rate, "doppler": fine["doppler_centre"] / 256.0, "rate": fine["rate"] / 65536.0,
                 "code_error": min(abs(offset_chips - tap_chips), abs(offset_chips + tap_chips)),
-                "switch": lambda periods, end=info["samples"][-1]: (end + periods * period_samples) / rate,
+                "switch": switch_samples(info["samples"][-1], depth, fine["b0"], nb_record if period > 1 else 1,
+                                         dump_samples),
                 "collect_end": info["samples"][-1]}
             expect[f"signal_{suffix}"] = signal_sequence
             expect[f"truth_edge_{suffix}"] = truth_edge
@@ -392,7 +418,8 @@ def build(out_dir, name, case, target):
         write_lines(os.path.join(out_dir, f"e2e_records_{suffix}.hex"), [f"{r:064x}" for r in records])
         write_lines(os.path.join(out_dir, f"boc_unsupported_{suffix}.hex"), [f"{r:064x}" for r in unsupported])
     expect["truth_rate_mhz"] = int(round(signal.rate_hz_s * 1000))
-    expect["half_residual_mhz"] = int(round(1000.0 / period / (1 << fine_settings["log2_nf"]) / 2.0 * 1000))
+    expect["half_residual_mhz"] = int(round(1000.0 / (1 << fine_settings["log2_nf"]) / 2.0 * 1000))
+    expect["dump_ms"] = 1
     expect["half_rate_bin_mhz"] = int(round(1000.0 / fine_settings["nb0"] / 2.0 * 1000))
     write_lines(os.path.join(out_dir, "boc_candidates.hex"), [f"{c['packed']:096x}" for c in candidates])
 
@@ -402,6 +429,7 @@ def build(out_dir, name, case, target):
     print(f"gen_boc: bounds carrier {bound['carrier_cycles']:.4f} cycle, code {bound['code_chips']:.4f} chip "
           f"plus the start error, Doppler {bound['doppler_hz']:.3f} Hz")
     expect["ticks"] = len(ticks)
+    expect["handover_only"] = int(case.get("handover_only", False))
     carrier0 = signal.carrier_cycles(ticks[0] / rate)
     for index, tick in enumerate(ticks):
         t = tick / rate
@@ -427,20 +455,35 @@ def build(out_dir, name, case, target):
 
     # lock and errors at the epochs that the loop model predicts from each build's handover
     for suffix, handover in handovers.items():
-        epoch_dumps = {periods: [int((tick - handover["collect_end"]) // period_samples) - periods - 1
-                                 for tick in build_ticks[suffix]] for periods in SWITCH_PERIODS}
+        handover["lag"] = {switch: (switch - handover["collect_end"]) / period_samples for switch in handover["switch"]}
+        epoch_dumps = {switch: [tracking_dumps(tick, handover["collect_end"], handover["lag"][switch], period_samples)
+                                for tick in build_ticks[suffix]] for switch in handover["switch"]}
         latest, doppler_worst, code_worst = predict_case(coefficients, rate, kind, signal.cn0_dbhz, handover, signal,
                                              suffix == "hd", epoch_dumps)
         lock_ms = latest * period
         first_epoch_ms = (build_ticks[suffix][0] - handover["collect_end"]) / rate * 1e3
         code_tol = track.code_bound(bound["code_chips"], loops["start_error"], loops["dll_bw"],
                                     (build_ticks[suffix][-1] - expect.get("collect_end_hd", fine_start)) / rate)
+        lags = ", ".join(f"{lag:g}" for lag in handover["lag"].values())
         print(f"gen_boc: {suffix} loop model from the handover (code error {handover['code_error']:.3f} chip, "
-              f"{PREDICT_SEEDS} seeds, switch {SWITCH_PERIODS} periods after the collection): PLL lock held from "
+              f"{PREDICT_SEEDS} seeds, switch {lags} periods after the collection): PLL lock held from "
               f"{lock_ms:.0f} ms after the collection at the latest, at the epochs Doppler error up to {doppler_worst:.2f} "
               f"Hz (bound {bound['doppler_hz']:.2f}), code error up to {code_worst:.4f} chip (bound {code_tol:.4f})")
         expect[f"lock_predicted_ms_{suffix}"] = int(round(lock_ms))
-        if lock_ms + LOCK_MARGIN_MS > first_epoch_ms:
+
+        # A terrestrial handover of a fast rate leaves the start rate outside what the bounds assume
+        if (suffix == target == "terr" and abs(signal.rate_hz_s) > 2.0 and doppler_worst > bound["doppler_hz"]
+                and not case.get("handover_only")):
+            known["meas_doppler"] = (
+                f"the terrestrial build takes the {signal.rate_hz_s:+.0f} Hz/s rate as zero at the handover, outside "
+                f"the 2 Hz/s start error that the measurement bounds assume, and its loop lags the rate by up to "
+                f"{doppler_worst:.2f} Hz in the loop model at these epochs against the {bound['doppler_hz']:.2f} Hz "
+                f"bound")
+            print(f"gen_boc: {known['meas_doppler']}, so the Doppler check prints KNOWN")
+        if case.get("handover_only"):
+            print(f"gen_boc: {suffix} handover case, the run ends {first_epoch_ms:.1f} ms after the collection and "
+                  f"checks the switch to track mode only")
+        elif suffix == target and lock_ms + LOCK_MARGIN_MS > first_epoch_ms:
             print(f"gen_boc: the first epoch ({first_epoch_ms:.1f} ms) comes less than {LOCK_MARGIN_MS:g} ms after "
                   f"the predicted lock in the {suffix} build, move the epochs")
             status = 1
@@ -469,6 +512,25 @@ def build(out_dir, name, case, target):
     print(f"gen_boc: true code offset {true_offset:.2f} samples, {len(candidates)} candidates, "
           f"{target} epochs at {ticks}, about {count * STROBE_CYCLES / 1e6:.1f} M cycles, expectations in {out_dir}")
     return status
+
+
+def tracking_dumps(tick, collect_end, lag, period_samples):
+    """Index of the last whole track-mode dump before a tick, for a switch `lag` code periods after the
+    collection."""
+    if lag == int(lag):
+        return int((tick - collect_end) // period_samples) - int(lag) - 1
+    return int((tick - collect_end - lag * period_samples) // period_samples) - 1
+
+
+def switch_samples(collect_end, depth, edge, symbol, dump_samples):
+    """Samples of the code-period boundaries where the track mode can begin. Dump n starts a code period when
+    n = edge (mod symbol), and the handover takes one of the dumps after R(depth-1) and the boundary after it."""
+    boundaries = set()
+    for wait in SWITCH_DUMPS:
+        first = depth + wait
+        boundary = first + (edge - first) % symbol
+        boundaries.add(collect_end + (boundary - depth) * dump_samples)
+    return sorted(boundaries)
 
 
 def grid_around(doppler_hz, step_hz, count, bin_hz):

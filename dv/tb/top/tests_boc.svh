@@ -130,7 +130,7 @@
   task automatic boc_check_truth(input logic [255:0] record);
     string build = e2e_build();
     int bit_edge = int'(record[15:11]);
-    real period = real'(e2e("period_ms")) * 1.0e-3;
+    real period = real'(e2e("dump_ms")) * 1.0e-3;
     real doppler_ref = real'($signed(record[223:192])) / 256.0;
     real rate = real'($signed(record[255:224])) / 256.0;
     real window = real'(e2e({"window_", build}));
@@ -291,9 +291,73 @@
     mem.b_stall_pct = 0;
   endtask
 
+  // Signal through search, fine acquisition and handover, then the switch to track mode (short rate cases)
+  task automatic test_boc_handover();
+    logic [31:0] data;
+    logic [255:0] signal_record;
+    int channel;
+    bit done = 1'b0;
+    longint track_sample = -1;
+    longint unsigned first_cycle;
+    e2e_setup(1'b0);
+    boc_load_known({vec_dir, "/boc_known.txt"});
+    boc_load_candidates({vec_dir, "/boc_candidates.hex"});
+    boc_unsupported.delete();
+    e2e_load_records({vec_dir, "/boc_unsupported_", e2e_build(), ".hex"});
+    foreach (e2e_records[k]) boc_unsupported[k] = e2e_records[k];
+    e2e_load_records({vec_dir, "/e2e_records_", e2e_build(), ".hex"});
+    boc_probe_pkg::candidates.delete();
+    watchdog_limit = 64'(e2e("watchdog"));
+    first_cycle = cycle;
+    $display("[%0t] %s: code of %0d chips, %0d ms fine dumps, %0d input samples, handover and switch only", $time,
+             test_name, e2e("code_len"), e2e("dump_ms"), sample_i.size());
+    fork
+      drive_samples(sample_i.size());
+      begin
+        boc_acquire(channel, signal_record);
+        boc_check_truth(signal_record);
+        if (channel < 0 || channel >= 48) begin
+          fail("no passed record of the signal candidate, the switch to track mode is not checked");
+        end else begin
+
+          // Poll the channel mode until the end of the samples
+          while (longint'(samples_sent) < e2e("tick0") && track_sample < 0) begin
+            repeat (2000) @(posedge clk);
+            apb_read(ch_reg(channel, CH_STATUS), data);
+            if (data[7:6] == 2'd2) begin
+              track_sample = longint'(samples_sent);
+              $display("[%0t] channel %0d in track mode at sample %0d, %0.1f ms after the collection, CH_STATUS %h",
+                       $time, channel, track_sample,
+                       real'(track_sample - e2e({"collect_end_", e2e_build()})) * 1.0e3 / real'(e2e("rate_sps")),
+                       data);
+            end
+          end
+          if (track_sample < 0)
+            boc_check(1'b0, "switch", $sformatf("channel %0d not in track mode %0.1f ms after the collection", channel,
+                                                real'(e2e("tick0") - e2e({"collect_end_", e2e_build()})) * 1.0e3 /
+                                                real'(e2e("rate_sps"))));
+          else
+            $display("MEASURE boc_track_ms %0.1f",
+                     real'(track_sample - e2e({"collect_end_", e2e_build()})) * 1.0e3 / real'(e2e("rate_sps")));
+        end
+        done = 1'b1;
+      end
+    join_any
+    while (!(done)) @(posedge clk);
+    disable fork;
+    $display("MEASURE boc_cycles %0d", cycle - first_cycle);
+    $display("MEASURE boc_samples %0d", samples_sent);
+    mem.aw_stall_pct = 0;
+    mem.w_stall_pct = 0;
+    mem.b_stall_pct = 0;
+  endtask
+
   task automatic run_boc_test(input string name, output bit handled);
     handled = 1'b0;
-    if (name.len() > 4 && name.substr(0, 3) == "boc_") begin
+    if (name == "boc_rate_pos" || name == "boc_rate_neg") begin
+      handled = 1'b1;
+      test_boc_handover();
+    end else if (name.len() > 4 && name.substr(0, 3) == "boc_") begin
       handled = 1'b1;
       test_boc_chain();
     end
