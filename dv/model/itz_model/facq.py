@@ -356,6 +356,12 @@ def edge_hypotheses(period, nb):
     return 1 if period > 1 else nb
 
 
+def residual_cells(period, log2_nf):
+    """Cells of the residual test: 6 Nf for C/A (three bins, two polarities), 5 Nf for a long code (five bins of
+    polarity 0)."""
+    return (5 if period > 1 else 6) << log2_nf
+
+
 def handover_supported(candidate, periods=(1, 4)):
     """A candidate is handed over for a code of one of `periods` 1,023-chip periods, for BOC at four samples
     per chip or more, and in a sideband mode only for a BOC slot. The default takes 1,023- and 4,092-chip codes."""

@@ -96,10 +96,9 @@ def boc_trials(args, trials, mode):
     random code phase at the fine start, and each symbol carries its data sign and the signal's and the replica's
     secondary chips."""
     rng = np.random.default_rng(args.seed)
-    edges = 1
-    rate_cells = 3 * (NB0 + 1) * edges
+    rate_cells = 3 * (NB0 + 1) * facq.edge_hypotheses(4, BOC_NB)
     rate_thr = int(np.ceil(np.log(rate_cells / PFA) * 256))
-    res_thr = int(np.ceil(np.log(6 * (1 << LOG2_NF) / PFA) * 256))
+    res_thr = int(np.ceil(np.log(facq.residual_cells(4, LOG2_NF) / PFA) * 256))
     rate_bin = 1000.0 / NB0
     residual_bin = 1000.0 / (1 << LOG2_NF)
     depth = T_MS + 2 * BOC_NB - 1

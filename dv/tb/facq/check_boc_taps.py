@@ -14,6 +14,10 @@ LENGTH = 4092
 PERIODS = 6
 SECONDARY_CODE = "0011100000001010110110010"
 
+# A quarter period of a random code correlates with a spread of about 1 / sqrt(1023) at +-1 chip and half that
+# at +-1/2 chip, so its taps get wider limits: (+-1/2 chip, +-1 chip)
+TOLERANCE = {None: (0.02, 0.02), 1023: (0.05, 0.1)}
+
 
 def main():
     rng = np.random.default_rng(4092)
@@ -33,23 +37,27 @@ def main():
     value = 7 * (1 - 2 * (chip ^ sub ^ sec))
     samples = np.stack([value, np.zeros(count, dtype=np.int64)], axis=1)
 
-    dumps = lane.correlate(samples, 0, count, code, 0, 0, 0, code_freq)
-    print("%d dumps, boundaries %s" % (len(dumps), [d["sample"] for d in dumps]))
+    # Dump every code period as in track mode, and every quarter period as in fine mode
     failed = False
-    spacing = np.diff([d["sample"] for d in dumps])
-    expected = round(LENGTH * SAMPLE_RATE / 1.023e6)
-    if not np.all(np.abs(spacing - expected) <= 1):
-        print("FAIL dump spacing %s, %d samples expected" % (spacing, expected))
-        failed = True
-    for d in dumps[1:]:
-        taps = [t[0] for t in d["taps"]]
-        ratios = [t / taps[2] for t in taps]
-        print("dump at %d: taps %s, relative to the prompt %s" % (
-            d["sample"], taps, " ".join("%.3f" % r for r in ratios)))
-        # Expect -1/2 at -1/2 and +1/2 chip and 0 at -1 and +1 chip
-        if abs(ratios[1] + 0.5) > 0.02 or abs(ratios[3] + 0.5) > 0.02 or abs(ratios[0]) > 0.02 \
-                or abs(ratios[4]) > 0.02:
+    for dump_chips in (None, lane.fine_dump_chips(code)):
+        dumps = lane.correlate(samples, 0, count, code, 0, 0, 0, code_freq, dump_chips=dump_chips)
+        chips_per_dump = dump_chips or LENGTH
+        print("%d-chip dumps: %d dumps, boundaries %s" % (chips_per_dump, len(dumps), [d["sample"] for d in dumps]))
+        spacing = np.diff([d["sample"] for d in dumps])
+        expected = round(chips_per_dump * SAMPLE_RATE / 1.023e6)
+        if not np.all(np.abs(spacing - expected) <= 1):
+            print("FAIL dump spacing %s, %d samples expected" % (spacing, expected))
             failed = True
+        for d in dumps[1:]:
+            taps = [t[0] for t in d["taps"]]
+            ratios = [t / taps[2] for t in taps]
+            print("dump at %d: taps %s, relative to the prompt %s" % (
+                d["sample"], taps, " ".join("%.3f" % r for r in ratios)))
+            # Expect -1/2 at -1/2 and +1/2 chip and 0 at -1 and +1 chip
+            near, far = TOLERANCE[dump_chips]
+            if abs(ratios[1] + 0.5) > near or abs(ratios[3] + 0.5) > near or abs(ratios[0]) > far \
+                    or abs(ratios[4]) > far:
+                failed = True
     print("FAIL" if failed else "PASS", "fine taps of a 4,092-chip BOC code")
     return 1 if failed else 0
 

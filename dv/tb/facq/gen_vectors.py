@@ -286,7 +286,7 @@ def memory_config(t_ms, log2_nf):
     rate and residual thresholds and the enable."""
     rate_cells = 3 * (MEMORY_NB0 + 1) * facq.edge_hypotheses(4, MEMORY_NB)
     rate_thr = int(math.ceil(math.log(rate_cells / MEMORY_PFA) * 256))
-    res_thr = int(math.ceil(math.log(6 * (1 << log2_nf) / MEMORY_PFA) * 256))
+    res_thr = int(math.ceil(math.log(facq.residual_cells(4, log2_nf) / MEMORY_PFA) * 256))
     return (t_ms, 20, MEMORY_NB0, log2_nf, rate_thr, res_thr, 1)
 
 

@@ -110,8 +110,8 @@ def fine_registers(high_dynamic, period, fine):
     fa_cfg = facq.fa_cfg_word(fine["t"], fine["nb"], fine["nb0"], fine["log2_nf"])
     t, nb, nb0, log2_nf = facq.record_config(fa_cfg, period)
     bins = nb0 + 1 if high_dynamic else 1
-    rate_thr = stats.register_threshold(stats.fine_threshold(PFA, 3 * bins * nb))
-    res_thr = stats.register_threshold(stats.fine_threshold(PFA, 6 * (1 << log2_nf)))
+    rate_thr = stats.register_threshold(stats.fine_threshold(PFA, 3 * bins * facq.edge_hypotheses(period, nb)))
+    res_thr = stats.register_threshold(stats.fine_threshold(PFA, facq.residual_cells(period, log2_nf)))
     return {"fa_cfg": fa_cfg, "rate_thr": rate_thr, "res_thr": res_thr}
 
 
