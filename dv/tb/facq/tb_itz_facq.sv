@@ -1218,9 +1218,6 @@ module tb_itz_facq;
                    correct, run_count, boc_floor);
           errors++;
         end
-      end else if (case_name == "boc_4092_data" && misses != 0) begin
-        $display("KNOWN facq_boc_4092_data: %0d misses %s", misses,
-                 "(rate and Doppler of 4 ms dumps at 30 dB-Hz, see the unit document)");
       end else if (case_name == "more_than_slots") begin
         $display("INFO more_than_slots: %0d late of %0d", late_count, run_count);
         if (late_count == 0) begin
