@@ -413,6 +413,36 @@ free channel a claim is granted.
        ms (high-dynamic) and 61.0 ms (terrestrial) after the collection,
        code error -0.075 and -0.074 chip (bound 0.121), Doppler error within
        0.77 Hz (bound 18.6 Hz)
+   * - ``boc_rate_pos``, ``boc_rate_neg``
+     - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
+       48 dB-Hz, +450 Hz/s (seed 45, 1,677.8 Hz) and -450 Hz/s (seed 46,
+       975.6 Hz), 8.184 Msps input searched at 4.096 Msps, T = 20 ms of
+       quarter-period fine dumps, NB0 = 8, Nf = 64, chi-square fine
+       thresholds at Pfa 1e-3. The negative case starts its fine collection
+       2.3 ms later, which puts R(0) two quarters further (symbol edge 2,
+       against 0). Candidates and the handover record bit for bit against the
+       model, and against the truth: symbol edge, reference sample, Doppler
+       at the window centre within half a residual bin. The rate is printed
+       and not compared, because a 20 ms record cannot resolve it. Then the
+       channel must reach track mode within 12 ms of the collection. Both
+       builds
+     - BOC(1,1) fine acquisition and handover at +-450 Hz/s, the switch
+       from quarter-period fine dumps to 4 ms track dumps
+     - RESULT_SHORT
+   * - ``boc_rate_pos_long``, ``boc_rate_neg_long``
+     - the same signals with T = 100 ms (NB0 = 8, Nf = 128) in the
+       high-dynamic build, which resolves the 125 Hz/s rate bins, and the
+       rate compared within half a bin. The terrestrial build takes the
+       rate as zero, and its record holds only while the Doppler moves well
+       below the 4 ms symbol over the record, so it collects T = 20 ms. Then
+       PLL lock and two epochs 64 and 68 ms (high-dynamic) or 160 and 164
+       ms (terrestrial) after the last collected dump, at least 8 ms after
+       the latest lock that the loop model predicts, against the truth
+       within the measurement accuracy bounds. A bound that the loop model
+       itself predicts to be exceeded prints KNOWN with its reason
+     - BOC(1,1) at +-450 Hz/s through search, fine acquisition, handover and
+       tracking, in both builds
+     - RESULT_LONG
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against

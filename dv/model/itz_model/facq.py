@@ -168,7 +168,8 @@ def symbol_signs(r, tap, b0, length, nf, q_k, c):
         y_q = y_q - (y_q >> SIGN_DECAY_SHIFT) + sign * int(sum_q[j])
         if max(abs(y_i), abs(y_q)) >= 1 << 21:
             raise OverflowError("symbol reference beyond 22 bits")
-    return np.array(signs, dtype=np.int64), {"angle": angle, "base": base, "alias": alias, "step": step}
+    return np.array(signs, dtype=np.int64), {"angle": angle, "base": base, "predicted": predicted, "alias": alias,
+                                             "step": step}
 
 
 def products(r, t, nb):

@@ -366,6 +366,11 @@ def main():
             ("boc_terrestrial", memory_base, [dict(boc, random_data=True, rate=0.0) for _ in range(3)]),
             ("boc_alias", memory_base, [dict(boc, random_data=True, cn0=36.0, residual=90.0, action=13),
                                         dict(boc, random_data=True, cn0=36.0, residual=-160.0, action=13)]),
+            # The Doppler at R(0) 62.5 Hz from the coarse value puts the alias choice of the symbol decisions at its
+            # boundary, so a prediction p off by one or two q_k changes about half of these records
+            ("boc_alias_edge", memory_config(100, 7),
+             [dict(boc, random_data=True, cn0=40.0, residual=62.5 if k % 2 == 0 else -62.5, action=13)
+              for k in range(16)]),
         ]
         for index, (name, config, candidates) in enumerate(memory_cases):
             if only is not None and name != only:
