@@ -21,11 +21,10 @@ SECONDARY_LEN = 25
 PFA = 1e-3
 STROBE_CYCLES = 12
 
-# Fine acquisition of each code. The rate statistic of T' products is at most T' times the noise estimate and
-# the residual one at most T' as well, so T' must clear the chi-square thresholds (about 10 and 13 here).
-# T = 20 ms gives the memory code T' = 5, which can never pass, so it gets T = 64 ms (T' = 16).
+# Fine acquisition of each code. The memory code collects T = 100 ms of quarter-period dumps, because at T = 64 ms
+# the 125 Hz/s rate bins are not resolved in the model (85 Hz/s off for boc_mem_r8).
 FINES = {
-    "boc": {"t": 64, "nb": 20, "nb0": 8, "log2_nf": 6},
+    "boc": {"t": 100, "nb": 20, "nb0": 8, "log2_nf": 7},
     "ca": {"t": 20, "nb": 20, "nb0": 1, "log2_nf": 6},
 }
 
@@ -44,7 +43,8 @@ LOOPS = {
 # epochs follow the latest PLL lock that the loop model predicts for the case's handover, with at least
 # LOCK_MARGIN_MS to spare. A case may give the terrestrial build later epochs (terr_epochs_ms).
 CASES = {
-    "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(64.0, 68.0)),
+    "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(64.0, 68.0),
+                       terr_epochs_ms=(80.0, 84.0)),
     "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(64.0, 68.0),
                         terr_epochs_ms=(112.0, 116.0)),
     "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
