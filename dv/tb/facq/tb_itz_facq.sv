@@ -693,14 +693,16 @@ module tb_itz_facq;
           ok_rate = 1'b1;
         end
         ok_doppler = (est_centre - true_centre <= half_res) && (true_centre - est_centre <= half_res);
-        ok_tap = (truth_tap[k] < 0) || tap_phase_ok(truth_tap[k], code_len[k], cand_r0_chip[k], record);
+        ok_tap = (truth_tap[k] < 0) ||
+            tap_phase_ok(truth_tap[k], code_len[k], cand_r0_chip[k], record);
         if (status == 0 && ok_edge && ok_rate && ok_doppler && ok_tap) begin
           correct++;
         end else if (action[k] == 13) begin
           // Beyond the coarse accuracy that the alias choice needs, only the model comparison counts
-          $display("INFO %s cand %0d beyond the alias range: edge %0d/%0d rate %.3f/%.3f doppler %.3f/%.3f",
-                   case_name, k, edge_value, truth_edge[k], rate_hz, truth_rate[k], est_centre,
-                   true_centre);
+          $display(
+              "INFO %s cand %0d beyond the alias range: edge %0d/%0d rate %.3f/%.3f doppler %.3f/%.3f",
+              case_name, k, edge_value, truth_edge[k], rate_hz, truth_rate[k], est_centre,
+              true_centre);
         end else begin
           misses++;
           $display(
