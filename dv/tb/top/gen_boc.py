@@ -265,7 +265,8 @@ def build(out_dir, name, case, target):
 
     # sample span: snapshot, search, fine collection, tracking
     snapshot_inputs = int(search["blocks"] * n * rate / output)
-    fine_start = snapshot_inputs + int(SEARCH_MARGIN * rate / 8.184e6) + int(case.get("fine_shift_ms", 0.0) * 1e-3 * rate)
+    fine_start = snapshot_inputs + int(SEARCH_MARGIN * rate / 8.184e6)
+    fine_start += int(case.get("fine_shift_ms", 0.0) * 1e-3 * rate)
     t_record, nb_record, _, _ = facq.record_config(facq.fa_cfg_word(fine_settings["t"], fine_settings["nb"],
                                                                     fine_settings["nb0"], fine_settings["log2_nf"]),
                                                    period)
