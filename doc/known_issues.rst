@@ -12,6 +12,11 @@ Features not built
   with status 5, because at two samples per chip the coarse code phase is
   known only to a quarter chip, where the BOC(1,1) correlation is no larger
   than at the -1/2 and +1/2 chip fine taps.
+- The fine statistics of a 4,092-chip code do not follow the chi-square
+  law, because sign selection over T/4 blocks of four products and the
+  decided symbol signs make noise partly coherent. Its thresholds must be
+  set from noise-only runs of the bit-accurate model at the T in use, and
+  no false-alarm figure of a 4,092-chip code has been measured.
 
 Targets and tests not met
 -------------------------
@@ -248,9 +253,8 @@ Weaknesses found by reasoning or probes
 - PLL lock, code lock and C/N0 in a measurement record are read when the
   record is built, not at S_e, as the interface specification states.
 - A symbol change inside the 4 ms block of a snapshot splits the coarse
-  peak of a memory code by about a bin, more than the 62.5 Hz that fine
-  acquisition of a 4 ms code needs. The end-to-end case places a code epoch
-  near the start of the snapshot and searches on a quarter-bin grid.
+  peak of a memory code by about a bin. The end-to-end case places a code
+  epoch near the start of the snapshot and searches on a quarter-bin grid.
 - ``top:obs_irq_drop`` takes about 450 s of CPU time, because about 34
   symbols of 131,000 cycles each must fill the navigation FIFOs behind the
   halted ring.
