@@ -32,6 +32,7 @@ COS_TABLE, SIN_TABLE = _tables()
 ANGLE_STEPS = 14
 ANGLE_TABLE = [int(round_half_away(65536.0 * np.arctan(2.0 ** -i) / (2.0 * np.pi))) for i in range(ANGLE_STEPS)]
 SIGN_DECAY_SHIFT = 2
+ALIAS_STEPS = 8
 STEP_TABLE = [0] + [int(np.floor(65536000.0 / m + 0.5)) for m in range(1, 65)]
 
 
@@ -134,31 +135,42 @@ def vector_angle(c_i, c_q):
     return z & 0xFFFF
 
 
-def symbol_signs(r, tap, b0, length, nf, q_k, c):
-    """Sign of each 4 ms symbol of a 4,092-chip code in the window, decided against a decaying sum of the
-    earlier decided symbols after rate and Doppler wipe-off. Returns the signs (+1 or -1) of the first
-    min(length, nf) / 4 symbols and the Doppler step w."""
-    window = min(length, nf)
-    q_k = int(q_k)
-    angle = vector_angle(int(c[0]), int(c[1]))
-
-    # 4 ms product angle to a 1 ms step, its 125 Hz alias nearest to the rate-moved coarse Doppler
-    base = ((angle << 14) + ((q_k * (2 * b0 + length - 5)) >> 1)) & 0xFFFFFFFF
-    predicted = ((q_k * (2 * b0 + length)) >> 1) & 0xFFFFFFFF
-    alias = ((((predicted - base) & 0xFFFFFFFF) + (1 << 28)) & 0xFFFFFFFF) >> 29
-    step = (base + (alias << 29)) & 0xFFFFFFFF
-
-    # wipe rate and Doppler off every dump
+def symbol_sums(r, tap, b0, length, window, q_k, step):
+    """Symbol sums Z of the first `window` dumps from b0 after rate and Doppler wipe-off with the step w."""
     m = np.arange(window, dtype=np.int64)
     v = 2 * m + 1 - length
     u = ((((q_k * v * v) >> 3) + m * step) & 0xFFFFFFFF) >> 24
     rn = r[tap, b0 + m]
     z_i = (rn[:, 0] * COS_TABLE[u] + rn[:, 1] * SIN_TABLE[u] + (1 << 14)) >> 15
     z_q = (rn[:, 1] * COS_TABLE[u] - rn[:, 0] * SIN_TABLE[u] + (1 << 14)) >> 15
+    return z_i.reshape(-1, MEMORY_SYMBOL).sum(axis=1), z_q.reshape(-1, MEMORY_SYMBOL).sum(axis=1)
+
+
+def symbol_signs(r, tap, b0, length, nf, q_k, c):
+    """Sign of each 4 ms symbol of a 4,092-chip code in the window, decided against a decaying sum of the
+    earlier decided symbols after rate and Doppler wipe-off. Returns the signs (+1 or -1) of the first
+    min(length, nf) / 4 symbols and the decision data."""
+    window = min(length, nf)
+    q_k = int(q_k)
+    angle = vector_angle(int(c[0]), int(c[1]))
+
+    # 4 ms product angle to a 1 ms step, known up to whole 125 Hz steps
+    base = ((angle << 14) + ((q_k * (2 * b0 + length - 5)) >> 1)) & 0xFFFFFFFF
+
+    # take the step whose symbol sums hold the most energy, the first on ties
+    energies = []
+    sums = None
+    for alias in range(ALIAS_STEPS):
+        step = (base + (alias << 29)) & 0xFFFFFFFF
+        sum_i, sum_q = symbol_sums(r, tap, b0, length, window, q_k, step)
+        energies.append(int(np.sum(sum_i * sum_i + sum_q * sum_q)))
+        if energies[-1] > max(energies[:-1], default=-1):
+            sums = (sum_i, sum_q)
+    alias = int(np.argmax(energies))
+    step = (base + (alias << 29)) & 0xFFFFFFFF
+    sum_i, sum_q = sums
 
     # decide each symbol sum against the decaying reference
-    sum_i = z_i.reshape(-1, MEMORY_SYMBOL).sum(axis=1)
-    sum_q = z_q.reshape(-1, MEMORY_SYMBOL).sum(axis=1)
     y_i, y_q = int(sum_i[0]), int(sum_q[0])
     signs = [1]
     for j in range(1, len(sum_i)):
@@ -168,7 +180,7 @@ def symbol_signs(r, tap, b0, length, nf, q_k, c):
         y_q = y_q - (y_q >> SIGN_DECAY_SHIFT) + sign * int(sum_q[j])
         if max(abs(y_i), abs(y_q)) >= 1 << 21:
             raise OverflowError("symbol reference beyond 22 bits")
-    return np.array(signs, dtype=np.int64), {"angle": angle, "base": base, "predicted": predicted, "alias": alias,
+    return np.array(signs, dtype=np.int64), {"angle": angle, "base": base, "energies": energies, "alias": alias,
                                              "step": step}
 
 
@@ -302,8 +314,8 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
 
     # residual stage on the neighbouring bins
     if rate_pass:
-        # two bins either side for a long code, whose symbol blocks resolve the rate less well
-        width = 2 if long_code else 1
+        # four bins either side for a long code, whose four-product blocks resolve the rate less well
+        width = 4 if long_code else 1
         bins = [k for k in range(best["k"] - width, best["k"] + width + 1) if 0 <= k < len(a)]
         # At NB = 1 the second sequence is the first moved by Nf/2, and a long code decides its symbol signs
         polarities = (0,) if nb == 1 or long_code else (0, 1)
@@ -337,7 +349,7 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
         doppler_centre = coarse_doppler
     doppler_start = doppler_centre - change
 
-    # code phase at R(0), which starts a quarter period of a long code
+    # code phase at R(0), which starts a quarter period of a long code, on the side of the handover step
     length_chips = CA_CHIPS * period
     first_chip = CA_CHIPS * ((MEMORY_SYMBOL - best["b0"]) % MEMORY_SYMBOL) if long_code else 0
     result.update(
@@ -346,7 +358,7 @@ def fine_acquisition(dumps_iq, fa_cfg, rate_thr, res_thr, coarse_doppler, high_d
         record_rate=(rate + 128) >> 8,
         doppler_centre=doppler_centre,
         doppler_start=doppler_start,
-        code_chip=(first_chip, first_chip, (first_chip - 1) % length_chips)[best["tap"]],
+        code_chip=((first_chip - 1) % length_chips, first_chip, first_chip)[best["tap"]],
         code_frac=(1 << 31, 0, 1 << 31)[best["tap"]],
     )
     return result
@@ -358,9 +370,9 @@ def edge_hypotheses(period, nb):
 
 
 def residual_cells(period, log2_nf):
-    """Cells of the residual test: 6 Nf for C/A (three bins, two polarities), 5 Nf for a long code (five bins of
+    """Cells of the residual test: 6 Nf for C/A (three bins, two polarities), 9 Nf for a long code (nine bins of
     polarity 0)."""
-    return (5 if period > 1 else 6) << log2_nf
+    return (9 if period > 1 else 6) << log2_nf
 
 
 def handover_supported(candidate, periods=(1, 4)):
@@ -473,7 +485,7 @@ def self_test(verbose=True):
         t, nb0, log2_nf = 500, 64, 9
         depth = t + 2 * MEMORY_SYMBOL - 1
         alpha = rng.uniform(-500, 500)
-        f0 = rng.uniform(-50, 50)
+        f0 = rng.uniform(-250, 250)
         b0 = int(rng.integers(0, MEMORY_SYMBOL))
         bits = rng.integers(0, 2, size=depth // MEMORY_SYMBOL + 2)
         values = rn.dumps(depth, 45.0, f0, alpha, b0, MEMORY_SYMBOL, bits, rng=rng, boc=True)

@@ -56,16 +56,19 @@ def rate_stage(r, t, nb, nb0, high_dynamic):
 def symbol_decisions(r, total, rate, b0, length, nf):
     """Symbol signs of a 4,092-chip code in the window, decided against a decaying sum of the earlier symbols
     after rate and Doppler wipe-off. The Doppler step comes from the angle of the bin's coherent sum C, with
-    its 125 Hz alias nearest to the rate-moved coarse Doppler."""
+    the one of its eight 125 Hz aliases whose symbol sums hold the most energy."""
     window = min(length, nf)
     base = np.angle(total) / LONG_SYMBOL + 2.0 * np.pi * rate * DUMP_S ** 2 * (2 * b0 + length - 5) / 2.0
-    predicted = 2.0 * np.pi * rate * DUMP_S ** 2 * (2 * b0 + length) / 2.0
-    alias = 2.0 * np.pi / 8.0
-    step = base + alias * np.round((predicted - base) / alias)
     m = np.arange(window)
     v = 2 * m + 1 - length
-    z = r[b0 + m] * np.exp(-2j * np.pi * rate * DUMP_S ** 2 * v * v / 8.0 - 1j * step * m)
-    sums = z.reshape(-1, LONG_SYMBOL).sum(axis=1)
+    chirp = r[b0 + m] * np.exp(-2j * np.pi * rate * DUMP_S ** 2 * v * v / 8.0)
+    best = None
+    for alias in range(8):
+        sums = (chirp * np.exp(-1j * (base + alias * 2.0 * np.pi / 8.0) * m)).reshape(-1, LONG_SYMBOL).sum(axis=1)
+        energy = float(np.sum(np.abs(sums) ** 2))
+        if best is None or energy > best[0]:
+            best = (energy, sums)
+    sums = best[1]
     signs = np.ones(len(sums))
     reference = sums[0]
     for j in range(1, len(sums)):
@@ -139,7 +142,7 @@ def fine_acquisition(dumps, t, nb, nb0, log2_nf, rate_ratio, residual_ratio, hig
 
         # residual jobs on the neighbouring bins, one polarity at NB = 1 and for a long code, both otherwise
         if result["rate_pass"]:
-            width = 2 if long_code else 1
+            width = 4 if long_code else 1
             for kk in range(k - width, k + width + 1):
                 if 0 <= kk < len(rates):
                     for polarity in ((0,) if nb == 1 or long_code else (0, 1)):
@@ -206,7 +209,7 @@ def self_test(verbose=True):
     depth = t + 2 * LONG_SYMBOL - 1
     for trial in range(3):
         alpha = rng.uniform(-500, 500)
-        f0 = rng.uniform(-30, 30)
+        f0 = rng.uniform(-250, 250)
         b0 = int(rng.integers(0, LONG_SYMBOL))
         values = rn.dumps(depth, 45.0, f0, alpha, b0, LONG_SYMBOL, rng.integers(0, 2, size=depth // LONG_SYMBOL + 2),
                           rng=rng, boc=True)

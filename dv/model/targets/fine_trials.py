@@ -24,9 +24,8 @@ PFA = 1e-3
 BOC_NB = 4
 BOC_SECONDARY = "0011100000001010110110010"
 
-# Half the quarter-bin Doppler grid of a 4 ms coherent search, the accuracy that the alias choice of the symbol
-# decisions needs (within 62.5 Hz)
-BOC_OFFSET_HZ = 31.25
+# Doppler at R(0) against the coarse Doppler, half the 500 Hz coarse step of M_f = T as in the C/A trials
+BOC_OFFSET_HZ = 250.0
 
 
 def main():

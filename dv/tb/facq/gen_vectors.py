@@ -15,6 +15,8 @@ SEED = 20260
 SUBSET_SEED = 4711
 SUBSET_SIZE = 6
 ALIAS_SEED = 4
+OUTER_SEED = 1023
+RATE_BINS_SEED = 105
 MEMORY_SEED = 4092
 FRESH_TRIALS = 1000
 DEFAULT_TRIALS = 6
@@ -25,12 +27,12 @@ DUMP_SCALE = 4096.0
 ACC_MAX = 2**27 - 1
 CA_INC_2048 = 1023 << 21
 CA_INC_4096 = 1023 << 20
-MODEL_ACTIONS = (0, 4, 5, 9, 13)
+MODEL_ACTIONS = (0, 4, 5, 9)
 MEMORY_LENGTH = 4092
 MEMORY_QUARTER = 1023
 MEMORY_NB = 4
-# Doppler at R(0) against the coarse Doppler: half the quarter-bin grid of a 4 ms search
-MEMORY_RESIDUAL_HZ = 31.25
+# Doppler at R(0) against the coarse Doppler: half the 500 Hz coarse step, as for C/A
+MEMORY_RESIDUAL_HZ = 250.0
 MEMORY_NB0 = 64
 MEMORY_PFA = 1e-3
 BOC_INC_LIMIT = 2**30
@@ -221,18 +223,18 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
         if (chip, frac, carrier) != document:
             raise SystemExit("%s cand %d: model dispatch %s differs from the document %s" % (
                 name, index, (chip, frac, carrier), document))
-        tap = expected_tap(code_error, boc) if memory else -1
+        tap = expected_tap(code_error, boc) if memory or cand.get("check_phase", False) else -1
 
         # The symbol edge of a 4,092-chip code follows from the code phase at the fine start
         r0_chip = 0
         if memory:
             edge, r0_chip = memory_edge(chip, frac)
         symbol = MEMORY_NB if memory else nb
-        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+        text = ["CAND %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
             index, cand.get("action", 0), offset, coarse_q8 & 0xFFFFFFFF, snap, start - snap,
             chip, frac, carrier & 0xFFFFFFFF, carrier >> 32, edge,
             round(rate * 65536), round(residual * 65536), increment, length, boc, sideband, sb_rot, tap,
-            count, symbol, r0_chip)]
+            count, symbol, r0_chip, round(code_error * 65536))]
         blocks.append(text)
         if cand.get("action", 0) in (2, 10, 11):
             continue
@@ -348,6 +350,14 @@ def main():
         write_case(handle, np.random.default_rng(ALIAS_SEED), "nb_1_alias", (500, 1, 64, 10, 16 * 256, 24 * 256, 1),
                    alias, SAMPLE_RATE, set(range(len(alias))), pool)
 
+        # An outer C/A tap wins at a code error near half a chip, either side
+        outer = [{"code_error": -0.45, "cn0": 36.0, "check_phase": True},
+                 {"code_error": 0.45, "cn0": 36.0, "check_phase": True}]
+        if only is None or only == "ca_outer_tap":
+            print("writing case ca_outer_tap (%d candidates)" % len(outer), flush=True)
+            write_case(handle, np.random.default_rng(OUTER_SEED), "ca_outer_tap", base, outer, SAMPLE_RATE,
+                       set(range(len(outer))), pool)
+
         # Draw each 4,092-chip case from a seed of its own, so that a single case reruns alike
         boc = {"len": MEMORY_LENGTH, "inc": CA_INC_4096, "boc": 1}
         memory_base = memory_config(500, 10)
@@ -364,12 +374,11 @@ def main():
             ("boc_t_20", memory_config(20, 6), [dict(boc, random_data=True, cn0=45.0, action=5)]),
             ("boc_t_100", memory_config(100, 7), [dict(boc, random_data=True, cn0=36.0, action=5)]),
             ("boc_terrestrial", memory_base, [dict(boc, random_data=True, rate=0.0) for _ in range(3)]),
-            ("boc_alias", memory_base, [dict(boc, random_data=True, cn0=36.0, residual=90.0, action=13),
-                                        dict(boc, random_data=True, cn0=36.0, residual=-160.0, action=13)]),
-            # The Doppler at R(0) 62.5 Hz from the coarse value puts the alias choice of the symbol decisions at its
-            # boundary, so a prediction p off by one or two q_k changes about half of these records
+            ("boc_alias", memory_base, [dict(boc, random_data=True, cn0=36.0, residual=90.0),
+                                        dict(boc, random_data=True, cn0=36.0, residual=-160.0)]),
+            # Doppler at R(0) 62.5 Hz from the coarse value, halfway between two alias steps of the coarse Doppler
             ("boc_alias_edge", memory_config(100, 7),
-             [dict(boc, random_data=True, cn0=40.0, residual=62.5 if k % 2 == 0 else -62.5, action=13)
+             [dict(boc, random_data=True, cn0=40.0, residual=62.5 if k % 2 == 0 else -62.5, action=5)
               for k in range(16)]),
         ]
         for index, (name, config, candidates) in enumerate(memory_cases):
@@ -380,6 +389,13 @@ def main():
                        SAMPLE_RATE, set(range(len(candidates))), pool)
             if name == "boc_4092":
                 write_memory_rate(out_dir, config, pool)
+
+        # One trial whose rate-stage bin lies 4.2 bins from the truth, which the nine bins of a long code reach and
+        # five would not (the model with k* +- 2 is 77 Hz/s off)
+        if only is None or only == "boc_rate_bins":
+            print("writing case boc_rate_bins (1 candidate)", flush=True)
+            write_case(handle, np.random.default_rng(RATE_BINS_SEED), "boc_rate_bins", memory_config(500, 10),
+                       [dict(boc, random_data=True)], SAMPLE_RATE, {0}, pool)
         handle.write("END\n")
     print("wrote %s" % path)
 

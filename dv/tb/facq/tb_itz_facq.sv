@@ -240,6 +240,7 @@ module tb_itz_facq;
   int     cand_periods       [MAX_CAND];
   int     cand_symbol        [MAX_CAND];
   int     cand_r0_chip       [MAX_CAND];
+  int     cand_code_error    [MAX_CAND];
   real    truth_rate         [MAX_CAND];
   real    truth_resid        [MAX_CAND];
   int     dump_base          [MAX_CAND];
@@ -673,7 +674,7 @@ module tb_itz_facq;
       late_count++;
     end
     case (action[k])
-      0, 4, 5, 9, 13: begin
+      0, 4, 5, 9: begin
         // Every record holds 1 ms dumps, a symbol of a 4,092-chip code is one code period of 4 dumps
         record_t = cfg_t_ms;
         record_nb = cand_symbol[k];
@@ -694,15 +695,9 @@ module tb_itz_facq;
         end
         ok_doppler = (est_centre - true_centre <= half_res) && (true_centre - est_centre <= half_res);
         ok_tap = (truth_tap[k] < 0) ||
-            tap_phase_ok(truth_tap[k], code_len[k], cand_r0_chip[k], record);
+            code_phase_ok(code_len[k], cand_r0_chip[k], cand_code_error[k], record);
         if (status == 0 && ok_edge && ok_rate && ok_doppler && ok_tap) begin
           correct++;
-        end else if (action[k] == 13) begin
-          // Beyond the coarse accuracy that the alias choice needs, only the model comparison counts
-          $display(
-              "INFO %s cand %0d beyond the alias range: edge %0d/%0d rate %.3f/%.3f doppler %.3f/%.3f",
-              case_name, k, edge_value, truth_edge[k], rate_hz, truth_rate[k], est_centre,
-              true_centre);
         end else begin
           misses++;
           $display(
@@ -789,21 +784,25 @@ module tb_itz_facq;
     return floor_count;
   endfunction
 
-  // Code phase at R(0) of the tap the signal model favours
-  function automatic bit tap_phase_ok(input int tap, input int length, input int r0_chip,
-                                      input logic [255:0] record);
-    logic [11:0] chip;
-    logic [31:0] frac;
-    chip = (tap == 2) ? 12'((r0_chip + length - 1) % length) : 12'(r0_chip);
-    frac = (tap == 1) ? 32'd0 : 32'h8000_0000;
-    return (record[171:160] == chip) && (record[159:128] == frac);
+  // Record code phase at R(0) against the signal's, R(0) chip less the code error, within a quarter chip
+  function automatic bit code_phase_ok(input int length, input int r0_chip, input int error_q16,
+                                       input logic [255:0] record);
+    longint period;
+    longint truth;
+    longint observed;
+    longint offset;
+    period = longint'(length) <<< 32;
+    truth = (longint'(r0_chip) <<< 32) - (longint'(error_q16) <<< 16);
+    observed = (longint'(record[171:160]) <<< 32) + longint'(record[159:128]);
+    offset = (((observed - truth) % period) + period + period / 2) % period - period / 2;
+    return (offset <= (64'sd1 <<< 30)) && (offset >= -(64'sd1 <<< 30));
   endfunction
 
   task automatic read_case(output bit more);
     string tag;
     int t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, count, period;
     int index, act, off, edge_value, chip, have_model, len_value, boc_value, sb_value, rot_value;
-    int tap_value, dumps_value, symbol_value, r0_value;
+    int tap_value, dumps_value, symbol_value, r0_value, error_value;
     longint inc_value;
     longint coarse, snap, gap, frac, carr_lo, carr_hi, rate_q16, resid_q16, hz, nom_lo, nom_hi;
     longint field[12];
@@ -851,7 +850,7 @@ module tb_itz_facq;
     for (int c = 0; c < count; c++) begin
       rc = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           tag,
           index,
           act,
@@ -874,9 +873,10 @@ module tb_itz_facq;
           tap_value,
           dumps_value,
           symbol_value,
-          r0_value
+          r0_value,
+          error_value
       );
-      if (rc != 23 || tag != "CAND") begin
+      if (rc != 24 || tag != "CAND") begin
         $fatal(1, "vector file: bad CAND line in %s", case_name);
       end
       action[c] = act;
@@ -900,6 +900,7 @@ module tb_itz_facq;
       cand_dumps[c] = dumps_value;
       cand_symbol[c] = symbol_value;
       cand_r0_chip[c] = r0_value;
+      cand_code_error[c] = error_value;
       truth_rate[c] = real'(rate_q16) / 65536.0;
       truth_resid[c] = real'(resid_q16) / 65536.0;
       rc = $fscanf(fd, "%s %d", tag, have_model);
