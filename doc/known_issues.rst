@@ -21,16 +21,6 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- A 4,092-chip candidate needs its coarse Doppler within about 62.5 Hz of
-  the Doppler at R(0), because the symbol decisions take their Doppler step
-  among steps 125 Hz apart by the coarse Doppler. The 200-trial BOC target
-  draws that offset within 31.25 Hz, the accuracy that the ``itz_facq`` unit
-  document promises. With the offset within 250 Hz, as in the C/A trials
-  (half the 500 Hz coarse step of M_f = T), the bit-accurate model is right
-  in 55 of 200 trials and nearly every miss lies 125 or 250 Hz off
-  (``python3 dv/model/targets/fine_trials.py --boc --boc-offset 250``), and
-  within 62.5 Hz in 186 of 200 (``--boc-offset 62.5``). The ``facq`` case
-  ``boc_alias`` runs two such candidates against the model only.
 - The final RTL has not been synthesized at full size, so no full-size
   slack of it is known. The last full-size run (``make synth``), of the RTL
   before the dump-sign pass, the C/N0 estimate, the accumulator shift, the
@@ -171,13 +161,6 @@ The register header check (``make header``) does not cover these points:
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
-- The 200-trial BOC target holds with little margin. The bit-accurate model
-  is right in 192 of 200 trials (96.0%) of ``python3
-  dv/model/targets/fine_trials.py --boc``, in 1,906 of 2,000 (95.3%) with
-  ``--trials 2000 --seed 7`` and in 18 of 20 with ``--quick``, which misses
-  95%. Most misses are rate errors of 8 to 15 Hz/s against the half bin of
-  7.8 Hz/s, as in the C/A trials (192 of 200). The 200 ``facq`` trials of
-  ``boc_target_200`` give 191 of 200 in the model (95.5%).
 - A coarse-search cell saturates at 2^32 - 1 in the model and the RTL, but
   no search can reach it (at most 504 jobs, each adding a power below 2^23 +
   2^10), so no test exercises the saturation.

@@ -200,13 +200,12 @@ the chi-square values of the unit document for a false-alarm probability of
 
 With ``--boc`` the trials run on the quarter-period dumps of a 4,092-chip
 BOC(1,1) code instead. Each trial draws a rate within 500 Hz/s, a Doppler at
-R(0) within 31.25 Hz of the coarse Doppler (the accuracy that the unit
-document promises for a 4,092-chip candidate, ``--boc-offset`` changes it),
-a symbol edge from 0 to 3 (a random code phase at the fine start), a random
+R(0) within 250 Hz of the coarse Doppler as the C/A trials do
+(``--boc-offset`` changes it), a symbol edge from 0 to 3 (a random code phase at the fine start), a random
 phase of the 25-chip secondary code and a random data sign per symbol. The
 tap gains follow the BOC(1,1) correlation (-1/2, 1, -1/2) and the noise of
 the taps is correlated in the same way. The thresholds are the chi-square
-values over ``3 (NB0 + 1)`` rate cells and ``5 Nf`` residual cells. The
+values over ``3 (NB0 + 1)`` rate cells and ``9 Nf`` residual cells. The
 script runs the bit-accurate model and the double-precision model on the
 same dumps and prints both counts.
 
@@ -268,19 +267,19 @@ about 0.1 dB (one sigma) at 200 trials.
      - ``fine_trials.py --quick``
    * - Fine trials, 4,092-chip BOC(1,1)
      - 95% of 200
-     - 192 (96.0%), 200 passed both tests, 192 in double precision
+     - 195 (97.5%), 200 passed both tests, 196 in double precision
      - ``fine_trials.py --boc``
    * - Fine trials, 4,092-chip BOC(1,1), 2,000 trials
      - none (not in the requirement)
-     - 1,906 (95.3%)
+     - 1,940 (97.0%), 1,943 in double precision
      - ``fine_trials.py --boc --trials 2000 --seed 7``
-   * - Fine trials, 4,092-chip BOC(1,1), Doppler within 62.5 Hz
-     - none (beyond the promised coarse accuracy)
-     - 186 (93.0%), 185 in double precision
-     - ``fine_trials.py --boc --boc-offset 62.5``
+   * - Fine trials, 4,092-chip BOC(1,1), Doppler within 31.25 Hz
+     - none (not in the requirement)
+     - 195 (97.5%), 194 in double precision
+     - ``fine_trials.py --boc --boc-offset 31.25``
    * - Fine trials, 4,092-chip BOC(1,1), quick
      - 95% of 20
-     - 18 (90%), fails
+     - 19 (95%)
      - ``fine_trials.py --boc --quick``
 
 Readings of the specification
@@ -341,12 +340,12 @@ call it on a batch of dumps, shape ``(batch, 3, D)``:
 
 For a 4,092-chip code you pass the symbol edge of each candidate with
 ``edges=[b0, ...]``. The model then takes ``NB = 4``, evaluates the rate
-cells at that edge alone, runs five rate bins of polarity 0 and takes the
+cells at that edge alone, runs nine rate bins of polarity 0 and takes the
 data signs from symbol decisions in double precision: the Doppler step is
 the angle of ``C`` over four dumps with the rate term of the unit document,
-moved by whole 125 Hz steps to the one nearest the rate-moved coarse Doppler,
-and every symbol sum of four wiped dumps is decided against a reference that
-decays by 3/4 per symbol.
+moved by the one of eight 125 Hz steps whose symbol sums hold the most
+energy, and every symbol sum of four wiped dumps is decided against a
+reference that decays by 3/4 per symbol.
 
 ``detection.py`` runs every fine point in both builds. Each trial draws a
 Doppler within 250 Hz, a rate within 500 Hz/s (zero in the terrestrial
