@@ -357,22 +357,25 @@ free channel a claim is granted.
    * - ``boc_mem_r8``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
        48 dB-Hz, 2,316.7 Hz, 116.3 Hz/s, 8.184 Msps input searched at
-       4.096 Msps, T = 64 ms (16 code periods of 4 ms), chi-square fine
-       thresholds at Pfa 1e-3. Loop set 0 is a BOC set for 4 ms dumps with a
+       4.096 Msps, T = 100 ms of quarter-period fine dumps (NB0 = 8, Nf =
+       128), chi-square fine thresholds at Pfa 1e-3. Loop set 0 is a BOC set for 4 ms dumps with a
        25 Hz PLL, a 10 Hz FLL, a 2 Hz DLL, lock filter shift 1 and a 4-dump
        C/N0 window. Candidates (captured at the fine-acquisition input) and
        the handover record bit for bit against the model and against the
-       truth. Then track mode and PLL lock, and two epochs 68 and 72 ms after
-       the last collected dump, at least 8 ms after the latest lock that the
-       loop model predicts from the model's handover (40 ms high-dynamic,
-       56 ms terrestrial), against the truth within the measurement accuracy
+       truth. Then track mode and PLL lock, and two epochs 64 and 68 ms
+       (high-dynamic) or 80 and 84 ms (terrestrial) after the last collected
+       dump, at least 8 ms after the latest lock that the loop model predicts
+       from the model's handover (33 ms high-dynamic, 57 ms terrestrial),
+       against the truth within the measurement accuracy
        bounds (4.15 Hz, 0.091 chip with the 0.125 chip start error decayed
        from the collection, 0.056 cycle of carrier advance). Both builds
      - BOC(1,1) through search, fine acquisition, handover and tracking
-     - passes in both builds in the last CI run. High-dynamic: PLL lock
-       28.0 ms after the collection, code error 0.051 chip, Doppler error
-       0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48 dB-Hz.
-       Terrestrial: lock 60.1 ms, 0.051 chip, 2.47 and 0.69 Hz, 0.003 cycle
+     - not run on the quarter-period fine dumps. On the earlier design with
+       4 ms fine dumps and T = 64 ms it passed in both builds. High-dynamic:
+       PLL lock 28.0 ms after the collection, code error 0.051 chip, Doppler
+       error 0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48
+       dB-Hz. Terrestrial: lock 60.1 ms, 0.051 chip, 2.47 and 0.69 Hz, 0.003
+       cycle
    * - ``boc_ca_r8``
      - the same flow for a C/A signal at 45 dB-Hz, -392 Hz and -123.8 Hz/s,
        T = 20 ms, loop set 0 with a 35 Hz PLL, a 25 Hz FLL and a 4 Hz DLL
