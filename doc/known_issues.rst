@@ -80,15 +80,15 @@ Targets and tests not met
   and hands the channel to a later candidate. Whether the stop of the
   released use reaches fine acquisition after the new claim cannot be seen
   at the ports, so the stale-stop ordering is not shown there.
-- The ``facq`` case ``boc_4092`` (4,092-chip BOC, 30 dB-Hz, T = 500 ms) is
-  right in 98 of 100 trials (``+boc_trials=100``), and the bit-accurate
-  model misses the same two. The model is right in 987 of 1,000 fresh
-  trials, against 996 with the true dump signs (``python3
-  dv/tb/facq/boc_expectation.py build/facq/boc_4092/facq_cases.txt --fresh
-  1000``). Every record of those 100 trials passes, so no fail record of a
-  4,092-chip code is compared with the model there. ``boc_4092_abort``
-  stops the channel in the first cycle of the dump-sign pass but does not
-  check that the cancel reaches the engine before the pass ends.
+- The ``facq`` case ``boc_4092`` (4,092-chip BOC on quarter-period dumps,
+  30 dB-Hz, T = 500 ms, rate within 500 Hz/s, Doppler within 250 Hz) is
+  right in 99 of 100 trials (``+boc_trials=100``), and the bit-accurate
+  model misses the same one. The model is right in 976 of 1,000 fresh
+  trials (``boc_4092_rate.txt`` of the generator). Every record of those
+  100 trials passes, so no fail record of a 4,092-chip code is compared with
+  the model there. ``boc_4092_abort`` stops the channel in the first cycle
+  of the symbol decisions but does not check that the cancel reaches the
+  engine before the decisions end.
 - The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
   ``boc_ca_r32``, 60 to 80 million cycles each, more than two hours each)
   are not in CI. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32
