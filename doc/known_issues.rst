@@ -21,6 +21,18 @@ Features not built
 Targets and tests not met
 -------------------------
 
+- The top-level BOC cases at +-450 Hz/s that run to PLL lock and the
+  measurement bounds (``top:boc_rate_pos_long``, ``top:boc_rate_neg_long``
+  and their terrestrial runs, ``make test-long``) and ``boc_mem_r8`` on the
+  quarter-period fine dumps have not been run to the end. Each drives 17 to
+  27 million cycles, and the runs were stopped at 0.5 million cycles
+  because the loaded machine would have needed two to three hours. Their
+  generators pass, including the loop-model prediction of lock and of the
+  errors at the epochs. The terrestrial runs take the rate as zero, collect
+  T = 20 ms, and the loop model gives them lock only 131 to 137 ms after the
+  collection and a Doppler error of up to 4.14 Hz at 160 and 164 ms against
+  the 4.15 Hz bound, which holds for start values within 2 Hz/s of the
+  signal's rate and not for a start rate 450 Hz/s off.
 - The final RTL has not been synthesized at full size, so no full-size
   slack of it is known. The last full-size run (``make synth``), of the RTL
   before the dump-sign pass, the C/N0 estimate, the accumulator shift, the
