@@ -299,12 +299,16 @@ vectors. It runs the front end, resampler and coarse search models, then the
 fine-mode lane model ``dv/model/itz_model/lane.py``, which correlates the
 front-end samples from the fine start of each candidate with the NCO and
 correlator arithmetic of the ``itz_trk`` unit document (taps at -1/2, 0 and
-+1/2 chip, 1-period dumps, carrier-aided code rate from the loop engine's
-step 6) and gives the kept dumps R(0) to R(D-1). ``facq.py`` then gives the
-handover record of every candidate, for each build. The fine thresholds come
-from a false-alarm probability of 10^-3 with the chi-square rule of the
++1/2 chip, 1-period dumps or quarter-period dumps of 1,023 chips for a
+4,092-chip code, carrier-aided code rate from the loop engine's step 6) and
+gives the kept dumps R(0) to R(D-1). ``facq.py`` then gives the handover
+record of every candidate, for each build. The fine thresholds come from a
+false-alarm probability of 10^-3 with the chi-square rule of the
 ``itz_facq`` unit document (``stats.fine_threshold``), over ``3 (NB0 + 1) NB``
-rate cells and ``6 Nf`` residual cells. The tests use T = 20 ms and N_B = 20,
+rate cells and ``6 Nf`` residual cells, and over ``3 (NB0 + 1)`` and ``9 Nf``
+cells for a 4,092-chip code, whose symbol edge is known. The BOC cases
+write these values although the chi-square law does not hold for a
+4,092-chip code (see the known issues). The C/A tests use T = 20 ms and N_B = 20,
 which gives one block per edge hypothesis, so sign selection does not raise
 the noise-only statistic and the chi-square value holds as it is. The short
 record also keeps the fine collection at 59 dumps, which is what a test can
