@@ -435,7 +435,13 @@ free channel a claim is granted.
        builds
      - BOC(1,1) fine acquisition and handover at +-450 Hz/s, the switch
        from quarter-period fine dumps to 4 ms track dumps
-     - RESULT_SHORT
+     - pass in both builds (about 4.23 million cycles and 250 CPU seconds
+       each): candidates and both handover records equal to the model,
+       symbol edge 0 and 2 as the truth, Doppler at the window centre
+       1,691.41 Hz against 1,687.72 Hz and 964.84 Hz against 963.91 Hz
+       (half bin 7.81 Hz), track mode 4.0 and 2.0 ms after the collection.
+       The record rate is +500.0 and -156.2 Hz/s in the high-dynamic build
+       and 0 in the terrestrial build (not compared)
    * - ``boc_rate_pos_long``, ``boc_rate_neg_long``
      - the same signals with T = 100 ms (NB0 = 8, Nf = 128) in the
        high-dynamic build, which resolves the 125 Hz/s rate bins, and the
