@@ -38,9 +38,15 @@ def main():
     parser.add_argument("--boc", action="store_true", help="4,092-chip BOC(1,1) code with a 25-chip secondary code")
     parser.add_argument("--boc-offset", type=float, default=BOC_OFFSET_HZ,
                         help="largest Doppler offset at R(0) from the coarse Doppler of a BOC trial, Hz")
+    parser.add_argument("--thresholds", type=int, nargs=2, default=None, metavar=("RATE", "RESIDUAL"),
+                        help="with --boc: FA_RATE_THR and FA_RES_THR register values instead of the chi-square ones")
+    parser.add_argument("--noise", type=int, default=0, metavar="T_MS",
+                        help="with --boc: noise-only trials at T = T_MS ms, counting records that pass both tests")
     args = parser.parse_args()
     trials = args.trials or (20 if args.quick else 200)
     mode = ("quick" if args.quick else "full") + ("_code_error" if args.code_error else "")
+    if args.boc and args.noise:
+        return boc_noise(args, args.trials or 1000)
     if args.boc:
         return boc_trials(args, trials, "boc_" + mode)
     rng = np.random.default_rng(args.seed)
@@ -98,6 +104,8 @@ def boc_trials(args, trials, mode):
     rate_cells = 3 * (NB0 + 1) * facq.edge_hypotheses(4, BOC_NB)
     rate_thr = int(np.ceil(np.log(rate_cells / PFA) * 256))
     res_thr = int(np.ceil(np.log(facq.residual_cells(4, LOG2_NF) / PFA) * 256))
+    if args.thresholds:
+        rate_thr, res_thr = args.thresholds
     rate_bin = 1000.0 / NB0
     residual_bin = 1000.0 / (1 << LOG2_NF)
     depth = T_MS + 2 * BOC_NB - 1
@@ -152,6 +160,40 @@ def boc_trials(args, trials, mode):
         print(f"FAIL {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
         return 1
     print(f"PASS {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
+    return 0
+
+
+def boc_noise(args, trials):
+    """Noise-only records of a 4,092-chip code at the chi-square thresholds of its cells. The count has no target,
+    because the statistics of a long code do not follow the chi-square law."""
+    rng = np.random.default_rng(args.seed)
+    t_ms = args.noise
+    log2_nf = max(6, int(np.ceil(np.log2(t_ms))))
+    rate_thr = int(np.ceil(np.log(3 * (NB0 + 1) * facq.edge_hypotheses(4, BOC_NB) / PFA) * 256))
+    res_thr = int(np.ceil(np.log(facq.residual_cells(4, log2_nf) / PFA) * 256))
+    if args.thresholds:
+        rate_thr, res_thr = args.thresholds
+    depth = t_ms + 2 * BOC_NB - 1
+    print(f"fine noise trials, 4,092-chip BOC(1,1): {trials} at T={t_ms} ms, NB0={NB0}, Nf={1 << log2_nf}, rate "
+          f"threshold {rate_thr}/256, residual threshold {res_thr}/256")
+    rate_passed = 0
+    passed = 0
+    start = time.time()
+    for trial in range(trials):
+        b0 = int(rng.integers(0, BOC_NB))
+        values = rn.dumps(depth, -np.inf, 0.0, 0.0, b0, BOC_NB, np.zeros(depth // BOC_NB + 2, dtype=int), rng=rng,
+                          boc=True)
+        result = facq.fine_acquisition(rn.to_dump_words(values, DUMP_SCALE),
+                                       facq.fa_cfg_word(t_ms, NB, NB0, log2_nf), rate_thr, res_thr, 0,
+                                       high_dynamic=True, period=4, edge=b0)
+        rate_passed += result["rate_pass"]
+        passed += result["passed"]
+        if (trial + 1) % max(1, trials // 10) == 0:
+            print(f"  {trial + 1} trials, {rate_passed} passed the rate test, {passed} both, "
+                  f"{time.time() - start:.0f} s")
+    print(f"MEASURE fine_noise_rate_pass_boc_t{t_ms} {rate_passed}/{trials}")
+    print(f"MEASURE fine_noise_pass_boc_t{t_ms} {passed}/{trials} (chi-square prediction {PFA * trials:.1f} at its "
+          f"thresholds)")
     return 0
 
 
