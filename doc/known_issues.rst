@@ -17,6 +17,19 @@ Features not built
   decided symbol signs make noise partly coherent. Its thresholds must be
   set from noise-only runs of the bit-accurate model at the T in use, and
   no false-alarm figure of a 4,092-chip code has been measured.
+- Noise-only records of a 4,092-chip code (NB0 = 64, the bit-accurate
+  model) pass both fine tests at the chi-square thresholds in 0 of 10,000
+  at T = 20 ms, 156 of 1,000 at T = 100 ms and 200 of 200 at T = 500 ms,
+  against 10, 1 and 0.2 predicted (``python3 dv/model/targets/fine_trials.py
+  --boc --noise 20 --trials 10000``, ``--noise 100 --trials 1000 --seed 5``
+  and ``--noise 500 --trials 200``). The ``facq`` cases at T = 100 and 500
+  ms therefore set thresholds just above the largest noise-only statistics
+  of 3,000 and 1,200 model runs (22 and 25, 64 and 66), at which noise
+  passed 0 of 1,000 and 0 of 1,200 and the 200 BOC trials stay at 195
+  (``--thresholds 16384 16896``). No threshold has been derived for other
+  settings, and the top-level BOC cases keep the chi-square values (T = 20
+  ms in CI, T = 100 ms with NB0 = 8 in the long cases and ``boc_mem_r8``,
+  which no noise run covers).
 
 Targets and tests not met
 -------------------------

@@ -207,7 +207,9 @@ tap gains follow the BOC(1,1) correlation (-1/2, 1, -1/2) and the noise of
 the taps is correlated in the same way. The thresholds are the chi-square
 values over ``3 (NB0 + 1)`` rate cells and ``9 Nf`` residual cells. The
 script runs the bit-accurate model and the double-precision model on the
-same dumps and prints both counts.
+same dumps and prints both counts. ``--thresholds`` sets the two register
+values instead, and ``--noise T_MS`` runs noise-only records at that T and
+counts those that pass both tests.
 
 Results
 -------
@@ -281,6 +283,21 @@ about 0.1 dB (one sigma) at 200 trials.
      - 95% of 20
      - 19 (95%)
      - ``fine_trials.py --boc --quick``
+   * - Fine trials, 4,092-chip BOC(1,1), thresholds 64 and 66
+     - 95% of 200
+     - 195 (97.5%), 196 in double precision
+     - ``fine_trials.py --boc --thresholds 16384 16896``
+   * - Fine noise trials, 4,092-chip BOC(1,1), chi-square thresholds
+     - none (no false-alarm target for the fine stage)
+     - 0 of 10,000 at T = 20 ms, 156 of 1,000 at T = 100 ms, 200 of 200 at
+       T = 500 ms pass both tests
+     - ``fine_trials.py --boc --noise 20 --trials 10000``, ``--noise 100
+       --trials 1000 --seed 5``, ``--noise 500 --trials 200``
+   * - Fine noise trials, 4,092-chip BOC(1,1), thresholds 64 and 66
+     - none
+     - 0 of 1,200 at T = 500 ms
+     - ``fine_trials.py --boc --noise 500 --trials 400 --seed 11``, seeds 11
+       to 13, ``--thresholds 16384 16896``
 
 Readings of the specification
 -----------------------------
