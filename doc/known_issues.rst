@@ -25,7 +25,9 @@ Features not built
   and ``--noise 500 --trials 200``). The ``facq`` cases at T = 100 and 500
   ms therefore set thresholds just above the largest noise-only statistics
   of 3,000 and 1,200 model runs (22 and 25, 64 and 66), at which noise
-  passed 0 of 1,000 and 0 of 1,200 and the 200 BOC trials stay at 195
+  passed 0 of 1,000 (``--noise 100 --trials 1000 --seed 21 --thresholds
+  5632 6400``) and 0 of 1,200 (``--noise 500 --trials 400 --thresholds
+  16384 16896``, seeds 11 to 13) and the 200 BOC trials stay at 195
   (``--thresholds 16384 16896``). No threshold has been derived for other
   settings, and the top-level BOC cases keep the chi-square values (T = 20
   ms in CI, T = 100 ms with NB0 = 8 in the long cases and ``boc_mem_r8``,
