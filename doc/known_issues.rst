@@ -36,12 +36,24 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- The top-level BOC cases at +-450 Hz/s that run to PLL lock and the
-  measurement bounds (``top:boc_rate_pos_long``, ``top:boc_rate_neg_long``
-  and their terrestrial runs, ``make test-long``) and ``boc_mem_r8`` on the
+- ``top:boc_rate_pos_long`` and ``top:boc_rate_neg_long`` (``make
+  test-long``) fail at the epochs. Both candidates of the search pass the
+  chi-square fine thresholds at T = 100 ms and NB0 = 8, the second one a
+  hypothesis away from the signal, so two channels are handed over and
+  every epoch writes two channel records where the test expects one
+  (measurement ring write index 3 after epoch 0, 6 after epoch 1). The
+  handover records equal the model, the signal record matches the truth
+  (edge 0 and 2, Doppler at the window centre 1,705.08 and 947.27 Hz against
+  1,705.72 and 945.91 Hz, rate +500 and -500 Hz/s against +450 and -450
+  Hz/s) and the channel reaches track mode with PLL lock 17.1 and 27.1 ms
+  after the collection, but the measurement bounds are not checked. The
+  thresholds need noise-only values for NB0 = 8 at T = 100 ms, or the test
+  must pick the signal channel's record (``SKIP_BUILD=1 RUN_TIMEOUT=30000
+  scripts/run_tests.sh top:boc_rate_pos_long``, 18.4 million cycles).
+- The terrestrial runs of those two cases and ``boc_mem_r8`` on the
   quarter-period fine dumps have not been run to the end. Each drives 17 to
-  27 million cycles, and the runs were stopped at 0.5 million cycles
-  because the loaded machine would have needed two to three hours. Their
+  27 million cycles, and the runs were stopped at 0.5 million cycles when
+  the loaded machine would have needed two to three hours. Their
   generators pass, including the loop-model prediction of lock and of the
   errors at the epochs. The terrestrial runs take the rate as zero, collect
   T = 20 ms, and the loop model gives them lock only 131 to 137 ms after the

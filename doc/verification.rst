@@ -455,14 +455,14 @@ free channel a claim is granted.
        itself predicts to be exceeded prints KNOWN with its reason
      - BOC(1,1) at +-450 Hz/s through search, fine acquisition, handover and
        tracking, in both builds
-     - not run to the end. The generator passes in both builds: handover
-       records against the model and the truth, loop-model lock from 25 and
-       31 ms (high-dynamic) and 137 and 131 ms (terrestrial) after the
-       collection, and errors inside the bounds at the epochs (up to 3.91,
-       3.38, 3.94 and 4.14 Hz against 4.15 Hz). Each case drives about 20 to
-       27 million cycles, and on the loaded machine the runs reached 0.5
-       million cycles in four minutes, so they were stopped. They are listed
-       in ``make test-long``
+     - high-dynamic runs fail at the epochs: both search candidates pass
+       the chi-square fine thresholds and are handed over, so each epoch
+       writes two channel records where the test expects one. Handover
+       records equal the model, the signal record matches the truth
+       (including the rate within half a bin) and PLL lock comes 17.1 and
+       27.1 ms after the collection (18.4 and 18.7 million cycles). The
+       measurement bounds are not checked (known issues). The terrestrial
+       runs were not run to the end
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
