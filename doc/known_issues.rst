@@ -38,8 +38,9 @@ Targets and tests not met
 
 - ``top:boc_rate_pos_long`` and ``top:boc_rate_neg_long`` (``make
   test-long``) fail at the epochs. Both candidates of the search pass the
-  chi-square fine thresholds at T = 100 ms and NB0 = 8, the second one a
-  hypothesis away from the signal, so two channels are handed over and
+  chi-square fine thresholds at T = 100 ms and NB0 = 8 in the model and
+  the RTL, the second one at another code phase (1,249 against 81 samples)
+  and Doppler hypothesis, so two channels are handed over and
   every epoch writes two channel records where the test expects one
   (measurement ring write index 3 after epoch 0, 6 after epoch 1). The
   handover records equal the model, the signal record matches the truth
