@@ -17,10 +17,50 @@ Features not built
   decided symbol signs make noise partly coherent. Its thresholds must be
   set from noise-only runs of the bit-accurate model at the T in use, and
   no false-alarm figure of a 4,092-chip code has been measured.
+- Noise-only records of a 4,092-chip code (NB0 = 64, the bit-accurate
+  model) pass both fine tests at the chi-square thresholds in 0 of 10,000
+  at T = 20 ms, 156 of 1,000 at T = 100 ms and 200 of 200 at T = 500 ms,
+  against 10, 1 and 0.2 predicted (``python3 dv/model/targets/fine_trials.py
+  --boc --noise 20 --trials 10000``, ``--noise 100 --trials 1000 --seed 5``
+  and ``--noise 500 --trials 200``). The ``facq`` cases at T = 100 and 500
+  ms therefore set thresholds just above the largest noise-only statistics
+  of 3,000 and 1,200 model runs (22 and 25, 64 and 66), at which noise
+  passed 0 of 1,000 (``--noise 100 --trials 1000 --seed 21 --thresholds
+  5632 6400``) and 0 of 1,200 (``--noise 500 --trials 400 --thresholds
+  16384 16896``, seeds 11 to 13) and the 200 BOC trials stay at 195
+  (``--thresholds 16384 16896``). No threshold has been derived for other
+  settings, and the top-level BOC cases keep the chi-square values (T = 20
+  ms in CI, T = 100 ms with NB0 = 8 in the long cases and ``boc_mem_r8``,
+  which no noise run covers).
 
 Targets and tests not met
 -------------------------
 
+- ``top:boc_rate_pos_long`` and ``top:boc_rate_neg_long`` (``make
+  test-long``) fail at the epochs. Both candidates of the search pass the
+  chi-square fine thresholds at T = 100 ms and NB0 = 8 in the model and
+  the RTL, the second one at another code phase (1,249 against 81 samples)
+  and Doppler hypothesis, so two channels are handed over and
+  every epoch writes two channel records where the test expects one
+  (measurement ring write index 3 after epoch 0, 6 after epoch 1). The
+  handover records equal the model, the signal record matches the truth
+  (edge 0 and 2, Doppler at the window centre 1,705.08 and 947.27 Hz against
+  1,705.72 and 945.91 Hz, rate +500 and -500 Hz/s against +450 and -450
+  Hz/s) and the channel reaches track mode with PLL lock 17.1 and 27.1 ms
+  after the collection, but the measurement bounds are not checked. The
+  thresholds need noise-only values for NB0 = 8 at T = 100 ms, or the test
+  must pick the signal channel's record (``SKIP_BUILD=1 RUN_TIMEOUT=30000
+  scripts/run_tests.sh top:boc_rate_pos_long``, 18.4 million cycles).
+- The terrestrial runs of those two cases and ``boc_mem_r8`` on the
+  quarter-period fine dumps have not been run to the end. Each drives 17 to
+  27 million cycles, and the runs were stopped at 0.5 million cycles when
+  the loaded machine would have needed two to three hours. Their
+  generators pass, including the loop-model prediction of lock and of the
+  errors at the epochs. The terrestrial runs take the rate as zero, collect
+  T = 20 ms, and the loop model gives them lock only 131 to 137 ms after the
+  collection and a Doppler error of up to 4.14 Hz at 160 and 164 ms against
+  the 4.15 Hz bound, which holds for start values within 2 Hz/s of the
+  signal's rate and not for a start rate 450 Hz/s off.
 - The final RTL has not been synthesized at full size, so no full-size
   slack of it is known. The last full-size run (``make synth``), of the RTL
   before the dump-sign pass, the C/N0 estimate, the accumulator shift, the
@@ -84,15 +124,15 @@ Targets and tests not met
   and hands the channel to a later candidate. Whether the stop of the
   released use reaches fine acquisition after the new claim cannot be seen
   at the ports, so the stale-stop ordering is not shown there.
-- The ``facq`` case ``boc_4092`` (4,092-chip BOC, 30 dB-Hz, T = 500 ms) is
-  right in 98 of 100 trials (``+boc_trials=100``), and the bit-accurate
-  model misses the same two. The model is right in 987 of 1,000 fresh
-  trials, against 996 with the true dump signs (``python3
-  dv/tb/facq/boc_expectation.py build/facq/boc_4092/facq_cases.txt --fresh
-  1000``). Every record of those 100 trials passes, so no fail record of a
-  4,092-chip code is compared with the model there. ``boc_4092_abort``
-  stops the channel in the first cycle of the dump-sign pass but does not
-  check that the cancel reaches the engine before the pass ends.
+- The ``facq`` case ``boc_4092`` (4,092-chip BOC on quarter-period dumps,
+  30 dB-Hz, T = 500 ms, rate within 500 Hz/s, Doppler within 250 Hz) is
+  right in 99 of 100 trials (``+boc_trials=100``), and the bit-accurate
+  model misses the same one. The model is right in 976 of 1,000 fresh
+  trials (``boc_4092_rate.txt`` of the generator). Every record of those
+  100 trials passes, so no fail record of a 4,092-chip code is compared with
+  the model there. ``boc_4092_abort`` stops the channel in the first cycle
+  of the symbol decisions but does not check that the cancel reaches the
+  engine before the decisions end.
 - The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
   ``boc_ca_r32``, 60 to 80 million cycles each, more than two hours each)
   are not in CI. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32

@@ -344,12 +344,16 @@ vectors. It runs the front end, resampler and coarse search models, then the
 fine-mode lane model ``dv/model/itz_model/lane.py``, which correlates the
 front-end samples from the fine start of each candidate with the NCO and
 correlator arithmetic of the ``itz_trk`` unit document (taps at -1/2, 0 and
-+1/2 chip, 1-period dumps, carrier-aided code rate from the loop engine's
-step 6) and gives the kept dumps R(0) to R(D-1). ``facq.py`` then gives the
-handover record of every candidate, for each build. The fine thresholds come
-from a false-alarm probability of 10^-3 with the chi-square rule of the
++1/2 chip, 1-period dumps or quarter-period dumps of 1,023 chips for a
+4,092-chip code, carrier-aided code rate from the loop engine's step 6) and
+gives the kept dumps R(0) to R(D-1). ``facq.py`` then gives the handover
+record of every candidate, for each build. The fine thresholds come from a
+false-alarm probability of 10^-3 with the chi-square rule of the
 ``itz_facq`` unit document (``stats.fine_threshold``), over ``3 (NB0 + 1) NB``
-rate cells and ``6 Nf`` residual cells. The tests use T = 20 ms and N_B = 20,
+rate cells and ``6 Nf`` residual cells, and over ``3 (NB0 + 1)`` and ``9 Nf``
+cells for a 4,092-chip code, whose symbol edge is known. The BOC cases
+write these values although the chi-square law does not hold for a
+4,092-chip code (see the known issues). The C/A tests use T = 20 ms and N_B = 20,
 which gives one block per edge hypothesis, so sign selection does not raise
 the noise-only statistic and the chi-square value holds as it is. The short
 record also keeps the fine collection at 59 dumps, which is what a test can
@@ -402,22 +406,25 @@ free channel a claim is granted.
    * - ``boc_mem_r8``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
        48 dB-Hz, 2,316.7 Hz, 116.3 Hz/s, 8.184 Msps input searched at
-       4.096 Msps, T = 64 ms (16 code periods of 4 ms), chi-square fine
-       thresholds at Pfa 1e-3. Loop set 0 is a BOC set for 4 ms dumps with a
+       4.096 Msps, T = 100 ms of quarter-period fine dumps (NB0 = 8, Nf =
+       128), chi-square fine thresholds at Pfa 1e-3. Loop set 0 is a BOC set for 4 ms dumps with a
        25 Hz PLL, a 10 Hz FLL, a 2 Hz DLL, lock filter shift 1 and a 4-dump
        C/N0 window. Candidates (captured at the fine-acquisition input) and
        the handover record bit for bit against the model and against the
-       truth. Then track mode and PLL lock, and two epochs 68 and 72 ms after
-       the last collected dump, at least 8 ms after the latest lock that the
-       loop model predicts from the model's handover (40 ms high-dynamic,
-       56 ms terrestrial), against the truth within the measurement accuracy
+       truth. Then track mode and PLL lock, and two epochs 64 and 68 ms
+       (high-dynamic) or 80 and 84 ms (terrestrial) after the last collected
+       dump, at least 8 ms after the latest lock that the loop model predicts
+       from the model's handover (33 ms high-dynamic, 57 ms terrestrial),
+       against the truth within the measurement accuracy
        bounds (4.15 Hz, 0.091 chip with the 0.125 chip start error decayed
        from the collection, 0.056 cycle of carrier advance). Both builds
      - BOC(1,1) through search, fine acquisition, handover and tracking
-     - passes in both builds in the last CI run. High-dynamic: PLL lock
-       28.0 ms after the collection, code error 0.051 chip, Doppler error
-       0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48 dB-Hz.
-       Terrestrial: lock 60.1 ms, 0.051 chip, 2.47 and 0.69 Hz, 0.003 cycle
+     - not run on the quarter-period fine dumps. On the earlier design with
+       4 ms fine dumps and T = 64 ms it passed in both builds. High-dynamic:
+       PLL lock 28.0 ms after the collection, code error 0.051 chip, Doppler
+       error 0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48
+       dB-Hz. Terrestrial: lock 60.1 ms, 0.051 chip, 2.47 and 0.69 Hz, 0.003
+       cycle
    * - ``boc_ca_r8``
      - the same flow for a C/A signal at 45 dB-Hz, -392 Hz and -123.8 Hz/s,
        T = 20 ms, loop set 0 with a 35 Hz PLL, a 25 Hz FLL and a 4 Hz DLL
@@ -458,6 +465,49 @@ free channel a claim is granted.
        ms (high-dynamic) and 61.0 ms (terrestrial) after the collection,
        code error -0.075 and -0.074 chip (bound 0.121), Doppler error within
        0.77 Hz (bound 18.6 Hz)
+   * - ``boc_rate_pos``, ``boc_rate_neg``
+     - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
+       48 dB-Hz, +450 Hz/s (seed 45, 1,677.8 Hz) and -450 Hz/s (seed 46,
+       975.6 Hz), 8.184 Msps input searched at 4.096 Msps, T = 20 ms of
+       quarter-period fine dumps, NB0 = 8, Nf = 64, chi-square fine
+       thresholds at Pfa 1e-3. The negative case starts its fine collection
+       2.3 ms later, which puts R(0) two quarters further (symbol edge 2,
+       against 0). Candidates and the handover record bit for bit against the
+       model, and against the truth: symbol edge, reference sample, Doppler
+       at the window centre within half a residual bin. The rate is printed
+       and not compared, because a 20 ms record cannot resolve it. Then the
+       channel must reach track mode within 12 ms of the collection. Both
+       builds
+     - BOC(1,1) fine acquisition and handover at +-450 Hz/s, the switch
+       from quarter-period fine dumps to 4 ms track dumps
+     - pass in both builds (about 4.23 million cycles and 250 CPU seconds
+       each): candidates and both handover records equal to the model,
+       symbol edge 0 and 2 as the truth, Doppler at the window centre
+       1,691.41 Hz against 1,687.72 Hz and 964.84 Hz against 963.91 Hz
+       (half bin 7.81 Hz), track mode 4.0 and 2.0 ms after the collection.
+       The record rate is +500.0 and -156.2 Hz/s in the high-dynamic build
+       and 0 in the terrestrial build (not compared)
+   * - ``boc_rate_pos_long``, ``boc_rate_neg_long``
+     - the same signals with T = 100 ms (NB0 = 8, Nf = 128) in the
+       high-dynamic build, which resolves the 125 Hz/s rate bins, and the
+       rate compared within half a bin. The terrestrial build takes the
+       rate as zero, and its record holds only while the Doppler moves well
+       below the 4 ms symbol over the record, so it collects T = 20 ms. Then
+       PLL lock and two epochs 64 and 68 ms (high-dynamic) or 160 and 164
+       ms (terrestrial) after the last collected dump, at least 8 ms after
+       the latest lock that the loop model predicts, against the truth
+       within the measurement accuracy bounds. A bound that the loop model
+       itself predicts to be exceeded prints KNOWN with its reason
+     - BOC(1,1) at +-450 Hz/s through search, fine acquisition, handover and
+       tracking, in both builds
+     - high-dynamic runs fail at the epochs: both search candidates pass
+       the chi-square fine thresholds and are handed over, so each epoch
+       writes two channel records where the test expects one. Handover
+       records equal the model, the signal record matches the truth
+       (including the rate within half a bin) and PLL lock comes 17.1 and
+       27.1 ms after the collection (18.4 and 18.7 million cycles). The
+       measurement bounds are not checked (known issues). The terrestrial
+       runs were not run to the end
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against

@@ -40,7 +40,9 @@ Modules
        deduplication, candidate records and the search register writes
      - Coarse search arithmetic
    * - ``rn.py``
-     - Early, prompt and late dumps of a channel in fine mode
+     - Early, prompt and late dumps of a channel in fine mode, with the
+       C/A or the BOC(1,1) correlation, and the symbol signs of a 4,092-chip
+       code
      - Signal model of the ``itz_facq`` unit document
    * - ``facq.py``
      - Requantization, rate stage, residual stage, results, dispatch code
@@ -196,6 +198,19 @@ centre is within half a residual bin. Misses are printed. The thresholds are
 the chi-square values of the unit document for a false-alarm probability of
 10^-3. The quick mode has 20 trials.
 
+With ``--boc`` the trials run on the quarter-period dumps of a 4,092-chip
+BOC(1,1) code instead. Each trial draws a rate within 500 Hz/s, a Doppler at
+R(0) within 250 Hz of the coarse Doppler as the C/A trials do
+(``--boc-offset`` changes it), a symbol edge from 0 to 3 (a random code phase at the fine start), a random
+phase of the 25-chip secondary code and a random data sign per symbol. The
+tap gains follow the BOC(1,1) correlation (-1/2, 1, -1/2) and the noise of
+the taps is correlated in the same way. The thresholds are the chi-square
+values over ``3 (NB0 + 1)`` rate cells and ``9 Nf`` residual cells. The
+script runs the bit-accurate model and the double-precision model on the
+same dumps and prints both counts. ``--thresholds`` sets the two register
+values instead, and ``--noise T_MS`` runs noise-only records at that T and
+counts those that pass both tests.
+
 Results
 -------
 
@@ -252,6 +267,37 @@ about 0.1 dB (one sigma) at 200 trials.
      - 95% of 20
      - 19 (95%)
      - ``fine_trials.py --quick``
+   * - Fine trials, 4,092-chip BOC(1,1)
+     - 95% of 200
+     - 195 (97.5%), 200 passed both tests, 196 in double precision
+     - ``fine_trials.py --boc``
+   * - Fine trials, 4,092-chip BOC(1,1), 2,000 trials
+     - none (not in the requirement)
+     - 1,940 (97.0%), 1,943 in double precision
+     - ``fine_trials.py --boc --trials 2000 --seed 7``
+   * - Fine trials, 4,092-chip BOC(1,1), Doppler within 31.25 Hz
+     - none (not in the requirement)
+     - 195 (97.5%), 194 in double precision
+     - ``fine_trials.py --boc --boc-offset 31.25``
+   * - Fine trials, 4,092-chip BOC(1,1), quick
+     - 95% of 20
+     - 19 (95%)
+     - ``fine_trials.py --boc --quick``
+   * - Fine trials, 4,092-chip BOC(1,1), thresholds 64 and 66
+     - 95% of 200
+     - 195 (97.5%), 196 in double precision
+     - ``fine_trials.py --boc --thresholds 16384 16896``
+   * - Fine noise trials, 4,092-chip BOC(1,1), chi-square thresholds
+     - none (no false-alarm target for the fine stage)
+     - 0 of 10,000 at T = 20 ms, 156 of 1,000 at T = 100 ms, 200 of 200 at
+       T = 500 ms pass both tests
+     - ``fine_trials.py --boc --noise 20 --trials 10000``, ``--noise 100
+       --trials 1000 --seed 5``, ``--noise 500 --trials 200``
+   * - Fine noise trials, 4,092-chip BOC(1,1), thresholds 64 and 66
+     - none
+     - 0 of 1,200 at T = 500 ms
+     - ``fine_trials.py --boc --noise 500 --trials 400 --seed 11``, seeds 11
+       to 13, ``--thresholds 16384 16896``
 
 Readings of the specification
 -----------------------------
@@ -308,6 +354,15 @@ call it on a batch of dumps, shape ``(batch, 3, D)``:
 
    from itz_model import facq_float
    results = facq_float.fine_acquisition(dumps, t, nb, nb0, log2_nf, rate_thr / 256, res_thr / 256, high_dynamic=True)
+
+For a 4,092-chip code you pass the symbol edge of each candidate with
+``edges=[b0, ...]``. The model then takes ``NB = 4``, evaluates the rate
+cells at that edge alone, runs nine rate bins of polarity 0 and takes the
+data signs from symbol decisions in double precision: the Doppler step is
+the angle of ``C`` over four dumps with the rate term of the unit document,
+moved by the one of eight 125 Hz steps whose symbol sums hold the most
+energy, and every symbol sum of four wiped dumps is decided against a
+reference that decays by 3/4 per symbol.
 
 ``detection.py`` runs every fine point in both builds. Each trial draws a
 Doppler within 250 Hz, a rate within 500 Hz/s (zero in the terrestrial
