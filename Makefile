@@ -6,14 +6,17 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --x-assign unique --x-initial unique
 UNITS := trk facq fe rsmp code fft cacq loop sync meas host
-# Longest cases first (CPU time of the last CI run), so that the side-by-side run ends with short ones
-TOP_TESTS := top:e2e_ca top_terr:e2e_ca top:boc_ca_r8 top:boc_mem_r8 top_terr:boc_mem_r8 top:track_boc_lock \
-             top:e2e_noise top:repeat top:obs_irq_drop top_terr:track_lock_r8 top:track_lock_r32
+# Top-level cases of CI, longest first by CPU time with coverage, so that the side-by-side run ends
+# with short ones. The *_short cases are the CI twins of the long cases of make test-long
+# (scripts/test_long.sh, doc/verification.rst).
+TOP_TESTS := top:e2e_ca_short top_terr:e2e_ca_short top:boc_ca_r32_short top:boc_mem_short \
+             top:track_boc_lock top:e2e_noise top:repeat top_terr:track_lock_r8 \
+             top:track_lock_r32
 TOP_TESTS += top:track_commit_len top:track_lock_r8 top:e2e_ho_before top:e2e_search_fine top:track_code_wrap \
              top:track_cn0_35 top:e2e_ho_edge top:track_commit_race top:e2e_repeat_slow top:e2e_repeat_fast top:late top:search_time
 TOP_TESTS += top:acq_r32 top_terr:acq_r8 top:acq_r8 top:obs_boc16k_width top:obs_fine_abort top:obs_boc16k_power \
              top:track_reassign top:track_stop top:track_code_step top:obs_boc_r32 top:obs_ca_r32 top:obs_boc_two \
-             top:obs_agc
+             top:obs_agc top:obs_irq_drop_short
 TOP_TESTS += top:obs_irq_sync top:obs_irq top:stop_restart top:load top:obs_boc_dsb top:obs_boc_ssb_hi \
              top:obs_boc_ssb_lo top_terr:obs_boc_r8 top:obs_ring_nav top:cmd_wait top:cancel top:obs_boc_r8 \
              top:obs_fine_boc_r2 top:ring_full \

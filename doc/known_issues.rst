@@ -95,7 +95,12 @@ Targets and tests not met
   check that the cancel reaches the engine before the pass ends.
 - The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
   ``boc_ca_r32``, 60 to 80 million cycles each, more than two hours each)
-  are not in CI. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32
+  are not in CI but in ``make test-long``. Their CI twin
+  ``top:boc_ca_r32_short`` goes through search, fine acquisition (T = 20 ms,
+  one block) and the handover at 32.736 Msps and checks track mode 6 ms
+  later, without PLL lock or an epoch, in the high-dynamic build only, so
+  lock and the records after a fine handover at that rate are checked only
+  before a release. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32
   top:boc_ca_r32 top_terr:boc_ca_r32`` passed, with candidates and handover
   records equal to the model and the truth and both epochs inside the
   bounds, on the RTL before the changes of design-review rows C27 to C30 and
@@ -104,7 +109,9 @@ Targets and tests not met
   the early fine tap steps the code back by half a chip at its boundary, so
   the tracking after such a handover at 32.736 Msps has not been run on the
   current design. ``boc_mem_r8`` and ``boc_ca_r8`` run it at 8.184 Msps in
-  CI. A coarse candidate of the model
+  ``make test-long`` only: in CI a handover from the early tap is followed
+  up to track mode (``boc_ca_r32_short``), not to lock. A coarse candidate
+  of the model
   once lay 1.08 samples from the true code phase, more than the half sample
   that fine acquisition assumes, and the test moved the code epoch rather
   than follow it up.
@@ -127,7 +134,10 @@ Targets and tests not met
   set at its epochs in the last CI run before the C/N0 estimate changed.
 - ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
   1/8-chip code error, not from a fine handover. The fine handover of a
-  4,092-chip code is run end to end by ``top:boc_mem_r8``.
+  4,092-chip code is run end to end, with PLL lock and two epochs, by
+  ``top:boc_mem_r8`` in ``make test-long``. Its CI twin ``boc_mem_short``
+  stops three dumps after the switch with a check of track mode, so in CI
+  the tracking after a BOC handover is not compared with the truth.
 - ``top:late`` and ``top:repeat`` use working fine thresholds (0x400). The
   end-to-end tests use the chi-square thresholds at Pfa 1e-3.
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
@@ -139,12 +149,51 @@ Targets and tests not met
   its seed is one whose lock holds at both epochs in the loop model (the 0.3
   threshold dropped lock in two of six seeds). At 35 dB-Hz the C/N0 field
   reads 33 dB-Hz.
-- The CI run (``.ci/run``) takes longer than the 30-minute aim. The last
-  run took 6,971 s on an 8-core machine that was also running three long
-  simulations and a layout: about 40 minutes for the Verilator builds, and
-  most of the rest for the longest top-level cases (``e2e_ca``, 20 million
-  cycles, and the BOC end-to-end cases), which simulate about 4,000 to
-  7,000 core cycles per second with coverage on a loaded machine.
+- CI still misses the 30-minute aim, and a two-core machine would not stay
+  inside the 7,200 s limit. The long cases moved to ``make test-long`` and
+  their CI twins are shorter, but the twins that reach a handover still
+  drive 9.6 to 12.9 million cycles each (about 1,000 CPU seconds with
+  coverage, above the five-minute aim): a fine record of the 4,092-chip
+  code is 68 ms of signal, one of C/A with bit edges 59 ms, and one at
+  32.736 Msps at least 21 ms, at 12 cycles per sample. The estimate of the
+  CI set from measured builds, unit tests and short cases and from the
+  cycle counts of the others is about 19,700 CPU seconds (top-level cases
+  11,700, proofs 3,600, builds 2,100, mutants 1,850), about 42 minutes on 8
+  cores and 164 minutes on 2 (``doc/verification.rst``, CI and release
+  sets). Reaching the aim needs about 8,000 CPU seconds fewer, from the
+  top-level cases of 200 to 460 s each (tracking, end-to-end, search) or
+  from the proofs. No complete ``make ci`` of this set has been run: the
+  machine was shared at a load average of 40 to 55 while it was built.
+- Of the CI twins only ``top:obs_irq_drop_short`` has passed on the RTL
+  (``COVERAGE=1 scripts/run_tests.sh top:obs_irq_drop_short``, 573,000
+  cycles, 54 CPU seconds). ``top:e2e_ca_short`` and
+  ``top_terr:e2e_ca_short`` were stopped at 1.5 of 12.3 million cycles,
+  with the snapshot, the search and its candidate equal to the model, to
+  free the shared machine, and ``top:boc_mem_short`` and
+  ``top:boc_ca_r32_short`` have not been run on the RTL. Their expected
+  values come from the generators, whose own checks pass: the model's fine
+  results match the truth, and for ``e2e_ca_short`` the loop model of each
+  build's handover keeps the errors at the epoch inside the bounds (10.1 Hz
+  and 0.032 chip over 12 seeds, bounds 15.5 Hz and 0.192 chip). The loop
+  model's lock indicator does not settle before the epoch in some seeds,
+  so lock at the epoch is checked by the run only. A first version of
+  ``obs_irq_drop_short`` put the secondary chips on the signal as well and
+  gave no navigation record in 2 million cycles, because the lanes apply
+  the chips themselves (``itz_trk`` unit document) and the prompts came out
+  of one sign.
+- Line and branch coverage and the cover points of the CI set without the
+  long cases have not been measured over the whole set. The cases that ran
+  give 97.9 % of lines, 87.5 % of branches and 30 of 38 cover points
+  (``doc/verification.rst``, CI and release sets).
+- A mutant run ends at the first line that matches the failure pattern of
+  ``scripts/run_tests.sh`` (``MISMATCH``, ``MODEL MISMATCH`` and ``ERROR``
+  lines, ``%Error``), and counts as killed. A testbench that printed such a
+  line and still passed would be counted wrong; no unit test prints one in
+  a passing run of this tree.
+- ``scripts/ci.sh`` runs the proofs beside the tests with ``FORMAL_JOBS`` at
+  half the cores. Their time limits are wall-clock limits of sby, so on a
+  two-core machine, where they share the cores with the tests, a proof
+  close to its limit could time out.
 - Two of the 30 mutants survive and are waived, each with its reason in
   ``dv/mutants/waivers.tsv``: M08 is proved equivalent with eqy, and M21
   (``itz_trk_sched``, a reset value that is overwritten before it is read)
@@ -188,7 +237,7 @@ Weaknesses found by reasoning or probes
   in the unit document of ``itz_sync``), and the requirements give none to
   compare them with. The unit matched the model bit for bit on every prompt
   of ``sync:lowcn0`` (336,580 prompts, in CI) and ``sync:lowcn0_long``
-  (3,351,580 prompts, not in CI). The prompts assume a locked carrier with
+  (3,351,580 prompts, in ``make test-long``). The prompts assume a locked carrier with
   Gaussian noise. Carrier phase error, cycle slips, prompts with
   ``prompt_locked`` low under ``cfg_sync[6]``, integration lengths above one
   code period and a slot change during a track run are not in them.
@@ -236,16 +285,14 @@ Weaknesses found by reasoning or probes
 - Full rings are tested at sizes of one and two records only
   (``top:ring_full``, ``top:obs_ring_nav``), and a channel FIFO overflowing
   behind a full navigation ring is reached only behind a halted ring
-  (``top:obs_irq_drop``).
+  (``top:obs_irq_drop_short`` in CI, ``top:obs_irq_drop`` in ``make
+  test-long``).
 - PLL lock, code lock and C/N0 in a measurement record are read when the
   record is built, not at S_e, as the interface specification states.
 - A symbol change inside the 4 ms block of a snapshot splits the coarse
   peak of a memory code by about a bin, more than the 62.5 Hz that fine
   acquisition of a 4 ms code needs. The end-to-end case places a code epoch
   near the start of the snapshot and searches on a quarter-bin grid.
-- ``top:obs_irq_drop`` takes about 450 s of CPU time, because about 34
-  symbols of 131,000 cycles each must fill the navigation FIFOs behind the
-  halted ring.
 - The same-cycle clear rule is checked at the top level for sources 2, 9,
   14 and 16 (``top:obs_irq``). Every source 0 to 17 is checked in the
   ``host`` unit test, because the ports cannot place the event cycle of the
@@ -319,6 +366,7 @@ Weaknesses found by reasoning or probes
   netlist of the current RTL has been simulated with a reset of one cycle.
   Earlier Icarus runs found one cycle enough on the RTL and on the unit
   netlists.
-- The unit tests of ``trk`` (about 6 minutes) and ``facq`` (about 3 minutes)
-  and the top-level tracking and end-to-end tests (4 to 14 minutes each)
-  run longer than the other tests.
+- The unit tests of ``trk`` and ``facq`` take 116 and 146 CPU seconds with
+  coverage, and the top-level tracking and end-to-end tests 200 to 460 s
+  each, longer than the other tests. Of the unit testbench builds,
+  ``cacq`` takes 245 CPU seconds, and each of its four mutants rebuilds it.

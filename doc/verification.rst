@@ -48,6 +48,345 @@ candidate fields as the hardware carries them (32-bit Doppler word), and
 ``late`` and ``repeat`` move the fine start 10,000 samples past the end of
 the snapshot samples, so the first eight candidates find free slots.
 
+CI and release sets
+-------------------
+
+``make ci`` (``scripts/ci.sh``) runs lint, elab and the header check of both
+builds, every unit test, the top-level cases of ``TOP_TESTS`` in the
+``Makefile`` with coverage, the proofs, the model targets in quick mode and
+the mutants, side by side. ``make test-long`` (``scripts/test_long.sh``)
+runs the release cases, which take too long for CI, once before a release,
+and the README gives their figures under its own name. It builds ``top``,
+``top_terr``, ``facq`` and ``sync`` once without coverage and runs the cases
+side by side, then ``make models-full``.
+
+Every case that left CI keeps a twin in CI, a shorter case of a new name
+that drives the same top-level path. The long case keeps its name and runs
+in ``make test-long``, so none is dropped. The vectors of every twin come
+from the same generators and models as the long case (``gen_e2e.py``,
+``gen_boc.py``, ``gen_obs.py``), never from the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 38 20
+
+   * - Case in ``make test-long``
+     - CI twin
+     - What the twin keeps and what it shortens
+     - Cycles (twin against long case)
+   * - ``top:e2e_ca``, ``top_terr:e2e_ca``
+     - ``top:e2e_ca_short``, ``top_terr:e2e_ca_short``
+     - The same signal (seed 11, 45 dB-Hz, a second PRN), search, fine
+       record (T = 20 ms, N_B = 20, chi-square thresholds), handover bit for
+       bit against the model and the truth, PLL lock, the three rings and
+       the release with its navigation record. One epoch 40 ms after the
+       collection instead of three at 100 to 124 ms, checked against the
+       truth within the bounds for that time (0.192 chip, 15.5 Hz), and the
+       release three periods after the channel's second complete symbol (49
+       periods after the collection instead of 128), with at least two
+       symbols that follow the generated bits. The generator runs the loop
+       model of ``gen_boc.py`` from each build's handover and fails when
+       the model's errors at the epoch leave the bounds (10.1 Hz and 0.032
+       chip at most over 12 seeds)
+     - 1,027,528 against 1,690,432 input samples, about 12.3 against 20.3
+       million cycles
+   * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``
+     - ``top:boc_mem_short``
+     - The same BOC(1,1) signal on the 4,092-chip memory code with its
+       25-chip secondary code (seed 41), search, fine record of T = 64 ms,
+       candidates and handover records bit for bit against the model and
+       the truth (the rate too, at T = 64 ms), in the high-dynamic build.
+       The channel must be active in track mode three 4 ms dumps after the
+       last collected one (``CH_STATUS``). PLL lock, the two epochs at 64
+       and 68 ms and the terrestrial build are left to the long case. BOC
+       tracking with PLL lock and records against the truth stays in CI in
+       ``top:track_boc_lock`` (host start). The fine record alone is 68 ms
+       of signal, 6.7 million cycles, so no shorter case reaches a BOC
+       handover
+     - about 9.6 against 15 million cycles
+   * - ``top:boc_ca_r8``
+     - ``top:e2e_ca_short`` and ``top:boc_ca_r32_short``
+     - C/A through search, fine acquisition, handover, PLL lock and an
+       epoch at 8.184 Msps is ``e2e_ca_short`` in both builds, and a handover
+       from the early fine tap (design-review row C21) is
+       ``boc_ca_r32_short``, up to track mode. Tracking with lock after an
+       early-tap handover is checked in ``make test-long`` only
+     - see those rows, against 15.6 million cycles
+   * - ``top:boc_mem_r32``, ``top_terr:boc_mem_r32``, ``top:boc_ca_r32``,
+       ``top_terr:boc_ca_r32``
+     - ``top:boc_ca_r32_short``
+     - A C/A signal at 32.736 Msps (seed 44) through the front end, the
+       resampler, a one-block search, a fine record of T = 20 ms with one
+       block (N_B = 1, the shortest record), the handover records of all
+       eight candidates bit for bit against the model and the signal's
+       against the truth, and track mode 6 ms after the collection, in the
+       high-dynamic build. The search margin is kept at 60,000 samples
+       instead of scaled with the rate, because the search takes the same
+       cycles at every rate. Lock and epochs at 32.736 Msps stay in the long
+       cases. Host-started tracking at that rate stays in CI in
+       ``top:track_lock_r32`` and ``top:load``, and the search in
+       ``top:acq_r32``
+     - about 12.9 against 60 to 79 million cycles
+   * - ``top:obs_irq_drop``
+     - ``top:obs_irq_drop_short``
+     - The same overflow of the channel FIFOs behind the navigation ring
+       halted by an error response on its first record, until a symbol is
+       dropped (source 13, ``CH_STATUS[31:24]``, the ring halted at index
+       0, the interrupt masked, enabled and cleared), on four hold-mode
+       channels of the same 128-chip code at the lane's largest code rate.
+       The slot has a two-chip secondary code and secondary-code sync is on.
+       The lanes apply the secondary chips to a signal that carries none, so
+       the prompts alternate in sign, secondary sync locks, a symbol ends
+       every two code periods instead of every 20, and the 32-symbol FIFOs
+       fill about ten times sooner. The bit-sync loss of the
+       long case stays in CI in ``obs_irq_sync``. The code rate (0.234 chip
+       per sample) and the code period (546 samples) are already at the
+       lane limits of the ``itz_trk`` unit document, and the FIFO depth is
+       fixed, so a shorter symbol is the only way to a shorter case
+     - 573,000 cycles (54 CPU seconds with coverage, passes) against about
+       6.5 million
+   * - ``facq`` with ``+trials=200`` (``facq:target_200``) and
+       ``+boc_trials=100`` (``facq:boc_4092``)
+     - ``facq`` (6 and 8 trials)
+     - every case of the unit test, with the default trial counts
+     -
+   * - ``sync:lowcn0_long``
+     - ``sync`` (``lowcn0`` group, 336,580 prompts)
+     - the same comparison with the model over a tenth of the prompts
+     -
+   * - ``make models-full``
+     - ``make models`` (quick mode)
+     - the same targets with fewer trials
+     -
+
+Run time of the CI set
+^^^^^^^^^^^^^^^^^^^^^^
+
+The flow builds each testbench once per run: ``scripts/run_parallel.sh``
+builds ``top`` and ``top_terr`` first, with ``VERILATOR_JOBS`` compile jobs
+each, and runs the unit tests while they build, then the top-level cases
+longest first. Job counts follow ``nproc``, and ``CI_JOBS=<n> make ci`` forces
+them (tests ``n`` at a time, builds and proofs ``n/2``, mutants ``n/4``, the
+mutants and the models at a lower priority). ``scripts/run_tests.sh`` prints
+``MEASURE build_cpu_s`` and ``MEASURE run_cpu_s`` for every build and case
+(CPU seconds of the simulator and compiler processes), and
+``scripts/run_parallel.sh`` adds them up. The mutants compile the Verilator
+runtime once and reuse it in every mutant build, and end a mutant's run at
+the first failing check that its testbench prints (``STOP_AT_FIRST_FAIL``).
+A mutant that survives still runs its whole test, so the verdict rules of
+``dv/mutants/README.rst`` are unchanged.
+
+CPU seconds measured on the shared 8-core machine (load average 40 to 55
+from other runs, so wall times say nothing), with coverage as in CI, each
+build and case run once from the builds in ``build/m``
+(``COVERAGE=1 BUILD=build/m scripts/run_tests.sh <test>``, CPU time from
+``/usr/bin/time`` for builds and Verilator's report for runs):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU seconds
+   * - ``top`` and ``top_terr`` builds with coverage
+     - 637 and 636 at a load average near 40, 389 for ``top`` again near 26
+   * - unit testbench builds with coverage (12)
+     - 877 (``cacq`` 245, ``trk`` 121, ``loop`` 108, ``host`` 102, ``facq`` 76)
+   * - unit test runs, vectors included (12)
+     - 320 (``facq`` 146, ``trk`` 116, every other below 15)
+   * - lint, elab, header, ``make models``
+     - 12, 27, 1, 29
+   * - mutants (``MUTANT_UNITS="code rsmp" scripts/mutants.sh``,
+       ``MUTANT_UNITS=trk scripts/mutants.sh``)
+     - builds without coverage with the runtime reused: 13 to 14 per
+       ``rsmp`` mutant, 25 per ``code`` mutant and 59 per ``trk`` mutant
+       (22, 41 and 121 for the CI builds with coverage), 13 to 17 once for
+       the runtime. ``M02`` stopped at its first ``MISMATCH`` line, the
+       surviving ``M21`` ran the whole ``trk`` test (58 s). 285 CPU seconds
+       for the three ``trk`` rows, 111 for the four of ``code`` and
+       ``rsmp``
+   * - top-level cases, 31 of the 58
+     - 2,011 in all: ``obs_boc_r32`` 181, ``obs_ca_r32`` 171,
+       ``track_stop`` 159, ``track_reassign`` 156, ``track_code_step`` 114,
+       ``obs_agc`` 110, ``obs_irq_sync`` 98, ``obs_boc_two`` 88,
+       ``stop_restart`` 76, ``obs_boc_dsb`` 71, ``load`` 65, ``obs_boc_r8``
+       59 and 62 (terrestrial), ``obs_reset_min`` 61 in each build,
+       ``obs_boc_ssb_lo`` 60, ``obs_ring_nav`` 60, ``cmd_wait`` 59,
+       ``obs_boc_ssb_hi`` 58, ``obs_irq_drop_short`` 54, ``obs_irq`` 47,
+       ``cancel`` 42, ``obs_fine_boc_r2`` 28, ``ring_full`` 20,
+       ``obs_reset`` 15 and 14, ``obs_overrun`` 10, ``dma_err`` 10,
+       ``regs`` 3 in each build, ``obs_time_mark`` 1
+
+The top level simulates 9,800 to 12,000 cycles per CPU second with coverage
+(``obs_reset_min`` 596,708 cycles in 61 s), and 12,300 to 14,800 without
+coverage (the first hour of a ``make test-long`` run), so the twins that
+reach a handover cost about 800 to 1,100 CPU seconds each. The vectors cost
+little (5.7 CPU seconds for ``e2e_noise``, 1.4 for ``track_lock_r8``). The
+estimate of the whole CI from these figures, the cycle counts and earlier
+CPU times of the other cases and the proofs at 15 minutes on 4 cores (3,600
+CPU seconds) is about 19,700 CPU seconds: top-level cases 11,700 (twins
+4,000, 1,960 of the others measured), builds 2,100, proofs 3,600, mutants 1,850 and unit
+runs 320. Shared out over the cores in the order of the run, that gives
+about 42 minutes on 8 cores and 164 minutes on 2 (``doc/known_issues.rst``).
+
+Coverage has not been measured over the whole CI set. The coverage data
+of the runs above (the 12 unit tests and 31 top-level cases of the set,
+merged with ``verilator_coverage`` and read by
+``scripts/coverage_report.py``) give 97.9 % of lines, 87.5 % of branches
+and 30 of the 38 cover points. The eight others are the aims of cases of
+the set that did not run here (``track_commit_race``, ``track_code_wrap``,
+``obs_fine_abort``, ``e2e_search_fine`` and ``late``, table Cover points),
+and none is aimed at by a case that left CI.
+
+The Covers column of the test tables below names the feature of each case.
+The features of the cases that left CI are kept by their twins above, and
+every other case stays in CI.
+
+Design-review rows in CI
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every row of ``doc/design_review.rst`` has at least one top-level case in
+the CI set. Where the row's own check is a unit test or a proof, the
+top-level case drives the same logic without isolating the failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - Top-level case in CI
+     - Other checks in CI
+   * - 1
+     - ``track_commit_len``, ``track_commit_race``, ``e2e_ho_edge``
+     - ``loop`` unit test
+   * - 2
+     - ``stop_restart``, ``track_stop``, ``track_reassign``
+     - ``trk`` unit test (``control``), proof ``dv/formal/trk``
+   * - 3
+     - ``e2e_ho_edge``, ``e2e_ho_before``
+     - ``loop`` unit test
+   * - 4
+     - ``late``
+     - ``facq`` unit test
+   * - 5
+     - ``repeat``, ``e2e_repeat_fast``, ``e2e_repeat_slow``
+     -
+   * - 6
+     - ``obs_fine_abort`` (owner registers after claims, releases and
+       returns)
+     - ``host`` unit test
+   * - 7
+     - ``acq_r8`` (candidates of the power sum against the model),
+       ``e2e_noise``
+     - ``make models``
+   * - 8
+     - ``e2e_ca_short`` (N_B = 20, bit edge 3 against the truth)
+     - ``facq`` unit test (b0 = 0 and 19)
+   * - 9, R5
+     - ``dma_err``
+     - ``host`` unit test
+   * - 10
+     - ``boc_mem_short`` (rate against the truth in the high-dynamic build)
+     - ``facq`` unit test, with ``+trials=200`` in ``make test-long``
+   * - 11
+     - ``e2e_search_fine``
+     - ``fft`` unit test
+   * - 12
+     - ``search_time``
+     - ``cacq`` unit test
+   * - 13
+     - ``load``
+     - ``trk`` unit test (``fullload``)
+   * - R1, R2
+     - ``e2e_ca_short`` (T = 20 ms, N_B = 20, changing data in the record)
+     - ``facq`` unit test, with ``+trials=200`` in ``make test-long``
+   * - R3
+     - ``cancel``
+     - ``loop`` unit test
+   * - R4
+     - ``boc_mem_short`` (high-dynamic rate against the truth)
+     - ``facq`` unit test
+   * - C1
+     - ``obs_fine_abort`` (reuse of a revoked channel)
+     - ``facq`` unit test
+   * - C2
+     - ``e2e_noise`` (failed candidates return their channels)
+     - ``facq`` unit test
+   * - C3, C16, C20
+     - ``e2e_ho_edge``
+     - ``loop`` and ``meas`` unit tests
+   * - C4
+     - ``boc_mem_short``, ``track_boc_lock``
+     - ``trk`` unit test (``secedge``)
+   * - C5
+     - ``obs_reset_min`` and the read-before-write checker of every case
+     - ``code`` and ``loop`` unit tests
+   * - C6, C17
+     - ``track_lock_r8``, ``track_code_step``
+     - ``make lint``, ``trk`` unit test
+   * - C7
+     - ``obs_irq_sync`` (moved edge, loss)
+     - ``sync`` unit test
+   * - C8
+     - ``boc_ca_r32_short``, ``e2e_ho_edge`` (N_B = 1)
+     - ``facq`` unit test (``nb_1_alias``), ``make models``
+   * - C9
+     - every case
+     - the unit tests of ``facq``, ``loop`` and ``host``
+   * - C10
+     - ``track_lock_r32`` (high-dynamic carrier NCO)
+     - ``loop`` unit test (``jerk``)
+   * - C11
+     - ``obs_fine_boc_r2``, ``boc_mem_short``
+     - ``facq`` and ``cacq`` unit tests
+   * - C12, C14
+     - ``boc_mem_short``, ``track_boc_lock``
+     - ``loop`` unit test
+   * - C13
+     - ``boc_mem_short`` (high-dynamic build, both builds in ``make
+       test-long``)
+     - ``facq`` unit test
+   * - C15
+     - ``track_stop``, ``track_commit_race``, ``cmd_wait``
+     - ``loop`` and ``host`` unit tests
+   * - C18
+     - ``e2e_ca_short`` (release of the handed-over channel, navigation
+       record)
+     - ``host`` unit test
+   * - C19
+     - ``track_lock_r8``, ``track_lock_r32``
+     - ``loop`` unit test
+   * - C21
+     - ``boc_ca_r32_short`` (handover from the early tap, then track mode),
+       tracking with lock after it only in ``make test-long``
+       (``boc_ca_r8``)
+     - ``facq`` unit test
+   * - C22
+     - ``boc_mem_short``
+     - ``facq`` unit test (8 trials), with ``+boc_trials=100`` in ``make
+       test-long``
+   * - C23
+     - ``track_boc_lock`` (C/N0 printed)
+     - ``loop`` unit test (``cn0``)
+   * - C24, C30
+     - ``search_time``
+     - ``cacq`` unit test (the gate-level run is outside CI)
+   * - C25
+     - ``e2e_noise``, ``boc_mem_short``
+     - ``facq_mul`` and ``facq`` unit tests
+   * - C26
+     - ``e2e_ca_short`` (navigation symbols)
+     - ``sync`` unit test
+   * - C27
+     - ``ring_full``
+     - ``host`` unit test
+   * - C28
+     - ``regs``, ``acq_r8``
+     - ``host`` unit test
+   * - C29
+     - ``track_code_step``
+     - ``trk`` unit test (``corr``)
+
+
 Tests
 -----
 
@@ -353,7 +692,8 @@ free channel a claim is granted.
        42 dB-Hz, and after the release a navigation record of 6 symbols
        that follow the generated bits. Passes in the high-dynamic build. The
        terrestrial run was ended by the wall-clock guard after PLL lock and
-       a passing first epoch
+       a passing first epoch. In ``make test-long`` since this release, with
+       ``e2e_ca_short`` as its CI twin (section CI and release sets)
    * - ``boc_mem_r8``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
        48 dB-Hz, 2,316.7 Hz, 116.3 Hz/s, 8.184 Msps input searched at
@@ -369,7 +709,8 @@ free channel a claim is granted.
        bounds (4.15 Hz, 0.091 chip with the 0.125 chip start error decayed
        from the collection, 0.056 cycle of carrier advance). Both builds
      - BOC(1,1) through search, fine acquisition, handover and tracking
-     - passes in both builds in the last CI run. High-dynamic: PLL lock
+     - in ``make test-long``, CI twin ``boc_mem_short``. Passed in both
+       builds in the last CI run that held it. High-dynamic: PLL lock
        28.0 ms after the collection, code error 0.051 chip, Doppler error
        0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48 dB-Hz.
        Terrestrial: lock 60.1 ms, 0.051 chip, 2.47 and 0.69 Hz, 0.003 cycle
@@ -380,7 +721,9 @@ free channel a claim is granted.
        the last collected dump, after the predicted lock at 70 ms (bounds
        18.6 Hz and 0.122 chip)
      - C/A through the same flow at 8.184 Msps
-     - passes in the last CI run: PLL lock 13.1 ms after the collection,
+     - in ``make test-long``, CI twins ``e2e_ca_short`` and
+       ``boc_ca_r32_short``. Passed in the last CI
+       run that held it: PLL lock 13.1 ms after the collection,
        code error -0.056 and -0.053 chip, Doppler error 4.87 and -1.66 Hz,
        carrier advance error -0.004 cycle
    * - ``boc_mem_r32``
@@ -395,7 +738,8 @@ free channel a claim is granted.
        ``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``
      - BOC(1,1) through search, fine acquisition, handover and tracking at
        the highest input rate, in both builds
-     - not in CI. Passes in the high-dynamic build (59.6 million cycles,
+     - in ``make test-long``, CI twin ``boc_ca_r32_short``. Passes in the
+       high-dynamic build (59.6 million cycles,
        8,389 s): candidates and handover records equal to the model, PLL
        lock 24.0 ms after the collection, code error 0.045 chip, Doppler
        error -1.85 and -1.68 Hz, carrier advance error -0.0067 cycle, C/N0
@@ -408,7 +752,8 @@ free channel a claim is granted.
        epochs 88 and 92 ms after the last collected dump
      - C/A through search, fine acquisition, handover and tracking at the
        highest input rate, in both builds
-     - not in CI. Passes in both builds (64.3 million cycles, about 8,300
+     - in ``make test-long``, CI twin ``boc_ca_r32_short``. Passes in both
+       builds (64.3 million cycles, about 8,300
        to 8,750 s each): handover record equal to the model, PLL lock 68.0
        ms (high-dynamic) and 61.0 ms (terrestrial) after the collection,
        code error -0.075 and -0.074 chip (bound 0.121), Doppler error within
@@ -551,7 +896,9 @@ free channel a claim is granted.
      - as ``obs_irq_sync``, then the channel FIFOs fill behind the halted
        navigation ring until a symbol is dropped (source 13)
      - source 13 by its own cause
-     - see the README for the last run
+     - in ``make test-long``, CI twin ``obs_irq_drop_short`` (the same
+       sequence on a faster code, section CI and release sets). See the
+       README for the last run
    * - ``obs_overrun``
      - strobes 1 to 11 cycles apart (error raised, sample counted) and 12
        apart (no error). Channels 1 and 47 started at a sample older than

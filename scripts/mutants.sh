@@ -6,7 +6,7 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 known=dv/mutants/known.tsv
 units=${MUTANT_UNITS:-all}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 root=${BUILD:-build}/mutants
 export root
 if [ ! -f "$table" ]; then
@@ -43,9 +43,16 @@ lines = open(path).read().split("\n")
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-  RTL_ROOT=$work/rtl BUILD=$work scripts/run_tests.sh "$test" > "$work/result.log" 2>&1
+  # Reuse the Verilator runtime objects of the unmutated build, which do not depend on the RTL, and end the
+  # run at the first failing check
+  mkdir -p "$work/$test/obj"
+  cp -p "$root/base/fe/obj"/verilated*.[od] "$work/$test/obj/" 2> /dev/null
+  RTL_ROOT=$work/rtl BUILD=$work VERILATOR_JOBS=1 STOP_AT_FIRST_FAIL=1 scripts/run_tests.sh "$test" \
+    > "$work/result.log" 2>&1
   if grep -q "FAIL $test: build" "$work/result.log"; then
     echo "unbuilt" > "$work/verdict"
+  elif grep -q "FAIL $test: run timed out" "$work/result.log"; then
+    echo "timeout" > "$work/verdict"
   elif grep -q "^PASS $test" "$work/result.log"; then
     echo "survived" > "$work/verdict"
   else
@@ -66,8 +73,17 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" >> "$selected"
 done < "$table"
+# Compile the Verilator runtime once: its objects depend on the build flags only, not on the RTL or the
+# testbench, so every mutant build reuses them (the smallest testbench, built unmutated)
+BUILD=$root/base BUILD_ONLY=1 scripts/run_tests.sh fe > "$root/base.log" 2>&1
 echo "== mutants: $(wc -l < "$selected") rows, $jobs at a time"
-tr '\n' '\0' < "$selected" | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r a b c d e f g <<< "$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f" "$g"' _ {}
+# Longest unit tests first, so that the side-by-side run ends with short ones
+order=$root/order.tsv
+for unit in trk facq loop sync cacq host meas fft code rsmp fe; do
+  awk -F'\t' -v unit="$unit" '$2 == unit' "$selected"
+done > "$order"
+awk -F'\t' 'NR == FNR { seen[$1] = 1; next } !($1 in seen)' "$order" "$selected" >> "$order"
+tr '\n' '\0' < "$order" | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r a b c d e f g <<< "$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f" "$g"' _ {}
 
 # Summarize
 killed=0
@@ -95,6 +111,7 @@ while IFS=$'\t' read -r id unit file line old new test; do
       ;;
     unbuilt) unbuilt=$((unbuilt + 1)); echo "$id does not build (row to be replaced)"; fail=1 ;;
     gone) gone=$((gone + 1)); echo "$id line $file:$line no longer holds the drawn text"; fail=1 ;;
+    timeout) echo "$id timed out, no verdict (a wall-clock time-out is not a kill)"; fail=1 ;;
     *) echo "$id no verdict"; fail=1 ;;
   esac
 done < "$selected"

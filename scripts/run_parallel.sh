@@ -2,8 +2,10 @@
 # Build every testbench once and run each test as soon as its testbench is built
 set -u
 cd "$(dirname "$0")/.."
-jobs=${TEST_JOBS:-4}
-build_jobs=${BUILD_JOBS:-$jobs}
+# Size the jobs from the machine: tests on every core, builds on half of them
+jobs=${TEST_JOBS:-${CI_JOBS:-$(nproc)}}
+build_jobs=${BUILD_JOBS:-$(( jobs / 2 > 0 ? jobs / 2 : 1 ))}
+export VERILATOR_JOBS=${VERILATOR_JOBS:-$jobs}
 build=${BUILD:-build}
 export BUILD=$build
 mkdir -p "$build/logs"
@@ -14,14 +16,34 @@ for test in "$@"; do
   case " ${units[*]} " in *" $unit "*) ;; *) units+=("$unit") ;; esac
 done
 
+# Build the top level first, its builds and longest cases make the critical path
+build_order=()
+for unit in "${units[@]}"; do
+  case "$unit" in top | top_*) build_order+=("$unit") ;; esac
+done
+for unit in "${units[@]}"; do
+  case "$unit" in top | top_*) ;; *) build_order+=("$unit") ;; esac
+done
+
+# Run the unit tests while the top level builds, then the top-level cases longest first
+run_order=()
+for test in "$@"; do
+  case "${test%%:*}" in top | top_*) ;; *) run_order+=("$test") ;; esac
+done
+for test in "$@"; do
+  case "${test%%:*}" in top | top_*) run_order+=("$test") ;; esac
+done
+echo "== run_parallel: ${#build_order[@]} builds, $build_jobs at a time with $VERILATOR_JOBS compile jobs each," \
+  "${#run_order[@]} tests, $jobs at a time"
+
 # Build in the background, each build leaves a done marker
-printf '%s\n' "${units[@]}" | xargs -P "$build_jobs" -I{} bash -c \
+printf '%s\n' "${build_order[@]}" | xargs -P "$build_jobs" -I{} bash -c \
   'BUILD_ONLY=1 scripts/run_tests.sh {} > "'"$build"'/logs/build_{}.log" 2>&1; echo "built {} (exit $?)";
    touch "'"$build"'/logs/build_{}.done"' &
 builder=$!
 
-# Run the tests in list order, each waits for the build of its testbench
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c \
+# Run the tests, each waits for the build of its testbench
+printf '%s\n' "${run_order[@]}" | xargs -P "$jobs" -I{} bash -c \
   'test={}; unit=${test%%:*}; name=$(echo "$test" | tr ":" "_"); log="'"$build"'/logs/$name.log";
    while [ ! -f "'"$build"'/logs/build_$unit.done" ]; do sleep 5; done;
    if grep -q "^PASS $unit: built" "'"$build"'/logs/build_$unit.log"; then
@@ -32,20 +54,29 @@ printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c \
 wait $builder
 
 fail=0
+build_cpu=0
 for unit in "${units[@]}"; do
   if ! grep -q "^PASS $unit: built" "$build/logs/build_$unit.log"; then
     echo "FAIL $unit: build"
     grep -E "^FAIL|%Error" "$build/logs/build_$unit.log" | head -10
     fail=1
   fi
+  cpu=$(sed -n 's/^MEASURE build_cpu_s //p' "$build/logs/build_$unit.log")
+  echo "MEASURE build_cpu_s $unit ${cpu:-?}"
+  build_cpu=$(( build_cpu + ${cpu:-0} ))
 done
+run_cpu=0
 for test in "$@"; do
   name=$(echo "$test" | tr ":" "_")
   echo "---- $test"
   grep -E "^(PASS|FAIL|MEASURE|KNOWN|MISS)" "$build/logs/$name.log"
+  cpu=$(sed -n 's/^MEASURE run_cpu_s //p' "$build/logs/$name.log")
+  run_cpu=$(( run_cpu + ${cpu:-0} ))
   if ! grep -q "^PASS $test\$" "$build/logs/$name.log"; then
     fail=1
   fi
 done
+echo "MEASURE tests_build_cpu_s $build_cpu"
+echo "MEASURE tests_run_cpu_s $run_cpu"
 [ $fail -eq 0 ] && echo "PASS all tests" || echo "FAIL some tests"
 exit $fail

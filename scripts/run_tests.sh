@@ -6,6 +6,8 @@ build=${BUILD:-build}
 rtl_root=${RTL_ROOT:-rtl}
 fail=0
 declare -A built
+# Lines by which the testbenches report a failed check (MISMATCH and ERROR lines, assertion and $fatal errors)
+FIRST_FAIL_PATTERN=${FIRST_FAIL_PATTERN:-'^(MISMATCH|MODEL MISMATCH|ERROR)|^\[tb [^]]*\] ERROR|^%Error|TEST FAILED'}
 for test in "$@"; do
   unit=${test%%:*}
   case_name=""
@@ -39,16 +41,21 @@ for test in "$@"; do
     # One grouped file held a 12,000-line function that took over 20 minutes at -Os.
     split_flags=""
     [ "$top" = tb_itz_gnss ] && split_flags="--output-groups 0 --output-split 5000 --output-split-cfuncs 2000"
-    if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
+    # CPU seconds of the build (Verilator and the C++ compiler), from the shell's timer of child processes
+    build_status=0
+    TIMEFORMAT="%U %S"
+    { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
         -I"$rtl_root" -I"$dir" -Idv/sva -I"$gen_dir" -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
-        -Mdir "$out/obj" -j "${VERILATOR_JOBS:-4}" $split_flags -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \
-        > "$out/build.log" 2>&1; then
+        -Mdir "$out/obj" -j "${VERILATOR_JOBS:-$(nproc)}" $split_flags -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \
+        > "$out/build.log" 2>&1 || build_status=1; } 2> "$out/build_cpu.txt"
+    if [ $build_status -ne 0 ]; then
       echo "FAIL $label: build (see $out/build.log)"
       grep -m 20 "%Error" "$out/build.log"
       fail=1
       continue
     fi
+    echo "MEASURE build_cpu_s $(awk '{printf "%.0f", $1 + $2}' "$out/build_cpu.txt")"
     built[$unit]=1
   fi
   if [ "${BUILD_ONLY:-0}" = 1 ]; then
@@ -70,13 +77,38 @@ for test in "$@"; do
   [ -n "$case_name" ] && args="$args +test=$case_name"
   args="$args ${RUN_ARGS:-}"
   obj=$(cd "$out/obj" && pwd)
-  if ! (cd "$run_dir" && timeout "${RUN_TIMEOUT:-7200}" "$obj/V$top" +vec_dir="$PWD" +verilator+rand+reset+2 $args > run.log 2>&1); then
+  run_status=0
+  TIMEFORMAT="%U %S"
+  if [ "${STOP_AT_FIRST_FAIL:-0}" = 1 ]; then
+    # Mutant runs: end the simulation at the first failing check that the testbench prints (its verdict is
+    # then a failure, as it would be at the end of the run)
+    { time (cd "$run_dir" && { timeout "${RUN_TIMEOUT:-7200}" "$obj/V$top" +vec_dir="$PWD" +verilator+rand+reset+2 \
+        $args > run.log 2>&1 & sim=$!
+      while kill -0 $sim 2> /dev/null; do
+        if grep -q -m 1 -E "$FIRST_FAIL_PATTERN" run.log; then
+          kill $sim 2> /dev/null
+          echo "stopped at the first failing check" >> run.log
+          break
+        fi
+        sleep 1
+      done
+      wait $sim; }) || run_status=$?; } 2> "$run_dir/run_cpu.txt"
+  else
+    { time (cd "$run_dir" && timeout "${RUN_TIMEOUT:-7200}" "$obj/V$top" +vec_dir="$PWD" +verilator+rand+reset+2 $args \
+        > run.log 2>&1) || run_status=$?; } 2> "$run_dir/run_cpu.txt"
+  fi
+  if [ $run_status -eq 124 ]; then
+    echo "FAIL $label: run timed out after ${RUN_TIMEOUT:-7200} s (see $run_dir/run.log)"
+    fail=1
+    continue
+  elif [ $run_status -ne 0 ]; then
     echo "FAIL $label: run (see $run_dir/run.log)"
     tail -20 "$run_dir/run.log"
     fail=1
     continue
   fi
   echo "MEASURE run_wall_s $(( $(date +%s) - run_start ))"
+  echo "MEASURE run_cpu_s $(awk '{printf "%.0f", $1 + $2}' "$run_dir/run_cpu.txt")"
   grep -E "^(MEASURE|MISS|KNOWN)" "$run_dir/run.log" | tail -40
   if grep -q "TEST PASSED" "$run_dir/run.log"; then
     echo "PASS $label"

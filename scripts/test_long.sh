@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 build=${BUILD:-build}/long
-jobs=${LONG_JOBS:-$(nproc)}
+jobs=${LONG_JOBS:-${CI_JOBS:-$(nproc)}}
 mkdir -p "$build/logs"
 start=$(date +%s)
 

@@ -27,6 +27,8 @@ STROBE_CYCLES = 12
 FINES = {
     "boc": {"t": 64, "nb": 20, "nb0": 8, "log2_nf": 6},
     "ca": {"t": 20, "nb": 20, "nb0": 1, "log2_nf": 6},
+    # The shortest C/A record (T = 20 ms, one block), for a twin that must keep its cycles low
+    "ca_short": {"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6},
 }
 
 # Loops after the handover: bandwidths in Hz, the early-late spacing in chips, the largest code error of a
@@ -49,6 +51,13 @@ CASES = {
                         terr_epochs_ms=(112.0, 116.0)),
     "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
     "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(88.0, 92.0)),
+    # CI twins of the cases above, which run in make test-long: the same chain with fewer dumps after the handover
+    # boc_mem_short checks track mode three 4 ms dumps after the last collected one, without lock or epochs
+    "boc_mem_short": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(), track_check_ms=12.0),
+    # The 32.736 Msps twin goes through search, fine acquisition (T = 20 ms, one block) and the handover, and
+    # checks track mode track_check_ms after the last collected dump, without lock or epochs
+    "boc_ca_r32_short": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(), track_check_ms=6.0,
+                             fine="ca_short", margin=60_000, blocks=1),
 }
 LOCK_MARGIN_MS = 8.0
 
@@ -72,6 +81,8 @@ SEARCH = {
 
 # Search time margin in input samples at 8.184 Msps, scaled with the rate
 SEARCH_MARGIN = 60_000
+# The search takes the same cycles at every rate and the strobes come every STROBE_CYCLES, so a case may give
+# its margin in samples unscaled (margin)
 
 # Checks of a case that print KNOWN with their reason. The generator adds the ones that follow from
 # the model, the others name a failure shown in the runs and its reason.
@@ -226,9 +237,9 @@ def make_signal(case, rng):
 def build(out_dir, name, case, target):
     rate = case["rate"]
     kind = case["code"]
-    search = SEARCH[kind]
+    search = dict(SEARCH[kind], blocks=case.get("blocks", SEARCH[kind]["blocks"]))
     loops = LOOPS[kind]
-    fine_settings = FINES[kind]
+    fine_settings = FINES[case.get("fine", kind)]
     rng = np.random.default_rng(case["seed"])
     signal = make_signal(case, rng)
     code = signal.code
@@ -240,7 +251,7 @@ def build(out_dir, name, case, target):
 
     # sample span: snapshot, search, fine collection, tracking
     snapshot_inputs = int(search["blocks"] * n * rate / output)
-    fine_start = snapshot_inputs + int(SEARCH_MARGIN * rate / 8.184e6)
+    fine_start = snapshot_inputs + case.get("margin", int(SEARCH_MARGIN * rate / 8.184e6))
     t_record, nb_record, _, _ = facq.record_config(facq.fa_cfg_word(fine_settings["t"], fine_settings["nb"],
                                                                     fine_settings["nb0"], fine_settings["log2_nf"]),
                                                    period)
@@ -249,7 +260,11 @@ def build(out_dir, name, case, target):
     build_ticks = {suffix: [int(collect_end_estimate + (ms * 1e-3 + 0.37e-3) * rate)
                             for ms in case.get(f"{suffix}_epochs_ms", case["epochs_ms"])] for suffix in ("hd", "terr")}
     ticks = build_ticks[target]
-    count = int(ticks[-1] + 2e-3 * rate)
+    if ticks:
+        count = int(ticks[-1] + 2e-3 * rate)
+    else:
+        track_check = int(collect_end_estimate + case["track_check_ms"] * 1e-3 * rate)
+        count = int(track_check + 2e-3 * rate)
 
     # front-end and resampler settings
     if_word = round(gen_top_acq.IF_HZ / rate * 2 ** 32) & 0xFFFFFFFF
@@ -402,7 +417,11 @@ def build(out_dir, name, case, target):
     print(f"gen_boc: bounds carrier {bound['carrier_cycles']:.4f} cycle, code {bound['code_chips']:.4f} chip "
           f"plus the start error, Doppler {bound['doppler_hz']:.3f} Hz")
     expect["ticks"] = len(ticks)
-    carrier0 = signal.carrier_cycles(ticks[0] / rate)
+    if not ticks:
+        expect["track_check"] = track_check
+        print(f"gen_boc: track mode checked at sample {track_check}, {case['track_check_ms']:g} ms after the "
+              f"collection")
+    carrier0 = signal.carrier_cycles(ticks[0] / rate) if ticks else 0.0
     for index, tick in enumerate(ticks):
         t = tick / rate
 
@@ -427,6 +446,8 @@ def build(out_dir, name, case, target):
 
     # lock and errors at the epochs that the loop model predicts from each build's handover
     for suffix, handover in handovers.items():
+        if not ticks:
+            break
         epoch_dumps = {periods: [int((tick - handover["collect_end"]) // period_samples) - periods - 1
                                  for tick in build_ticks[suffix]] for periods in SWITCH_PERIODS}
         latest, doppler_worst, code_worst = predict_case(coefficients, rate, kind, signal.cn0_dbhz, handover, signal,

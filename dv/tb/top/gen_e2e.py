@@ -40,6 +40,10 @@ SCENARIOS = {
     # seed, C/N0, coarse threshold, blocks, log2 N, hypotheses, track periods after the handover
     "e2e_ca": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=130, noise_signals=1),
     "e2e_noise": dict(seed=12, cn0=45.0, threshold=None, blocks=4, log2n=11, track=0, noise_signals=0),
+    # The CI twin of e2e_ca (which runs in make test-long): the same signal, search, record and handover, with
+    # one early epoch and the release after two symbols, so it drives about a third of the cycles
+    "e2e_ca_short": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=None, noise_signals=1,
+                         ticks_ms=(40,)),
     "e2e_ho_edge": dict(seed=13, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=0, noise_signals=0,
                         fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, constant_data=True),
 }
@@ -91,6 +95,43 @@ def bit_edge_truth(signal, reference, nb):
     return (-(period + signal.bit_offset_periods)) % nb, period
 
 
+# Margin of the short case's release after its second complete symbol, in ms
+RELEASE_MARGIN_MS = 3.0
+
+
+def short_track_periods(settings, signal, fine_start, depth):
+    """Periods after the collection to the release of a case with early epochs: after its last epoch, and after
+    the second symbol that the channel completes from the first bit edge after the switch, with a margin."""
+    collect_end = fine_start + (depth + 1) * PERIOD
+    chips, _ = signal_truth(signal, collect_end + 3 * PERIOD)
+    period = int(math.floor(chips / siggen.CA_LEN))
+    to_edge = (-(period + signal.bit_offset_periods)) % siggen.BIT_PERIODS
+    symbols_end = 3 + to_edge + 2 * siggen.BIT_PERIODS + RELEASE_MARGIN_MS
+    return int(math.ceil(max(max(settings["ticks_ms"]) + 2, symbols_end))) + 2
+
+
+def predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_bound):
+    """Loop model of gen_boc from each build's handover: the Doppler and code errors at the epochs must lie
+    inside the bounds over the noise seeds. The latest PLL lock of the model is printed."""
+    import gen_boc  # noqa: E402, the BOC generator imports this one
+    coefficients = loop_model.loop_coefficients(RATE, 1e-3, **LOOP)
+    status = 0
+    for suffix, handover in handovers.items():
+        epoch_dumps = {periods: [int((tick - handover["collect_end"]) // PERIOD) - periods - 1 for tick in ticks]
+                       for periods in gen_boc.SWITCH_PERIODS}
+        latest, doppler_worst, code_worst = gen_boc.predict_case(coefficients, RATE, "ca", settings["cn0"], handover,
+                                                                 signal, suffix == "hd", epoch_dumps)
+        first_ms = (ticks[0] - handover["collect_end"]) / RATE * 1e3
+        print(f"gen_e2e: {name} {suffix} loop model: PLL lock held from {latest} ms after the collection at the "
+              f"latest, first epoch at {first_ms:.1f} ms, Doppler error up to {doppler_worst:.2f} Hz (bound "
+              f"{doppler_bound:.2f}), code error up to {code_worst:.4f} chip (bound {code_bound:.4f})")
+        # The lock of the model's indicator is printed only: the run checks PLL lock at the epoch itself
+        if doppler_worst > doppler_bound or code_worst > code_bound:
+            print(f"gen_e2e: the epochs of {name} are too early for the {suffix} build, move them")
+            status = 1
+    return status
+
+
 def build(out_dir, name, settings):
     rng = np.random.default_rng(settings["seed"])
     fine_settings = settings.get("fine", FINE)
@@ -113,7 +154,11 @@ def build(out_dir, name, settings):
     search_samples = 50_000 if blocks <= 4 else 125_000
     fine_start = snapshot_inputs + search_samples + 20_000
     depth = fine_settings["t"] + 2 * fine_settings["nb"] - 1
-    count = int(fine_start + (depth + 5 + settings["track"]) * PERIOD)
+    count = None
+    if settings["track"] is None:
+        settings = dict(settings, track=0)
+    else:
+        count = int(fine_start + (depth + 5 + settings["track"]) * PERIOD)
     # Give the fine window changing product signs. With one block per edge hypothesis, data whose
     # products keep one sign hide the bit edge (a listed limit of the fine stage at T = 20 ms).
     first_bit = int((signal_truth(signal, fine_start)[0] / siggen.CA_LEN + signal.bit_offset_periods)
@@ -121,6 +166,10 @@ def build(out_dir, name, settings):
     pattern = (0,) * 5 if settings.get("constant_data") else (0, 0, 1, 1, 0)
     for offset, bit in enumerate(pattern):
         signal.bits[(first_bit + offset) % len(signal.bits)] = bit
+    if count is None:
+        settings["track"] = short_track_periods(settings, signal, fine_start, depth)
+        count = int(fine_start + (depth + 5 + settings["track"]) * PERIOD)
+        print(f"gen_e2e: {name} tracks {settings['track']} periods after the collection")
 
     fe_i, fe_q, truth = siggen.generate(signals, RATE, count, bits=4, if_hz=gen_top_acq.IF_HZ, seed=settings["seed"])
     print(f"gen_e2e: {name}, {count} input samples, PRN {prns[0]} at {signal.doppler_hz:.1f} Hz, "
@@ -166,6 +215,7 @@ def build(out_dir, name, settings):
     expect = {"candidates": len(candidates), "fine_start": fine_start, "tag_sample": snap["tag_sample"],
               "tag_phase": snap["tag_phase"], "samples": count, "true_doppler_mhz": 0}
     status = 0
+    handovers = {}
     for high_dynamic, suffix in ((True, "hd"), (False, "terr")):
         registers = fine_registers(fine_settings, high_dynamic)
         registers.update(hz_to_nco=hz_to_nco, nom_code_freq=nom_code_freq)
@@ -216,6 +266,13 @@ def build(out_dir, name, settings):
                 expect[f"ho_freq_{suffix}"] = lane.sext(handover["carr_freq"], 64)
                 expect[f"ho_rate_{suffix}"] = lane.sext(handover["carr_rate"], 64)
                 expect[f"fine_freq_{suffix}"] = lane.sext(info["carr"], 64)
+                offset_chips = offset_error * siggen.CHIP_RATE / OUTPUT_RATE
+                tap_chips = (fine["tap"] - 1) / 2.0
+                handovers[suffix] = {
+                    "centre": centre / RATE, "doppler": fine["doppler_centre"] / 256.0, "rate": fine["rate"] / 65536.0,
+                    "code_error": min(abs(offset_chips - tap_chips), abs(offset_chips + tap_chips)),
+                    "switch": lambda periods, end=info["samples"][-1]: (end + periods * PERIOD) / RATE,
+                    "collect_end": info["samples"][-1]}
             if not is_signal and fine["passed"]:
                 print(f"gen_e2e: noise candidate {candidate['sequence']} passes in the {suffix} build")
                 if name == "e2e_noise":
@@ -229,20 +286,24 @@ def build(out_dir, name, settings):
     expect["half_rate_bin_mhz"] = int(round(1000.0 / fine_settings["nb0"] / 2.0 * 1000))
 
     # tracking: epoch ticks after the PLL has settled, truth of each
+    ticks_ms = settings.get("ticks_ms", TICKS_MS)
     if settings["track"]:
         handover = expect["collect_end_hd"]
-        ticks = [int(handover + (k + 0.37) * PERIOD) for k in TICKS_MS]
+        ticks = [int(handover + (k + 0.37) * PERIOD) for k in ticks_ms]
         for index, tick in enumerate(ticks):
             chips, doppler = signal_truth(signal, tick)
             expect[f"tick{index}"] = tick
             expect[f"tick{index}_chip_ppm"] = int(round((chips % siggen.CA_LEN) * 1e6))
             expect[f"tick{index}_doppler_mhz"] = int(round(doppler * 1000))
-        code_bound, doppler_bound = accuracy_bounds(settings["cn0"], TICKS_MS[0] * 1e-3)
+        code_bound, doppler_bound = accuracy_bounds(settings["cn0"], ticks_ms[0] * 1e-3)
         expect["code_bound_ppm"] = int(round(code_bound * 1e6))
         expect["doppler_bound_mhz"] = int(round(doppler_bound * 1000))
-        print(f"gen_e2e: epochs {TICKS_MS} ms after the collection, bounds {code_bound:.4f} chip and "
+        print(f"gen_e2e: epochs {ticks_ms} ms after the collection, bounds {code_bound:.4f} chip and "
               f"{doppler_bound:.2f} Hz")
         expect["release"] = int(handover + (settings["track"] - 2) * PERIOD)
+        if "ticks_ms" in settings:
+            expect["ticks"] = len(ticks)
+            status |= predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_bound)
 
         # data bits by input sample, for the symbols
         bit_lines = []

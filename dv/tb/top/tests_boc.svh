@@ -234,6 +234,13 @@
         boc_check_truth(signal_record);
         if (channel < 0 || channel >= 48) begin
           $display("[%0t] no passed record of the signal candidate, tracking not checked", $time);
+        end else if (int'(e2e("ticks")) == 0) begin
+          // A case without epochs (boc_ca_r32_short) checks that the channel tracks after the switch
+          while (longint'(samples_sent) < e2e("track_check")) @(posedge clk);
+          apb_read(ch_reg(channel, CH_STATUS), data);
+          $display("[%0t] CH_STATUS of channel %0d at sample %0d: %h", $time, channel, samples_sent, data);
+          boc_check(data[7:6] == 2'd2 && data[5], "track", $sformatf("channel %0d not active in track mode, CH_STATUS %h",
+                                                                      channel, data));
         end else begin
 
           // Wait for track mode and PLL lock, stop polling a little before the first epoch

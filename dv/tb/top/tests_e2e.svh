@@ -259,7 +259,9 @@
       end
     end
     $display("MEASURE nav_symbols %0d", symbols);
-    if (symbols < 2) e2e_nav_fail($sformatf("%0d navigation symbols, expected at least 2", symbols));
+    if (symbols < (e2e_value.exists("min_symbols") ? int'(e2e("min_symbols")) : 2))
+      e2e_nav_fail($sformatf("%0d navigation symbols, expected at least %0d", symbols,
+                             e2e_value.exists("min_symbols") ? e2e("min_symbols") : 2));
     if (agreeing != symbols)
       e2e_nav_fail($sformatf("%0d of %0d symbols agree with the generated bits (one common sign allowed)", agreeing, symbols));
   endtask
@@ -298,8 +300,8 @@
           if (lock_sample >= 0)
             $display("MEASURE e2e_pll_lock_ms %0.1f", real'(lock_sample - e2e({"collect_end_", e2e_build()})) / E2ePeriod);
 
-          // Three epochs, one tick between two strobes each
-          for (int tick = 0; tick < 3; tick++) begin
+          // Three epochs (or the generator's count), one tick between two strobes each
+          for (int tick = 0; tick < (e2e_value.exists("ticks") ? int'(e2e("ticks")) : 3); tick++) begin
             while (longint'(samples_sent) < e2e($sformatf("tick%0d", tick))) @(posedge clk);
             repeat (5) @(posedge clk);
             pulse_epoch_tick();
@@ -749,7 +751,8 @@
   task automatic run_e2e_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
-      "e2e_ca": test_e2e_ca();
+      // e2e_ca_short: the same chain with a short record and early epochs, the CI twin of e2e_ca
+      "e2e_ca", "e2e_ca_short": test_e2e_ca();
       "e2e_noise": test_e2e_noise();
       "e2e_search_fine": test_e2e_search_fine();
       "e2e_ho_edge": test_e2e_ho_edge();

@@ -1485,6 +1485,8 @@
   localparam int NavChannels = 4;
   localparam longint NavMovePeriod = 70;
   logic [127:0] nav_code;
+  // obs_irq_drop_short sends the code without data bits
+  bit nav_sec = 1'b0;
   bit nav_on = 1'b0;
   longint nav_start = -1;
 
@@ -1500,7 +1502,7 @@
     pos = (n - nav_start) * 60;
     period = pos >>> 15;
     bit_index = (period - (period >= NavMovePeriod ? 10 : 0)) / 20;
-    i = (nav_code[(pos >>> 8) % 128] ^ bit_index[0]) ? 4'h8 : 4'h7;
+    i = (nav_code[(pos >>> 8) % 128] ^ (!nav_sec && bit_index[0])) ? 4'h8 : 4'h7;
   endfunction
 
   function automatic longint nav_period();
@@ -1627,6 +1629,57 @@
     $display("[%0t] obs_irq_drop done", $time);
   endtask
 
+  // obs_irq_drop_short, the CI twin of obs_irq_drop: the channel FIFOs fill behind the navigation ring halted by
+  // an error response until a symbol is dropped (source 13), on a slot with a two-chip secondary code. The lanes
+  // apply the secondary chips to a signal that has none, so the prompts alternate in sign, secondary sync locks
+  // and a symbol ends every two code periods instead of every 20.
+  task automatic obs_irq_drop_sec();
+    logic [31:0] data;
+    logic [31:0] index;
+    int dropped = 0;
+    do_reset(10);
+    nav_sec = 1'b1;
+    nav_code = {$urandom, $urandom, $urandom, $urandom};
+    op_write(REG_CODE_SLOT, 32'h1);
+    for (int w = 0; w < 4; w++) op_write(16'h204, nav_code[32*w+:32]);
+    op_write(REG_CODE_LEN, 32'd128);
+    op_write(16'h210, 32'd2);
+    op_write(16'h214, 32'h2);
+    mem.error_addr.delete();
+    mem.error_addr.push_back(NavBadBase);
+    op_ring(1, NavBadBase, 4);
+    // Secondary-code sync on, no mismatch allowed, no loss check
+    op_write(REG_SYNC_CFG, 32'h0004_0F01);
+    op_front_end(32'h1);
+    op_write(REG_OWN_CLAIM_LO, 32'((1 << NavChannels) - 1));
+    obs_apply("setup");
+    samples_sent = 0;
+    nav_start = -1;
+    nav_resume();
+    repeat (2000) @(posedge clk);
+    nav_start = longint'(samples_sent) + 600;
+    for (int ch = 0; ch < NavChannels; ch++) op_nav_start(ch, nav_start);
+    obs_apply("channel start");
+    $display("[%0t] %0d channels start at sample %0d on a two-chip secondary code", $time, NavChannels, nav_start);
+    nav_wait_bit(REG_IRQ_RAW, 10, 2_000_000, "navigation ring halted (source 10)");
+    nav_wait_bit(REG_IRQ_RAW, 13, 4_000_000, "navigation symbol dropped (source 13)");
+    nav_pause();
+    for (int ch = 0; ch < NavChannels; ch++) begin
+      obs_read(ch_reg(ch, CH_STATUS), data);
+      $display("[%0t] channel %0d status %h, secondary-code lock %0d, %0d symbols dropped", $time, ch, data, data[12],
+               data[31:24]);
+      dropped += int'(data[31:24]);
+    end
+    obs_read(REG_RING0 + 16'(32 * 1) + RING_STATUS, data);
+    obs_read(REG_RING0 + 16'(32 * 1) + RING_WR, index);
+    if (!data[0] || index[16:0] != 0)
+      fail($sformatf("navigation ring status %h, write index %0d, expected halted at 0", data, index[16:0]));
+    if (dropped == 0) fail("source 13 raised, but no channel counts a dropped symbol");
+    obs_irq_check(13, "navigation symbol dropped");
+    nav_sec = 1'b0;
+    $display("[%0t] obs_irq_drop_short done", $time);
+  endtask
+
   `include "tests_cov.svh"
 
   task automatic run_obs_test(input string name, output bit handled);
@@ -1640,6 +1693,7 @@
       "obs_irq": obs_irq();
       "obs_irq_sync": obs_irq_nav(1'b0);
       "obs_irq_drop": obs_irq_nav(1'b1);
+      "obs_irq_drop_short": obs_irq_drop_sec();
       "obs_overrun": obs_overrun();
       "obs_time_mark": obs_time_mark();
       "obs_agc": obs_agc();
