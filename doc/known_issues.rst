@@ -157,9 +157,9 @@ Targets and tests not met
   code is 68 ms of signal, one of C/A with bit edges 59 ms, and one at
   32.736 Msps at least 21 ms, at 12 cycles per sample. The estimate of the
   CI set from measured builds, unit tests and short cases and from the
-  cycle counts of the others is about 19,700 CPU seconds (top-level cases
-  11,700, proofs 3,600, builds 2,100, mutants 1,850), about 42 minutes on 8
-  cores and 164 minutes on 2 (``doc/verification.rst``, CI and release
+  cycle counts of the others is about 20,100 CPU seconds (top-level cases
+  12,100, proofs 3,600, builds 2,100, mutants 1,850), about 43 minutes on 8
+  cores and 168 minutes on 2 (``doc/verification.rst``, CI and release
   sets). Reaching the aim needs about 8,000 CPU seconds fewer, from the
   top-level cases of 200 to 460 s each (tracking, end-to-end, search) or
   from the proofs. No complete ``make ci`` of this set has been run: the
@@ -182,8 +182,10 @@ Targets and tests not met
   the chips themselves (``itz_trk`` unit document) and the prompts came out
   of one sign.
 - Line and branch coverage and the cover points of the CI set without the
-  long cases have not been measured over the whole set. The cases that ran
-  give 97.9 % of lines, 87.5 % of branches and 30 of 38 cover points
+  long cases have not been measured over the whole set. The 12 unit tests
+  and 39 top-level cases that ran give 98.0 % of lines, 90.9 % of branches
+  and 33 of 38 cover points, the other five being the aims of
+  ``track_commit_race`` and ``track_code_wrap``
   (``doc/verification.rst``, CI and release sets).
 - A mutant run ends at the first line that matches the failure pattern of
   ``scripts/run_tests.sh`` (``MISMATCH``, ``MODEL MISMATCH`` and ``ERROR``

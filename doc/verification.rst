@@ -204,12 +204,14 @@ build and case run once from the builds in ``build/m``
        surviving ``M21`` ran the whole ``trk`` test (58 s). 285 CPU seconds
        for the three ``trk`` rows, 111 for the four of ``code`` and
        ``rsmp``
-   * - top-level cases, 31 of the 58
-     - 2,011 in all: ``obs_boc_r32`` 181, ``obs_ca_r32`` 171,
-       ``track_stop`` 159, ``track_reassign`` 156, ``track_code_step`` 114,
-       ``obs_agc`` 110, ``obs_irq_sync`` 98, ``obs_boc_two`` 88,
-       ``stop_restart`` 76, ``obs_boc_dsb`` 71, ``load`` 65, ``obs_boc_r8``
-       59 and 62 (terrestrial), ``obs_reset_min`` 61 in each build,
+   * - top-level cases, 39 of the 58
+     - 3,903 in all: ``late`` 287, ``obs_fine_abort`` 248, ``search_time``
+       240, ``obs_boc16k_power`` 234, ``obs_boc16k_width`` 222, ``acq_r8``
+       221 and 216 (terrestrial), ``acq_r32`` 219, ``obs_boc_r32`` 181,
+       ``obs_ca_r32`` 171, ``track_stop`` 159, ``track_reassign`` 156,
+       ``track_code_step`` 114, ``obs_agc`` 110, ``obs_irq_sync`` 98,
+       ``obs_boc_two`` 88, ``stop_restart`` 76, ``obs_boc_dsb`` 71, ``load``
+       65, ``obs_boc_r8`` 59 and 62, ``obs_reset_min`` 61 in each build,
        ``obs_boc_ssb_lo`` 60, ``obs_ring_nav`` 60, ``cmd_wait`` 59,
        ``obs_boc_ssb_hi`` 58, ``obs_irq_drop_short`` 54, ``obs_irq`` 47,
        ``cancel`` 42, ``obs_fine_boc_r2`` 28, ``ring_full`` 20,
@@ -223,19 +225,19 @@ reach a handover cost about 800 to 1,100 CPU seconds each. The vectors cost
 little (5.7 CPU seconds for ``e2e_noise``, 1.4 for ``track_lock_r8``). The
 estimate of the whole CI from these figures, the cycle counts and earlier
 CPU times of the other cases and the proofs at 15 minutes on 4 cores (3,600
-CPU seconds) is about 19,700 CPU seconds: top-level cases 11,700 (twins
-4,000, 1,960 of the others measured), builds 2,100, proofs 3,600, mutants 1,850 and unit
-runs 320. Shared out over the cores in the order of the run, that gives
-about 42 minutes on 8 cores and 164 minutes on 2 (``doc/known_issues.rst``).
+CPU seconds) is about 20,100 CPU seconds: top-level cases 12,100 (twins
+4,000, 3,850 of the others measured), builds 2,100, proofs 3,600, mutants
+1,850 and unit runs 320. Shared out over the cores in the order of the run,
+that gives about 43 minutes on 8 cores and 168 minutes on 2 (``doc/known_issues.rst``).
 
 Coverage has not been measured over the whole CI set. The coverage data
-of the runs above (the 12 unit tests and 31 top-level cases of the set,
+of the runs above (the 12 unit tests and 39 top-level cases of the set,
 merged with ``verilator_coverage`` and read by
-``scripts/coverage_report.py``) give 97.9 % of lines, 87.5 % of branches
-and 30 of the 38 cover points. The eight others are the aims of cases of
-the set that did not run here (``track_commit_race``, ``track_code_wrap``,
-``obs_fine_abort``, ``e2e_search_fine`` and ``late``, table Cover points),
-and none is aimed at by a case that left CI.
+``scripts/coverage_report.py``) give 98.0 % of lines, 90.9 % of branches
+and 33 of the 38 cover points. The five others are the aims of
+``track_commit_race`` and ``track_code_wrap`` (table Cover points), cases
+of the set that did not run here, and none is aimed at by a case that left
+CI.
 
 The Covers column of the test tables below names the feature of each case.
 The features of the cases that left CI are kept by their twins above, and
