@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 build=${BUILD:-build}/long
-jobs=${LONG_JOBS:-$(nproc)}
+jobs=${LONG_JOBS:-${CI_JOBS:-$(nproc)}}
 mkdir -p "$build/logs"
 start=$(date +%s)
 
@@ -26,6 +26,12 @@ top:boc_rate_pos_long|
 top:boc_rate_neg_long|
 top_terr:boc_rate_pos_long|
 top_terr:boc_rate_neg_long|
+top:track_cn0_35|
+top_terr:track_lock_r8|
+top:e2e_repeat_slow|
+top_terr:acq_r8|
+top:obs_ca_r32|
+top_terr:boc_rate_neg|
 sync:lowcn0_long|"
 
 # Build each testbench once

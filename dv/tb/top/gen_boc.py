@@ -68,6 +68,11 @@ CASES.update({
     "boc_rate_neg_long": dict(rate=8.184e6, code="boc", seed=46, cn0=48.0, rate_hz_s=-450.0, fine=FINE_LONG,
                               epochs_ms=(64.0, 68.0), terr_fine=FINE_SHORT, terr_epochs_ms=(160.0, 164.0),
                               fine_shift_ms=2.3),
+    # CI twin of the 32.736 Msps cases: C/A through a one-block search, the shortest record (T = 20 ms, one block)
+    # and the handover, up to track mode. The search margin stays at 60,000 samples, because the search takes the
+    # same cycles at every input rate.
+    "boc_ca_r32_short": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(6.0,), handover_only=True,
+                             fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, margin=60_000, blocks=1),
 })
 LOCK_MARGIN_MS = 8.0
 
@@ -246,7 +251,7 @@ def make_signal(case, rng):
 def build(out_dir, name, case, target):
     rate = case["rate"]
     kind = case["code"]
-    search = SEARCH[kind]
+    search = dict(SEARCH[kind], blocks=case.get("blocks", SEARCH[kind]["blocks"]))
     loops = LOOPS[kind]
     fine_settings = case.get(f"{target}_fine", case.get("fine", FINES[kind]))
     rng = np.random.default_rng(case["seed"])
@@ -265,7 +270,7 @@ def build(out_dir, name, case, target):
 
     # sample span: snapshot, search, fine collection, tracking
     snapshot_inputs = int(search["blocks"] * n * rate / output)
-    fine_start = snapshot_inputs + int(SEARCH_MARGIN * rate / 8.184e6)
+    fine_start = snapshot_inputs + case.get("margin", int(SEARCH_MARGIN * rate / 8.184e6))
     fine_start += int(case.get("fine_shift_ms", 0.0) * 1e-3 * rate)
     t_record, nb_record, _, _ = facq.record_config(facq.fa_cfg_word(fine_settings["t"], fine_settings["nb"],
                                                                     fine_settings["nb0"], fine_settings["log2_nf"]),
