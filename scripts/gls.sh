@@ -6,6 +6,7 @@
 #   scripts/gls.sh map [HIGH_DYNAMIC]                   RTL in Icarus with syn/ram_map and the macro models
 #   scripts/gls.sh units <unit>...                      RTL in Icarus with the netlists of make synth-unit
 #   GLS_WATCH_X=1 scripts/gls.sh units <unit>...        the same, reporting every known-to-X change in the netlists
+#   scripts/gls.sh units all                            every unit as its netlist
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -55,6 +56,7 @@ case "$mode" in
       exit 1
     fi
     nickname=units_$(IFS=_; echo "$*")
+    [ "$1" = all ] && set -- fe rsmp code fft cacq facq trk loop sync meas host
     [ "${GLS_WATCH_X:-0}" = 1 ] && nickname=${nickname}_watch_x
     high_dynamic=1
     rtl=$(scripts/filelist.sh rtl/itz_gnss.f | grep -v '^rtl/lib/itz_ram_')
@@ -75,7 +77,16 @@ case "$mode" in
         fi
         unit_netlist=$watched
       fi
-      netlists+=("$unit_netlist")
+
+      # Bind the netlist to the parameterized instance of the top (make synth-unit sets HIGH_DYNAMIC 1)
+      mkdir -p "$build/gls/$nickname"
+      wrapped=$build/gls/$nickname/itz_${unit}_gates.v
+      if ! ${PYTHON:-python3} dv/gls/wrap_unit.py "$unit_netlist" "rtl/$unit/itz_$unit.v" "$wrapped" \
+          HIGH_DYNAMIC=$high_dynamic; then
+        echo "FAIL gls $nickname: no wrapper of $unit_netlist"
+        exit 1
+      fi
+      netlists+=("$wrapped")
       rtl=$(echo "$rtl" | grep -v "^rtl/$unit/itz_$unit.v$")
     done
     sources=("${bench[@]}" "${macros[@]}" "${cell_models[@]}" syn/ram_map/itz_ram_1rw.v syn/ram_map/itz_ram_1r1w.v
