@@ -127,7 +127,8 @@ module itz_cacq_code_feed (
     end
   end
 
-  // Start a code spectrum
+  // Start a code spectrum. The position, step and lane registers are reset although a start
+  // loads them, because a netlist can form that load from their own old value.
   always @(posedge clk) begin
     if (!rst_n) begin
       window_valid_reg <= {LANES{1'b0}};
@@ -136,6 +137,12 @@ module itz_cacq_code_feed (
       reduce_step_reg  <= 4'd0;
       position_reg     <= {POS_W{1'b0}};
       quarter_step_reg <= {POS_W{1'b0}};
+      remainder_reg    <= {REM_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        frac_reg[lane]   <= 32'd0;
+        chip_reg[lane]   <= {CHIP_W{1'b0}};
+        offset_reg[lane] <= 7'd0;
+      end
     end else if (stop) begin
       window_valid_reg <= {LANES{1'b0}};
       beats_left_reg   <= {BEAT_W{1'b0}};

@@ -133,8 +133,10 @@ module itz_cacq_peak (
     end
   end
 
+  // The running peak, the scan count, the second peak and the threshold step are reset although
+  // every plane clears them, so that no clear in a netlist depends on an unknown old value.
   always @(posedge clk) begin
-    if (clear || state_reg == ST_WRITE) begin
+    if (!rst_n || clear || state_reg == ST_WRITE) begin
       peak_value_reg <= {CELL_W{1'b0}};
       peak_bin_reg   <= {BIN_W{1'b1}};
       plane_sum_reg  <= {SUM_W{1'b0}};
@@ -174,7 +176,7 @@ module itz_cacq_peak (
 
   always @(posedge clk) begin
     scan_offset_reg <= scan_count_reg;
-    if (state_reg != ST_SCAN) begin
+    if (!rst_n || state_reg != ST_SCAN) begin
       scan_count_reg <= {BIN_W{1'b0}};
     end else begin
       scan_count_reg <= scan_count_reg + 1'b1;
@@ -243,7 +245,7 @@ module itz_cacq_peak (
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_DRAIN) begin
+    if (!rst_n || state_reg == ST_DRAIN) begin
       second_reg <= {CELL_W{1'b0}};
     end else if (r1_valid_reg && r1_reg > second_reg) begin
       second_reg <= r1_reg;
@@ -267,7 +269,7 @@ module itz_cacq_peak (
     rhs_reg      <= {15'd0, rhs_low_reg} + {rhs_high_reg, 32'd0};
     lhs_reg      <= {32'd0, peak_value_reg} << ({1'b0, log2n} + 5'd8);
     detect_reg   <= (lhs_reg >= rhs_reg);
-    if (state_reg != ST_THRESHOLD) begin
+    if (!rst_n || state_reg != ST_THRESHOLD) begin
       threshold_step_reg <= 3'd0;
     end else begin
       threshold_step_reg <= threshold_step_reg + 3'd1;

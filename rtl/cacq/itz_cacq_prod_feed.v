@@ -52,8 +52,15 @@ module itz_cacq_prod_feed (
     end
   end
 
+  // Reset the walk as well, so that no start clear in a netlist depends on an unknown old value
   always @(posedge clk) begin
-    if (start) begin
+    if (!rst_n) begin
+      beat_reg          <= {BEAT_W{1'b0}};
+      last_beat_reg     <= {BEAT_W{1'b0}};
+      bin_mask_reg      <= {BIN_W{1'b0}};
+      rotated_reg       <= {BIN_W{1'b0}};
+      quarter_shift_reg <= 4'd0;
+    end else if (start) begin
       beat_reg          <= {BEAT_W{1'b0}};
       last_beat_reg     <= ({{(BEAT_W - 1) {1'b0}}, 1'b1} << (log2n - 4'd2)) - 1'b1;
       bin_mask_reg      <= ({{(BIN_W - 1) {1'b0}}, 1'b1} << log2n) - 1'b1;

@@ -230,8 +230,15 @@ module itz_cacq_seq (
     end
   end
 
+  // The scan, group and job loop registers are reset, although every search clears them, so that
+  // no clear in a netlist depends on an unknown old value.
   always @(posedge clk) begin
-    if (state_reg != ST_GROUP) begin
+    if (!rst_n) begin
+      scan_hyp_reg     <= 8'd0;
+      scan_doppler_reg <= 32'd0;
+      class_found_reg  <= 1'b0;
+      members_reg      <= 8'd0;
+    end else if (state_reg != ST_GROUP) begin
       scan_hyp_reg     <= 8'd0;
       scan_doppler_reg <= dop_start_reg;
       if (state_reg != ST_SIGNAL && state_reg != ST_FEED && state_reg != ST_SETTLE &&
@@ -258,7 +265,12 @@ module itz_cacq_seq (
 
   // Step block, plane, mask and sideband
   always @(posedge clk) begin
-    if (state_reg == ST_GROUP) begin
+    if (!rst_n) begin
+      block_reg <= 6'd0;
+      plane_reg <= 8'd0;
+      mask_reg  <= 2'd0;
+      side_reg  <= 1'b0;
+    end else if (state_reg == ST_GROUP) begin
       block_reg <= 6'd0;
       plane_reg <= 8'd0;
       mask_reg  <= 2'd0;

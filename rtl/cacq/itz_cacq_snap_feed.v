@@ -53,12 +53,23 @@ module itz_cacq_snap_feed (
   wire [GROUP_W:0] group_next = (read_word_reg == 2'd3) ? read_group_reg + 1'b1 : read_group_reg;
   wire [ADDR_W-1:0] addr_next = base_reg + ({11'd0, word_next} << (log2n - 4'd5)) + {2'd0, group_next};
 
-  // Start a block
+  // Start a block. The counters and selects are reset although a start loads them, because in
+  // a netlist the start clear can be a function of their own old value, which stays X from an
+  // unknown state in a gate-level simulation.
   always @(posedge clk) begin
     if (!rst_n) begin
-      running_reg <= 1'b0;
-      full_reg    <= 2'b00;
-      capture_reg <= 1'b0;
+      running_reg     <= 1'b0;
+      full_reg        <= 2'b00;
+      capture_reg     <= 1'b0;
+      base_reg        <= {ADDR_W{1'b0}};
+      addr_reg        <= {ADDR_W{1'b0}};
+      groups_reg      <= {(GROUP_W + 1) {1'b0}};
+      read_group_reg  <= {(GROUP_W + 1) {1'b0}};
+      serve_group_reg <= {(GROUP_W + 1) {1'b0}};
+      read_word_reg   <= 2'd0;
+      write_sel_reg   <= 1'b0;
+      read_sel_reg    <= 1'b0;
+      serve_beat_reg  <= 3'd0;
     end else begin
       capture_reg <= issue;
       if (stop) begin
@@ -118,15 +129,22 @@ module itz_cacq_snap_feed (
 
   // Advance the wipe-off phases
   always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= 32'd0;
+    end else if (start) begin
+      phase_reg <= 32'd0;
+    end else if (serve) begin
+      phase_reg <= phase_reg + phase_step_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     if (start) begin
-      phase_reg          <= 32'd0;
       phase_step_reg     <= {16'd0, sub_bin} << (5'd16 - {1'b0, log2n});
       lane_offset_reg[0] <= 32'd0;
       lane_offset_reg[1] <= {2'd0, sub_bin, 14'd0};
       lane_offset_reg[2] <= {1'd0, sub_bin, 15'd0};
       lane_offset_reg[3] <= {2'd0, sub_bin, 14'd0} + {1'd0, sub_bin, 15'd0};
-    end else if (serve) begin
-      phase_reg <= phase_reg + phase_step_reg;
     end
   end
 

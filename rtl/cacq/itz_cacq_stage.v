@@ -112,6 +112,7 @@ module itz_cacq_stage (
     if (!rst_n) begin
       primed_reg  <= 1'b0;
       present_reg <= 3'b000;
+      index_reg   <= 8'd0;
     end else if (state_reg == ST_IDLE) begin
       primed_reg  <= 1'b0;
       present_reg <= 3'b000;
