@@ -15,7 +15,7 @@ build=${BUILD:-build}
 macros=(dv/gls/macros/itz_gls_ram_sp.v dv/gls/macros/itz_gls_ram_rf.v dv/gls/macros/fake*.v)
 bench=(dv/gls/itz_gls_axi_sink.v dv/gls/tb_itz_gnss_gls.v)
 defines=()
-reset_cycles=${GLS_RESET_CYCLES:-10}
+reset_cycles=${GLS_RESET_CYCLES:-1}
 
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 cell_models=("$cells"/asap7sc7p5t_AO_RVT_TT_201020.v "$cells"/asap7sc7p5t_INVBUF_RVT_TT_201020.v
