@@ -295,4 +295,4 @@ open, and stands in the known issues of the README.
      - The staging window read the table entry after the last hypothesis, which the search never wrote, and loaded it as the upper neighbour. The entry was marked absent and never decided anything, but the interface specification allows no read of an unwritten entry to reach a register, and in the ``itz_cacq`` netlist started from X it carried X into the neighbour, alignment and distance registers of that side.
      - minor
      - The table is read only below the hypothesis count, and the absent upper neighbour is loaded as zero.
-     - ``itz_cacq_stage_sva`` (``a_table_read_written``), which fails the ``cacq`` unit test on the old design (case 0, at the first search), and the read-before-write checker of the top-level tests, which no longer lists the staging table (``top:search_time`` passes, 1,476,548 cycles). Found with ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` on the netlist of the old design. The gate-level run of the new netlist fails for another reason (X-pessimism in the code feeder, see the known issues) before the staging window runs, so it does not show the change.
+     - ``itz_cacq_stage_sva`` (``a_table_read_written``), which fails the ``cacq`` unit test on the old design (case 0, at the first search), and the read-before-write checker of the top-level tests, which no longer lists the staging table (``top:search_time`` passes, 1,476,548 cycles). Found with ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` on the netlist of the old design. The gate-level run of the netlist of the current RTL passes (``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``), but it was not run with ``GLS_WATCH_X=1``, so it does not show the change.

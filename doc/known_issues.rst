@@ -293,32 +293,35 @@ Weaknesses found by reasoning or probes
   gate-level test does not show whether any read depends on the read-data
   hold that ``syn/ram_map`` assumes.
 - The gate-level check (``make gls``) has not been run on a full-size
-  netlist. With the unit netlists of ``make synth-unit``, ``scripts/gls.sh
-  units fe`` passes, and ``scripts/gls.sh units fe cacq`` passes with the
-  ``itz_cacq`` netlist of the RTL before design-review row C30 but fails
-  with the netlist of the current RTL (``SRCH_STATUS``, ``SRCH_CYCLES`` and
-  ``IRQ_RAW`` bits 4 to 7 read X after the search and no acquisition record
-  is written). The failure is X-pessimism: in that netlist the clear of
-  ``u_code_feed.position_reg[25]`` at the start of the code feeder is
-  ``NOR(!p, p)`` of the register's own X value, which is 0 in silicon and X
-  in Icarus (net names in ``doc/verification.rst``, gate-level results).
-  The position and step registers of the code feeder are now reset, so
-  their start clear no longer depends on how synthesis shapes it. With the
-  netlist of that RTL (``make synth-unit U=cacq`` and ``U=fe``, then
-  ``scripts/gls.sh units fe cacq``) ``SRCH_STATUS`` and ``SRCH_CYCLES``
-  still read X after the search, so X enters the search elsewhere as well.
-  Its source has not been traced, and the unit-netlist gate-level run of
-  ``itz_cacq`` does not pass.
-- ``itz_code`` cannot be simulated as a unit netlist in the top-level
-  testbench, because its netlist has no ``NUM_CLIENTS`` parameter for the
-  top to set.
+  netlist, because no full-size netlist of the current RTL exists. The
+  unit netlists of ``make synth-unit`` stand in for it.
+  ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq`` passes with the
+  ``itz_cacq`` netlist of the current RTL, and ``GLS_RESET_CYCLES=1
+  scripts/gls.sh units fe rsmp code fft facq trk meas`` passes with seven
+  netlists at once. The run with all eleven netlists (``scripts/gls.sh
+  units all``) has not finished: it simulates about 5 cycles per second on
+  a loaded machine and passed every phase up to the samples before it was
+  stopped. The netlists of ``itz_loop``, ``itz_sync`` and ``itz_host``
+  have therefore not been simulated with the current RTL, and the test
+  tracks no channel, so ``itz_trk``, ``itz_loop`` and ``itz_sync`` see
+  only reset, register accesses and idle.
+- The ``units`` mode of ``scripts/gls.sh`` runs the high-dynamic build
+  only, because ``make synth-unit`` synthesizes every unit with
+  ``HIGH_DYNAMIC`` 1 and the wrapper of a netlist stops on any other value.
+  No terrestrial netlist has been simulated.
+- The netlist of the current ``itz_cacq`` RTL has not been run with
+  ``GLS_WATCH_X=1``, so an X that reaches no check of the gate-level test
+  is not ruled out there. Its earlier X came from X-pessimism in the start
+  clear of ``u_snap_feed.read_group_reg[1]`` and, before that, of
+  ``u_code_feed.position_reg[25]`` (``doc/verification.rst``, gate-level
+  results). ``u_code_feed.flush_chip_reg`` still goes X and is never used.
 - The one-cycle minimum reset of the interface specification is checked on
-  the RTL only, by ``make reset-x`` with idle inputs and by
-  ``top:obs_reset_min`` at power-up and four points of traffic. The
-  gate-level test holds reset for 10 cycles (``GLS_RESET_CYCLES``), and no
-  netlist of the current RTL has been simulated with a reset of one cycle.
-  Earlier Icarus runs found one cycle enough on the RTL and on the unit
-  netlists.
+  the RTL by ``make reset-x`` with idle inputs and by
+  ``top:obs_reset_min`` at power-up and four points of traffic. At gate
+  level it is checked at power-up only, from X, with
+  ``GLS_RESET_CYCLES=1``: every control output was known after the one
+  reset cycle in the runs with unit netlists listed in the gate-level
+  results. No netlist has been reset in mid-traffic.
 - The unit tests of ``trk`` (about 6 minutes) and ``facq`` (about 3 minutes)
   and the top-level tracking and end-to-end tests (4 to 14 minutes each)
   run longer than the other tests.

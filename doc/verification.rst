@@ -1006,9 +1006,9 @@ so ``dv/gls/macros`` holds models of the eight macros with the behaviour that
        data and every word that the write could reach.
 
 Icarus starts every net at X. The testbench drives every input to a known
-value from time zero, holds ``rst_n`` low for 10 cycles
-(``GLS_RESET_CYCLES``) and then checks in every cycle until the end of the
-test that no control output is X or Z: ``s_apb_pready``, ``s_apb_pslverr``,
+value from time zero, holds ``rst_n`` low for one cycle, the minimum of the
+interface specification (``GLS_RESET_CYCLES``, default 1), and then checks
+in every cycle until the end of the test that no control output is X or Z: ``s_apb_pready``, ``s_apb_pslverr``,
 ``irq``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``,
 ``m_axi_bready``, the AW burst fields (``awid``, ``awlen``, ``awsize``,
 ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``), ``agc_valid``
@@ -1063,8 +1063,20 @@ failure of the netlist can be told from a failure of the RTL. Three more
 modes of ``scripts/gls.sh`` run in Icarus from X: ``rtl-icarus`` (the RTL),
 ``map`` (the RTL with ``syn/ram_map`` and the macro models) and ``units``
 (the RTL with the netlists of the named units from ``make synth-unit``, for
-example ``scripts/gls.sh units fe cacq``). Every mode prints its compile
-time and memory and its simulated cycles per second.
+example ``scripts/gls.sh units fe cacq``, or ``scripts/gls.sh units all``
+for all eleven). Every mode prints its compile time and memory and its
+simulated cycles per second.
+
+A netlist has no parameters, while the top sets ``NUM_CLIENTS`` of
+``itz_code``, ``HIGH_DYNAMIC`` of ``itz_facq``, ``itz_trk``, ``itz_loop``
+and ``itz_host``, and ``AXI_ADDR_W`` of ``itz_host``. The ``units`` mode
+therefore renames the module of each netlist to ``<unit>_gates`` and adds
+a wrapper under the unit name, written by ``dv/gls/wrap_unit.py``, with
+the parameters of the RTL module and the ports of the netlist. The wrapper
+stops the run with an ``ERROR`` when the instance sets a value other than
+the one the netlist was synthesized with (the RTL defaults, with
+``HIGH_DYNAMIC`` 1 as ``make synth-unit`` sets it), so ``units`` runs the
+high-dynamic build only.
 
 To find where an X enters a unit netlist, set ``GLS_WATCH_X=1`` for the
 ``units`` mode. ``dv/gls/watch_x.py`` then writes a copy of each netlist in
@@ -1078,83 +1090,144 @@ takes about 13 minutes to compile instead of half a minute.
 Results
 ^^^^^^^
 
+Every run below used the high-dynamic build. A ``units`` run uses the RTL
+for every unit that it does not name. The netlists are those of ``make
+synth-unit U=<unit>``, with the cell counts given. Run times are wall-clock
+times on a machine shared with other jobs, with the load named where it
+was high, so they are no measure of the simulator. The rows that name 10
+reset cycles were run while 10 was the default of ``GLS_RESET_CYCLES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 34 16
+
+   * - Command
+     - Netlists
+     - Result
+     - Run time
+   * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units all``
+     - All eleven units: ``itz_fe`` (10,092 cells), ``itz_rsmp`` (5,738),
+       ``itz_code`` (17,556), ``itz_fft`` (72,161), ``itz_cacq`` (131,391),
+       ``itz_facq`` (200,195), ``itz_trk`` (243,562), ``itz_loop``
+       (65,108), ``itz_sync`` (28,971), ``itz_meas`` (7,577), ``itz_host``
+       (54,676), 837,027 cells in all
+     - Not finished. Control outputs were known after the one reset cycle,
+       and every phase up to the samples passed, with no ``ERROR`` line,
+       when the run was stopped.
+     - compile 188 s (8.3 GB), about 5 cycles per second
+   * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
+     - ``itz_fe``, ``itz_cacq`` of the current RTL (131,391 cells)
+     - PASS. Control outputs known after the one reset cycle, ``SRCH_CYCLES``
+       1,532, acquisition record equal to the model, no ``ERROR`` line.
+     - compile 56 s (1.5 GB), 15,770 cycles in 930 s (548 MB), load about
+       40 on 8 cores
+   * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe rsmp code fft facq trk
+       meas``
+     - ``itz_fe``, ``itz_rsmp``, ``itz_code``, ``itz_fft``, ``itz_facq``,
+       ``itz_trk``, ``itz_meas`` (556,881 cells)
+     - PASS. Control outputs known after the one reset cycle, ``SRCH_CYCLES``
+       1,532, acquisition record equal to the model, no ``ERROR`` line.
+     - compile 363 s (5.5 GB), 15,770 cycles in 2,908 s (2.0 GB), load
+       about 40 on 8 cores
+   * - ``scripts/gls.sh units code``
+     - ``itz_code`` through its wrapper (``NUM_CLIENTS`` 10)
+     - PASS. Control outputs known after the first of 10 reset cycles,
+       ``SRCH_CYCLES`` 1,532, acquisition record equal to the model.
+     - compile 9 s, 15,779 cycles in 233 s
+   * - ``GLS_WATCH_X=1 scripts/gls.sh units cacq``
+     - ``itz_cacq`` of the RTL before the reset of the search counters
+       (131,157 cells)
+     - FAIL. ``SRCH_STATUS`` read ``0001xx0X`` and ``SRCH_CYCLES`` X after
+       the search. The first X is ``u_snap_feed.read_group_reg[1]`` (see
+       below). The run was stopped at cycle 20,000, after the trace.
+     - compile 1,229 s (1.6 GB), load about 40 on 8 cores
+   * - ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq``
+     - ``itz_cacq`` of the RTL before the reset of the code feeder position
+       (131,454 cells)
+     - FAIL. ``SRCH_STATUS`` ``0001000X``, ``SRCH_CYCLES`` X, ``IRQ_RAW``
+       ``000100X8``, no acquisition record. The first X is
+       ``u_code_feed.position_reg[25]`` (see below).
+     - compile 784 s (1.7 GB), 24,019 cycles in 1,109 s
+   * - ``scripts/gls.sh units fe cacq``
+     - ``itz_cacq`` of the RTL before the staging change of design-review
+       row C30 (130,778 cells)
+     - PASS, ``SRCH_CYCLES`` 1,532. With ``GLS_WATCH_X=1`` two sources of X
+       were reported that reached no decision, record or port: the staging
+       table read past the hypothesis count (row C30) and
+       ``u_code_feed.flush_chip_reg`` (below).
+     - compile 29 s (1.5 GB), 15,779 cycles in 790 s
+   * - ``scripts/gls.sh units meas sync rsmp``
+     - ``itz_meas`` (7,577 cells), ``itz_sync`` (28,971), ``itz_rsmp`` (5,738)
+     - PASS, control outputs known after the first of 10 reset cycles. The
+       test tracks no channel, so ``itz_sync`` sees only reset and idle.
+     - 15,779 cycles in 313 s
+   * - ``scripts/gls.sh units fe``
+     - ``itz_fe`` (10,092 cells)
+     - PASS, control outputs known after the first of 10 reset cycles. With
+       ``GLS_WATCH_X=1`` no net went from known to X.
+     - 15,779 cycles in 88 s
+   * - ``scripts/gls.sh rtl-icarus 1``, ``rtl-icarus 0``, ``map 1``
+     - none
+     - PASS (``rtl-icarus 1`` after row C30, ``SRCH_CYCLES`` 1,532). Before
+       the change to ``itz_cacq_accum`` that gives the zero cell of a first
+       accumulation job no shift, the first search after reset shifted that
+       cell by the difference to a plane exponent not yet written
+       (``plane_exp_reg``), and the record named hypothesis 1 instead of 0.
+     - not recorded
+   * - ``make gls-rtl``
+     - none (Verilator, both builds)
+     - PASS, 15,779 cycles each
+     - Verilator builds of 5 to 11 minutes
+   * - ``make gls``
+     - full-size netlist of ``make synth``
+     - Not run, because no full-size netlist of the current RTL exists.
+     -
+
+Two failures of ``itz_cacq`` netlists were traced to the same kind of
+X-pessimism, with ``GLS_WATCH_X=1`` and a VCD of ``u_cacq`` around the
+start of the first search (an Icarus run of the same sources with one more
+module that calls ``$dumpvars``). A feeder register without a reset is X
+before the first search, and the search start loads it with a constant. In
+the netlist that load can be formed from the register's own old value
+``p`` as ``p & !p``, which is 0 in silicon for either value of ``p`` but X
+in Icarus, so the register stays X and the X reaches the sequencer, the
+status and the record. The RTL does not use the old value, so neither case
+is a fault of the design. The net names below belong to their synthesis
+runs.
+
 .. list-table::
    :header-rows: 1
 
-   * - Command
-     - Result
-   * - ``make gls-rtl``
-     - PASS, both builds (15,779 cycles each, Verilator builds of about 5
-       to 11 minutes)
-   * - ``scripts/gls.sh rtl-icarus 1``, ``scripts/gls.sh rtl-icarus 0``,
-       ``scripts/gls.sh map 1``
-     - PASS (``rtl-icarus 1`` run again after the change of row C30,
-       ``SRCH_CYCLES`` 1,532). Before the change to ``itz_cacq_accum`` that gives the zero
-       cell of a first accumulation job no shift, the first job of the first
-       search after reset shifted that cell by the difference to a plane
-       exponent not yet written (``plane_exp_reg``). Its plane cells were X
-       and the acquisition record named hypothesis 1 instead of 0.
-   * - ``scripts/gls.sh units fe``
-     - PASS with the ``itz_fe`` netlist of ``make synth-unit U=fe`` (10,092
-       cells). Every control output was known after the first reset cycle.
-       15,779 cycles in 88 s (179 cycles per second). With
-       ``GLS_WATCH_X=1`` no net of the netlist went from known to X.
-   * - ``scripts/gls.sh units fe cacq``, ``itz_cacq`` netlist of the RTL
-       before the staging change of design-review row C30 (130,778 cells)
-     - PASS. Every control output was known after the first reset cycle,
-       ``SRCH_CYCLES`` read 1,532 and the acquisition record matched the
-       model. Icarus took 29 s and 1.5 GB to compile and ran 15,779 cycles
-       in 790 s (19 cycles per second, 545 MB). With ``GLS_WATCH_X=1`` the
-       run also passed and reported two sources of X, neither of which
-       reached a decision, a record or a port: the staging table read past
-       the hypothesis count (row C30) and ``u_code_feed.flush_chip_reg``
-       (see below).
-   * - ``GLS_WATCH_X=1 scripts/gls.sh units fe cacq`` with ``BUILD`` set to
-       a folder holding the ``itz_cacq`` netlist of the current RTL (131,454
-       cells, ``make synth-unit U=cacq``)
-     - FAIL. Every control output was known after the first reset cycle and
-       every phase up to the search passed. After the search
-       ``SRCH_STATUS`` read ``0001000X``, ``SRCH_CYCLES`` read X,
-       ``IRQ_RAW`` read ``000100X8`` and no acquisition record was written,
-       the same result that netlists synthesized before the change of row
-       C24 gave. The cause is X-pessimism in the netlist (see below), not a
-       fault of the RTL. Compile 784 s and 1.7 GB, 24,019 cycles in 1,109 s
-       (21 cycles per second).
-   * - ``scripts/gls.sh units meas sync rsmp``
-     - PASS with the netlists of ``make synth-unit`` (7,577, 28,971 and
-       5,738 cells). Every control output was known after the first reset
-       cycle. 15,779 cycles in 313 s (50 cycles per second). The test
-       tracks no channel, so the ``itz_sync`` netlist only sees reset and
-       idle.
-   * - ``scripts/gls.sh units code meas sync rsmp``
-     - FAIL at compile. The ``itz_code`` netlist has no ``NUM_CLIENTS``
-       parameter for the top to set.
-   * - ``make gls``
-     - Not run on a full-size netlist yet.
+   * - Register
+     - D input at the start
+     - First ``WATCH_X`` line
+   * - ``u_code_feed.position_reg[25]``, netlist of the RTL before the reset
+       of the code feeder position
+     - ``_003723_ = NOR2(_025964_, _025965_)`` with ``_025964_ =
+       AOI21(_025879_, _025963_, p)`` and ``_025965_ = OA211(_025871_,
+       _025963_, _025876_, p)``, which at the start is ``NOR(!p, p)``
+     - cycle 13,612, bits 26 to 35 after the first quarter step
+   * - ``u_snap_feed.read_group_reg[1]``, netlist of the RTL with that reset
+       (131,157 cells)
+     - ``_002906_ = AND2(_016450_, _016454_)`` with ``_016450_ =
+       AO21(_016411_, _016412_, p)`` and ``_016454_ = OR3(!p, _016421_,
+       _016453_)``. At the start of the first signal job ``_016411_``,
+       ``_016421_`` and ``_016453_`` are 0, which leaves ``p & !p``.
+     - cycle 13,716, ``capture_reg``, ``read_word_reg[0]`` and
+       ``snap_rd_addr``, because ``read_group_reg != groups_reg`` is X
 
-The failure of the current netlist was traced with a VCD of ``u_cacq``
-around the start of the first search, an Icarus run of the same sources
-with one more module that calls ``$dumpvars``. The code feeder clears
-``position_reg`` when it starts. That register has no reset, and before the
-first search after reset it is X. In this netlist the D input of
-``u_code_feed.position_reg[25]`` is ``_003723_ = NOR2(_025964_,
-_025965_)``, with ``_025964_ = AOI21(_025879_, _025963_, p)`` and
-``_025965_ = OA211(_025871_, _025963_, _025876_, p)``, where ``p`` is
-``position_reg[25]`` itself (through buffer ``_025773_``). At the start
-``_025879_`` is 0 and ``_025871_`` and ``_025876_`` are 1, so the D input
-is ``NOR(!p, p)``, which is 0 for either value of ``p``, and silicon loads
-0. Icarus evaluates the two X inputs of the NOR as X, so bit 25 stays X
-while every other bit is cleared. The first quarter step then adds
-``quarter_step_reg`` to it, which makes bits 26 to 35 X at cycle 13,612
-(the first ``WATCH_X`` line), and the X spreads through the chip, window and
-beat registers of the feeder into the input FIFO and the sequencer
-(``u_seq.state_reg`` at cycle 13,702). The net names belong to this
-synthesis run. In the netlist of the earlier RTL the clear of this register
-gave 0 in Icarus, and that run passed. The testbench forces no value to
-hide this. The position and step registers are now reset. The netlist of
-that RTL still reads ``SRCH_STATUS`` as ``0001xx0X`` and ``SRCH_CYCLES`` as X
-after the search (``scripts/gls.sh units fe cacq``), and where its X enters
-has not been traced.
+Every other bit of ``read_group_reg`` was cleared at the start, and the
+``WATCH_X`` lines of that run (2,932 up to cycle 20,000, when it was
+stopped) all follow from it apart from ``flush_chip_reg`` (below). To
+keep the netlist from depending on how synthesis shapes such a load, the
+registers of ``itz_cacq`` that a start, an accept or a plane clears and
+that otherwise count, step or compare with themselves are now reset as
+well: the address, group, word and select registers and the wipe-off
+phase of the snapshot feeder, the beat walk of the product feeder, the
+scan, group and job loop registers of the sequencer, the running peak,
+plane sum, scan count, second peak and threshold step of the peak search,
+the index of the staging window, and the remainder and lane registers of
+the code feeder. The testbench forces no value to hide an X.
 
 ``u_code_feed.flush_chip_reg`` follows ``code_rd_chip`` in every cycle
 outside a flush. While the first search after reset sets up its code
