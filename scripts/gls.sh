@@ -6,6 +6,7 @@
 #   scripts/gls.sh map [HIGH_DYNAMIC]                   RTL in Icarus with syn/ram_map and the macro models
 #   scripts/gls.sh units <unit>...                      RTL in Icarus with the netlists of make synth-unit
 #   GLS_WATCH_X=1 scripts/gls.sh units <unit>...        the same, reporting every known-to-X change in the netlists
+#   scripts/gls.sh units all                            every unit as its netlist
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -14,7 +15,7 @@ build=${BUILD:-build}
 macros=(dv/gls/macros/itz_gls_ram_sp.v dv/gls/macros/itz_gls_ram_rf.v dv/gls/macros/fake*.v)
 bench=(dv/gls/itz_gls_axi_sink.v dv/gls/tb_itz_gnss_gls.v)
 defines=()
-reset_cycles=${GLS_RESET_CYCLES:-10}
+reset_cycles=${GLS_RESET_CYCLES:-1}
 
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 cell_models=("$cells"/asap7sc7p5t_AO_RVT_TT_201020.v "$cells"/asap7sc7p5t_INVBUF_RVT_TT_201020.v
@@ -55,6 +56,7 @@ case "$mode" in
       exit 1
     fi
     nickname=units_$(IFS=_; echo "$*")
+    [ "$1" = all ] && set -- fe rsmp code fft cacq facq trk loop sync meas host
     [ "${GLS_WATCH_X:-0}" = 1 ] && nickname=${nickname}_watch_x
     high_dynamic=1
     rtl=$(scripts/filelist.sh rtl/itz_gnss.f | grep -v '^rtl/lib/itz_ram_')
@@ -75,7 +77,16 @@ case "$mode" in
         fi
         unit_netlist=$watched
       fi
-      netlists+=("$unit_netlist")
+
+      # Bind the netlist to the parameterized instance of the top (make synth-unit sets HIGH_DYNAMIC 1)
+      mkdir -p "$build/gls/$nickname"
+      wrapped=$build/gls/$nickname/itz_${unit}_gates.v
+      if ! ${PYTHON:-python3} dv/gls/wrap_unit.py "$unit_netlist" "rtl/$unit/itz_$unit.v" "$wrapped" \
+          HIGH_DYNAMIC=$high_dynamic; then
+        echo "FAIL gls $nickname: no wrapper of $unit_netlist"
+        exit 1
+      fi
+      netlists+=("$wrapped")
       rtl=$(echo "$rtl" | grep -v "^rtl/$unit/itz_$unit.v$")
     done
     sources=("${bench[@]}" "${macros[@]}" "${cell_models[@]}" syn/ram_map/itz_ram_1rw.v syn/ram_map/itz_ram_1r1w.v
