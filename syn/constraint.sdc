@@ -5,12 +5,33 @@ set clk_period 2353
 create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
-# Port delays, separate minimum and maximum
+# Pick the clock pin that the port delays refer to
+# The flip-flops that drive the inputs and capture the outputs of a unit sit in
+# the neighbouring units on the same clock tree, so they see the clock at the
+# same insertion delay as the flip-flops inside. Every port delay is therefore
+# given against the clock pin of one flip-flop of the unit, which carries the
+# propagated latency after clock tree synthesis (0 while the clock is ideal).
+# Against the clk port the delays left out that latency (110 to 300 ps at WC),
+# and hold repair at the inputs of itz_sync ran out of buffers.
+set flops [get_cells -quiet -filter "ref_name =~ DFF*" [all_registers -cells -edge_triggered]]
+set clock_pins [list]
+foreach pin [get_pins -quiet -of_objects $flops -filter "direction == input"] {
+  if { [get_property $pin is_clock] } {
+    lappend clock_pins [get_full_name $pin]
+  }
+}
+set clock_pins [lsort $clock_pins]
+set reference [list]
+if { [llength $clock_pins] > 0 } {
+  set reference [list -reference_pin [get_pins [lindex $clock_pins 0]]]
+}
+
+# Set port delays, separate minimum and maximum
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock $data_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $data_inputs
-set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$reference $data_inputs
+set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock {*}$reference $data_inputs
+set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$reference [all_outputs]
+set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock {*}$reference [all_outputs]
 
 # The time mark input is asynchronous and enters through the synchronizer
 set_false_path -from [get_ports time_mark]
