@@ -11,7 +11,7 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 # same insertion delay as the flip-flops inside. Every port delay is therefore
 # given against the clock pin of one flip-flop of the unit, which carries the
 # propagated latency after clock tree synthesis (0 while the clock is ideal).
-# Against the clk port the delays left out that latency (110 to 300 ps at WC),
+# Against the clk port the delays left out that latency (about 110 ps at WC),
 # and hold repair at the inputs of itz_sync ran out of buffers.
 set flops [get_cells -quiet -filter "ref_name =~ DFF*" [all_registers -cells -edge_triggered]]
 set clock_pins [list]
@@ -21,10 +21,10 @@ foreach pin [get_pins -quiet -of_objects $flops -filter "direction == input"] {
   }
 }
 set clock_pins [lsort $clock_pins]
-set reference [list]
-if { [llength $clock_pins] > 0 } {
-  set reference [list -reference_pin [get_pins [lindex $clock_pins 0]]]
+if { [llength $clock_pins] == 0 } {
+  error "no flip-flop clock pin for the port delays"
 }
+set reference [list -reference_pin [get_pins [lindex $clock_pins 0]]]
 
 # Set port delays, separate minimum and maximum
 set data_inputs [all_inputs -no_clocks]
