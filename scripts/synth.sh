@@ -16,12 +16,14 @@ mkdir -p "$work"
 # Synthesize (the flow skips this when the netlist is up to date)
 echo "== synth: $design from $filelist ($params)"
 start=$(date +%s)
-if ! "${flow[@]}" synth > "$work/synth.log" 2>&1; then
+if ! /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" synth > "$work/synth.log" 2>&1; then
   echo "FAIL synth $design (see $work/synth.log)"
   tail -20 "$work/synth.log"
   exit 1
 fi
 echo "MEASURE ${nickname}_synth_wall_s $(( $(date +%s) - start ))"
+peak_kb=$(awk -F': ' '/Maximum resident set size/ {print $2}' "$work/time.txt")
+echo "MEASURE ${nickname}_synth_peak_mb $([ -n "$peak_kb" ] && echo $(( peak_kb / 1024 )) || echo unknown)"
 
 # Report cells, area and macros
 netlist=$(ls "$work"/results/asap7/"$nickname"/base/1_synth.v "$work"/results/asap7/"$nickname"/base/1_2_yosys.v 2>/dev/null | head -1)
