@@ -104,8 +104,8 @@ gls:
 gls-rtl:
 	@scripts/gls.sh rtl 1 && scripts/gls.sh rtl 0
 
-# Lay out the units below 40,000 cells one at a time: make pnr, or make pnr U=meas
-PNR_UNITS := meas rsmp fe code sync
+# Lay out the units one at a time, those past 40,000 cells at reduced size: make pnr, or make pnr U=meas
+PNR_UNITS := meas rsmp fe code sync host loop facq trk
 
 pnr:
 	@scripts/pnr.sh $(if $(U),$(U),$(PNR_UNITS))

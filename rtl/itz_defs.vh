@@ -4,10 +4,20 @@
 `define ITZ_DEFS_VH
 
 // Block sizes
+// The layout of the large units sets smaller channel and lane counts from the
+// command line, so each of these can be defined ahead of this file.
+`ifndef ITZ_NUM_CH
 `define ITZ_NUM_CH          48
+`endif
+`ifndef ITZ_CH_W
 `define ITZ_CH_W            6
+`endif
+`ifndef ITZ_NUM_LANES
 `define ITZ_NUM_LANES       8
+`endif
+`ifndef ITZ_LANE_W
 `define ITZ_LANE_W          3
+`endif
 `define ITZ_SIDX_W          48
 `define ITZ_BLOCK_LOG2      9
 `define ITZ_RING_LOG2       12
@@ -105,7 +115,9 @@
 `define ITZ_SEARCH_ID_W     16
 
 // Fine acquisition
+`ifndef ITZ_FA_SLOTS
 `define ITZ_FA_SLOTS        8
+`endif
 `define ITZ_FA_DEPTH        540
 `define ITZ_HO_DEPTH_LOG2   3
 

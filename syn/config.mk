@@ -18,6 +18,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Reduced sizes of the units past 40,000 cells, set with REDUCED=1 for layout
+REDUCED_itz_trk = ITZ_NUM_CH=16 ITZ_CH_W=4 ITZ_NUM_LANES=2 ITZ_LANE_W=1
+REDUCED_itz_loop = ITZ_NUM_CH=16 ITZ_CH_W=4
+REDUCED_itz_host = ITZ_NUM_CH=33
+REDUCED_itz_facq = ITZ_FA_SLOTS=2
+ifeq ($(REDUCED),1)
+export VERILOG_DEFINES += $(addprefix -D,$(REDUCED_$(DESIGN_NAME)))
+endif
+
 # Synthesize the units of the top as modules of their own
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/keep_units.tcl
 

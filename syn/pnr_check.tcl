@@ -3,6 +3,7 @@ foreach lib $::env(LIB_FILES) { read_liberty $lib }
 read_db $::env(ODB)
 read_sdc $::env(SDC)
 set block [ord::get_db_block]
+set report [open $::env(REPORT) w]
 
 # Count signal and clock nets with two or more pins and no wire
 if { $::env(CHECK) eq "route" } {
@@ -18,8 +19,9 @@ if { $::env(CHECK) eq "route" } {
       if { $unrouted <= 10 } { puts "unrouted net [$net getName]" }
     }
   }
-  puts "signal_nets $nets"
-  puts "unrouted_nets $unrouted"
+  puts $report "section route"
+  puts $report "signal_nets $nets"
+  puts $report "unrouted_nets $unrouted"
 
   # Count logic cells and macros, leaving out fill and tap cells
   set cells 0
@@ -32,11 +34,11 @@ if { $::env(CHECK) eq "route" } {
       incr cells
     }
   }
-  puts "cells $cells"
-  puts "macros $macros"
+  puts $report "cells $cells"
+  puts $report "macros $macros"
   set core [$block getCoreArea]
   set dbu [$block getDbUnitsPerMicron]
-  puts "core_area_um2 [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]"
+  puts $report "core_area_um2 [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]"
 
   # Find ports that lack a minimum or a maximum external delay
   set written $::env(SPEF).sdc
@@ -61,23 +63,28 @@ if { $::env(CHECK) eq "route" } {
       }
     }
   }
-  puts "ports [llength [get_ports *]]"
-  puts "port_delays_missing $missing"
+  puts $report "ports [llength [get_ports *]]"
+  puts $report "port_delays_missing $missing"
 
   # Extract once for both corners
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
   write_spef $::env(SPEF)
+  puts $report "end route"
+  close $report
   exit
 }
 
 # Time one corner with the extracted parasitics
 read_spef $::env(SPEF)
 set_propagated_clock [all_clocks]
-puts "setup_wns [sta::worst_slack_cmd max]"
-puts "hold_wns [sta::worst_slack_cmd min]"
-puts "setup_tns [sta::total_negative_slack_cmd max]"
-puts "hold_tns [sta::total_negative_slack_cmd min]"
+puts $report "section time $::env(CORNER)"
+puts $report "setup_wns [sta::worst_slack_cmd max]"
+puts $report "hold_wns [sta::worst_slack_cmd min]"
+puts $report "setup_tns [sta::total_negative_slack_cmd max]"
+puts $report "hold_tns [sta::total_negative_slack_cmd min]"
+puts $report "end time"
+close $report
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay min -group_path_count 5 -format end
 report_checks -path_delay max -fields {slew cap fanout}
