@@ -27,9 +27,6 @@ ifeq ($(REDUCED),1)
 export VERILOG_DEFINES += $(addprefix -D,$(REDUCED_$(DESIGN_NAME)))
 endif
 
-# Synthesize the units of the top as modules of their own
-export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/keep_units.tcl
-
 # RAM macros
 FAKE_RAMS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
