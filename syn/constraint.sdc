@@ -34,4 +34,8 @@ set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$referenc
 set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock {*}$reference [all_outputs]
 
 # The time mark input is asynchronous and enters through the synchronizer
-set_false_path -from [get_ports time_mark]
+# (only itz_meas and the top have it)
+set time_mark [get_ports -quiet time_mark]
+if { [llength $time_mark] > 0 } {
+  set_false_path -from $time_mark
+}
