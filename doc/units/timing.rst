@@ -8,7 +8,22 @@ The clock is 425 MHz (2,353 ps) with 50 ps of uncertainty, and every data
 port carries 30 % of the period as maximum and 5 % as minimum external delay
 (``syn/constraint.sdc``). Clocks are ideal and no wire load is applied, because
 placement and hold repair come later in the layout flow. The only timing
-exception is the false path from the asynchronous ``time_mark`` input.
+exception is the false path from the asynchronous ``time_mark`` input, which
+enters through ``itz_sync2``.
+
+The port delays are given against the clock pin of one flip-flop of the unit
+(``-reference_pin``, the first flip-flop clock pin in name order), not against
+the ``clk`` port. The flip-flops that drive the inputs and capture the outputs
+sit in the neighbouring units on the same clock tree, so they see the clock
+at about the insertion delay of the flip-flops inside. While the clock is ideal
+the reference pin has no latency, and synthesis timing is the same as against
+the port. After clock tree synthesis the reference pin carries the propagated
+latency of its own corner, so the 5 % minimum input delay is measured from
+the same point as the capturing flip-flops, and the skew between the reference
+flip-flop and the others is left to the clock uncertainty and hold repair.
+Against the ``clk`` port the inputs of ``itz_sync`` missed hold by up to
+301.9 ps after clock tree synthesis, and hold repair stopped at its buffer
+limit.
 
 Running the flow
 ----------------
@@ -27,6 +42,35 @@ slow corner are in ``sta_WC.log``. The script prints one line
 ``MEASURE <nickname>_<corner>_setup_slack_ps`` per corner and fails when the
 setup slack at the slow corner (WC) is negative. Give every run that you start
 in parallel a nickname of its own.
+
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes ``itz_gnss`` in both builds (nicknames
+``itz_gnss_hd`` and ``itz_gnss_terr``). Each unit is synthesized flat on its
+own, up to three at a time (``SYNTH_JOBS``), in ``build/syn/unit/``, and the
+top is synthesized with the eleven units as black boxes. The units without the
+``HIGH_DYNAMIC`` parameter are the same in both builds and are synthesized
+once, and ``itz_host``, ``itz_facq``, ``itz_trk`` and ``itz_loop`` once per
+build. The script then writes the stitched netlist
+``build/syn/<nickname>/itz_gnss.v``, with the parameters of the unit instances
+removed, and times it with OpenSTA at WC and BC. It prints cells, area and
+macros per unit and in total, the worst setup and hold slack at both corners
+and the ten worst setup paths at WC, and it fails on negative setup slack at
+WC.
+
+A flat run of the whole design spends most of its time in the single ABC
+mapping call, whose run time grows faster than the size of the netlist it
+maps. With each unit mapped in its own process, the longest call is that of
+the largest unit, and the units run side by side. Paths between units are
+timed on the stitched netlist exactly as in a flat run, but the mapping does
+not optimize across a unit boundary.
+
+Every synthesis run also checks the elaborated design
+(``1_1_yosys_canonicalize.rtlil``) with ``scripts/check_arrays.py``. It adds up
+the flip-flop bits of each register and array, and the bits of each memory,
+outside the wrappers ``itz_ram_1rw`` and ``itz_ram_1r1w``, and fails when one
+of them holds more than 4,096 bits.
 
 RAM mapping
 -----------
@@ -415,19 +459,71 @@ out one unit with::
 
    make pnr U=meas
 
-and every unit below 40,000 cells (``meas``, ``rsmp``, ``fe``, ``code`` and
-``sync``, smallest first) with ``make pnr``. The script ``scripts/pnr.sh``
-runs synthesis, floorplan, placement, clock tree synthesis and detailed
-routing in ``build/pnr/itz_<unit>/``. It then loads the routed database
-in OpenROAD, counts the signal nets that have no wire, checks that every data
-port carries a minimum and a maximum delay, extracts parasitics with the RC
-rules of the platform and times the unit at the slow (WC) and fast (BC)
-corner with propagated clocks. Each figure is printed as a ``MEASURE`` line.
-A unit fails on an unrouted net, a router DRC violation, a port without both
-delays, negative setup or hold slack at either corner, or a report that is
-missing or cannot be read. Wall time and peak memory come from
-``/usr/bin/time -v`` around the flow (the peak is that of its largest
-process).
+and every unit except ``itz_fft`` and ``itz_cacq`` with ``make pnr``
+(``meas``, ``rsmp``, ``fe``, ``code``, ``sync``, then ``host``, ``loop``,
+``facq`` and ``trk`` at reduced size). The script ``scripts/pnr.sh`` runs
+synthesis, floorplan, placement, clock tree synthesis and detailed routing in
+``build/pnr/itz_<unit>/``. It then loads the routed database in OpenROAD
+(``syn/pnr_check.tcl``), counts the signal nets that have no wire, checks that
+every data port carries a minimum and a maximum delay, extracts parasitics
+with the RC rules of the platform and times the unit at the slow (WC) and fast
+(BC) corner with propagated clocks. Each of these steps writes one short
+report (``route.rpt``, ``time_WC.rpt``, ``time_BC.rpt``) that opens with a
+``section`` line and closes with an ``end`` line.
+
+``scripts/pnr_report.py`` reads those reports and the violation count of the
+last detailed routing iteration in ``5_2_route.log``, and prints routed nets,
+DRC count and setup and hold slack at both corners as ``MEASURE`` lines. It
+fails on a missing report, section or figure, on a line that it cannot parse,
+on an unrouted net, a router DRC violation, a port without both delays, and
+on negative setup or hold slack at either corner. You can run it again on a
+finished layout with::
+
+   python3 scripts/pnr_report.py build/pnr/itz_sync itz_sync
+
+Wall time and peak memory come from ``/usr/bin/time -v`` around the flow
+(the peak is that of its largest process).
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A unit of about 60,000 cells takes some 18 GB in the flow, more than the
+build machine can give one run, so the units past 40,000 cells are laid out
+at reduced sizes. ``scripts/pnr.sh`` passes ``REDUCED=1`` for them, and
+``syn/config.mk`` then defines smaller counts ahead of ``rtl/itz_defs.vh``,
+whose size macros are guarded with ``ifndef``. The RTL itself is unchanged,
+and every other target builds the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full size
+     - Layout size
+   * - ``itz_trk``
+     - 48 channels, 8 lanes
+     - 16 channels (``ITZ_NUM_CH=16``, ``ITZ_CH_W=4``), 2 lanes
+       (``ITZ_NUM_LANES=2``, ``ITZ_LANE_W=1``)
+   * - ``itz_loop``
+     - 48 channels
+     - 16 channels
+   * - ``itz_host``
+     - 48 channels
+     - 33 channels, the least that the split overrun and status words of
+       ``itz_host_glob`` accept
+   * - ``itz_facq``
+     - 8 fine slots
+     - 2 fine slots (``ITZ_FA_SLOTS=2``)
+   * - ``itz_fft``, ``itz_cacq``
+     - 16,384 points, four samples a beat
+     - not reduced
+
+The address widths of the ``itz_fft`` memory and of the ``itz_cacq``
+spectra are local parameters fixed for 16,384 points, so their largest
+transform cannot be set from the flow without an RTL change, and the two
+units are not in ``make pnr``. The RTL has not been simulated at the
+reduced sizes, so a reduced layout shows only that the structure places and
+routes at the clock.
 
 The layout settings in ``syn/config.mk`` are these.
 
@@ -447,13 +543,11 @@ The layout settings in ``syn/config.mk`` are these.
    * - Hold repair
      - both corners, 5 ps margin beyond the clock uncertainty
 
-Port delays are given against the ideal clock at the ``clk`` port, while the
-flops inside the unit see the propagated clock about 110 ps later at the slow
-corner. The 5 % minimum input delay is therefore short of the hold
+The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
+delays against the ideal clock at the ``clk`` port, before the reference pin
+was introduced. The 5 % minimum input delay was then short of the hold
 requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
-clock tree synthesis), and hold repair puts delay buffers on them. This is
-pessimistic, because the neighbouring unit that drives the input is clocked
-from the same tree. The constraint is kept as it is.
+clock tree synthesis), and hold repair put delay buffers on them.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -577,36 +671,3 @@ minutes. It was stopped 37 minutes in, at 40 % of its second iteration
 with 4,563 violations and a peak of 13,114 MB, to free memory and CPU for
 the CI run on the same machine, and the unit has not been laid out to the
 end.
-
-Units past 40,000 cells
-~~~~~~~~~~~~~~~~~~~~~~~
-
-``itz_host``, ``itz_loop``, ``itz_fft``, ``itz_cacq``, ``itz_trk`` and
-``itz_facq`` were not laid out. A unit of about 60,000 cells takes some 18 GB
-in the flow, more than the build machine can give one run. Their size is set
-by the macros of ``rtl/itz_defs.vh``, not by module parameters.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Size set by
-   * - ``itz_host``, ``itz_loop``
-     - ``ITZ_NUM_CH`` (48 channels) with ``ITZ_CH_W``
-   * - ``itz_trk``
-     - ``ITZ_NUM_LANES`` (8 correlator lanes) with ``ITZ_LANE_W``, and
-       ``ITZ_NUM_CH`` for the channel state of the scheduler
-   * - ``itz_facq``
-     - ``ITZ_FA_SLOTS`` (8 slots)
-   * - ``itz_fft``, ``itz_cacq``
-     - the beat of four complex samples (``ITZ_FFT_BEAT_W`` and the 144-bit
-       ``BEAT_W`` of ``itz_cacq``), which also fixes the banking of their
-       RAMs
-
-A reduced layout would read a copy of ``rtl/itz_defs.vh`` with fewer
-channels, lanes or slots from the build folder, ahead of ``rtl`` on the
-include path, so that the RTL itself is not changed. The RTL has not been
-simulated at such sizes, so a reduced layout shows only that the structure
-places and routes at the clock. ``itz_fft`` and ``itz_cacq`` cannot be reduced
-this way without changing their RAM banking, and would be laid out by
-submodule instead.
