@@ -25,12 +25,15 @@ check_unit() {
   local fail=0
   mkdir -p "$work"
 
-  # Run synthesis through detailed routing
+  # Run synthesis through detailed routing (PNR_CHECK_ONLY=1 reads a finished layout again)
   echo "== pnr: $design from rtl/$unit/$unit.f$([ $reduced -eq 1 ] && echo ', reduced size')"
   local start=$(date +%s)
-  /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" synth floorplan place cts route > "$work/pnr.log" 2>&1
-  local rc=$?
-  echo "MEASURE ${design}_pnr_wall_s $(( $(date +%s) - start ))"
+  local rc=0
+  if [ "${PNR_CHECK_ONLY:-0}" != 1 ]; then
+    /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" synth floorplan place cts route > "$work/pnr.log" 2>&1
+    rc=$?
+    echo "MEASURE ${design}_pnr_wall_s $(( $(date +%s) - start ))"
+  fi
   local peak_kb=$(awk -F': ' '/Maximum resident set size/ {print $2}' "$work/time.txt")
   echo "MEASURE ${design}_pnr_peak_mb $([ -n "$peak_kb" ] && echo $(( peak_kb / 1024 )) || echo unknown)"
   if [ $rc -ne 0 ] || [ ! -f "$results/5_route.odb" ]; then
