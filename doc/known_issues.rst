@@ -25,59 +25,46 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- The final RTL has not been synthesized at full size, so no full-size
-  slack of it is known. The last full-size run (``make synth``), of the RTL
-  before the dump-sign pass, the C/N0 estimate, the accumulator shift, the
-  multiplier finish, the registered secondary-code wipe and the staging read
-  change, met setup at the slow corner in the high-dynamic build by 8 ps and
-  missed it by 93 ps in the terrestrial build, both on the path inside
-  ``itz_sync`` from the sync state to ``push_value_reg``. That path now
-  starts at the registered wipe and keeps 924 ps in the unit run. Earlier full-size attempts gave -264 and
-  -295 ps (APB address decode, since registered), -299 ps (flat) and -133
-  ps (hierarchical).
-- The worst unit paths of ``itz_trk`` (293 ps), ``itz_loop`` (304 ps) and
-  ``itz_meas`` (1,057 ps) start or end at a port
-  and are timed against an assumed external delay, so their slack in the
-  whole design is known only from ``make synth``. The slack of the same
-  logic varies by up to about 300 ps between synthesis runs (the
-  ``itz_facq`` intake path moved between -58 and +251 ps), so a unit figure
-  is not a bound. Two runs of the same ``itz_facq`` RTL gave the same 215
-  ps, so the spread comes from changes elsewhere in the unit rather than
-  from repeated runs.
-- A full-size run spends most of its time in ABC mapping: 56 of the 71
-  minutes of the flat run went into one ABC call over the whole design, and
-  the hierarchical run took 80 minutes with its largest modules (the
-  fine-acquisition engine and residual stage, the FFT datapath and the
-  coarse-search units) mapped one by one. The flow builds adders as ripple
-  chains, which makes the multiplier-heavy units the slowest to map. The
-  last full-size runs took about 3.6 hours each on a machine shared with
-  other jobs.
+- The full-size synthesis of the terrestrial build on the final RTL had
+  not finished when these figures were taken, so only the high-dynamic
+  build has a full-size slack (``make synth`` at ``707657b``: 413 ps of WC
+  and 1,135 ps of BC setup slack, all ten worst paths inside
+  ``itz_facq``).
+- The slack of the same logic varies by up to about 300 ps between
+  synthesis runs (the ``itz_facq`` intake path moved between -58 and +251
+  ps), so a unit figure is not a bound.
+- ``make synth`` took 90 minutes of wall time for the high-dynamic build,
+  not well under an hour, because the machine ran at a load average of 25
+  to 48 and each synthesis process got about a fifth of a core. The run
+  used 2,808 s of CPU time, 1,850 s of it in ABC, and its longest units
+  (``itz_trk`` and ``itz_facq``, 679 s each) would bound it at about 20
+  minutes on idle cores. The unit netlists are not optimized across unit
+  boundaries, which gives about 7 % more cells than a flat run.
 - Of the units below 40,000 cells ``itz_meas`` and ``itz_fe`` have been laid
   out and pass (``make pnr U=meas`` and ``make pnr U=fe``: every net routed,
-  no router DRC violation, setup and hold slack positive at both corners).
+  no router DRC violation, setup and hold slack positive at both corners),
+  with the port delays of the earlier constraint against the ideal clock.
   Their hold slack at BC is 4.7 and 4.4 ps, a little under the 5 ps margin
-  that hold repair aims for. ``make pnr U=sync`` fails in clock tree
-  synthesis: the inputs of ``itz_sync`` that end at flip-flops or at the
-  mask RAM miss hold by up to 301.9 ps, because the port delays refer to
-  the ideal clock, and hold repair stops at its buffer limit after 6,396
-  buffers with -103.0 ps left. ``make pnr U=rsmp`` was stopped by the
-  out-of-memory killer in detailed routing at 9,558 MB, on a machine shared
-  with other runs, and was not run again. ``make pnr U=code`` was stopped in the
-  second iteration of the detailed router, at 13,114 MB, to free memory and
-  CPU for the CI run on the same machine, and has not been run to the end. Timing of
-  the other units is post-synthesis only, with ideal clocks and no wire load
-  (``doc/units/timing.rst``).
-- The units past 40,000 cells (``itz_host``, ``itz_loop``, ``itz_fft``,
-  ``itz_cacq``, ``itz_trk`` and ``itz_facq``) have not been laid out, and no
-  reduced-size configuration of them exists. Their size is set by
-  ``ITZ_NUM_CH``, ``ITZ_NUM_LANES`` and ``ITZ_FA_SLOTS`` in
-  ``rtl/itz_defs.vh`` and, for ``itz_fft`` and ``itz_cacq``, by the beat
-  width.
-- The port delays of ``syn/constraint.sdc`` refer to the ideal clock, while
-  the flip-flops see the propagated clock about 110 ps later at WC, so hold
-  repair adds hundreds of buffers at the ports (703 in ``itz_meas``). The
-  ``time_mark`` false path names a port that only ``itz_meas`` and the top
-  have, and the other units warn that it is not found.
+  that hold repair aims for. With the port delays referred to a flip-flop
+  clock pin, ``make pnr U=sync`` passes clock tree synthesis (3,470 hold
+  buffers, 5.0 ps of hold slack left, no setup violation) and was in
+  detailed routing when these figures were taken, so it has no routed
+  result yet. ``itz_rsmp`` (stopped by the out-of-memory killer in detailed
+  routing at 9,558 MB) and ``itz_code`` (stopped in detailed routing at
+  13,114 MB) have not been run again, because one layout runs at a time.
+- The units past 40,000 cells have not been laid out. ``make pnr`` lays
+  out ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the
+  reduced sizes of ``syn/config.mk``, but none of those runs was made, and
+  the reduced RTL has not been synthesized or simulated, only built with
+  slang. ``itz_fft`` and ``itz_cacq`` cannot be reduced from the flow,
+  because their memory and spectrum address widths are local parameters
+  fixed for 16,384 points, so they are not in ``make pnr``.
+- The port delays of ``syn/constraint.sdc`` refer to the clock pin of one
+  flip-flop of the unit (the first in name order), which stands for the
+  flip-flops of the neighbouring units. The skew between that flip-flop
+  and the others of the unit is not modelled apart from the 50 ps clock
+  uncertainty, and the choice of flip-flop can move the hold repair at the
+  ports by that skew.
 - The stale-stop, failed-return and 4.096 Msps handover cases are tested in
   the ``facq`` unit test only. At the top level, ``top:obs_fine_abort``
   releases a claimed fine channel before its fine start and during fine mode

@@ -72,6 +72,179 @@ the flip-flop bits of each register and array, and the bits of each memory,
 outside the wrappers ``itz_ram_1rw`` and ``itz_ram_1r1w``, and fails when one
 of them holds more than 4,096 bits.
 
+Full-size results
+~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make synth`` at commit ``707657b`` of this
+branch, whose RTL is that of ``0ebfd74`` with the ``ifndef`` guards of the
+size macros, which change nothing at full size. The machine had eight cores
+and a load average of 25 to 48 from other jobs during the run, so each
+synthesis process got about a fifth of a core. The CPU time is therefore the
+better measure of the work. The units are those of the ``HIGH_DYNAMIC=1``
+build, and the top row holds the glue logic of ``itz_gnss`` itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - CPU time (s)
+     - ABC (s)
+     - Wall time (s)
+     - Peak memory (MB)
+   * - ``itz_trk``
+     - 243,562
+     - 36,866
+     - 22
+     - 679
+     - 469
+     - 3,824
+     - 1,218
+   * - ``itz_facq``
+     - 200,195
+     - 50,805
+     - 93
+     - 679
+     - 488
+     - 3,763
+     - 923
+   * - ``itz_cacq``
+     - 131,157
+     - 99,002
+     - 35
+     - 480
+     - 364
+     - 2,498
+     - 705
+   * - ``itz_fft``
+     - 72,161
+     - 62,768
+     - 16
+     - 262
+     - 205
+     - 1,775
+     - 504
+   * - ``itz_loop``
+     - 65,108
+     - 16,692
+     - 13
+     - 257
+     - 146
+     - 1,507
+     - 632
+   * - ``itz_host``
+     - 54,676
+     - 10,507
+     - 3
+     - 147
+     - 93
+     - 944
+     - 480
+   * - ``itz_sync``
+     - 28,971
+     - 10,883
+     - 13
+     - 83
+     - 41
+     - 482
+     - 427
+   * - ``itz_code``
+     - 17,556
+     - 16,096
+     - 6
+     - 43
+     - 17
+     - 264
+     - 346
+   * - ``itz_fe``
+     - 10,092
+     - 2,403
+     - 4
+     - 34
+     - 13
+     - 208
+     - 321
+   * - ``itz_meas``
+     - 7,577
+     - 1,072
+     - 0
+     - 27
+     - 7
+     - 141
+     - 318
+   * - ``itz_rsmp``
+     - 5,738
+     - 27,514
+     - 8
+     - 28
+     - 7
+     - 158
+     - 307
+   * - top (``itz_gnss``)
+     - 15
+     - 0.3
+     - 0
+     - 89
+     - 0
+     - 273
+     - 171
+   * - whole design
+     - 836,808
+     - 334,608
+     - 213
+     - 2,808
+     - 1,850
+     - 5,408
+     - 1,218
+
+ABC takes 74 to 82 % of the CPU time of each large unit, and
+``itz_trk`` and ``itz_facq`` are the longest at 679 s each. From these CPU
+times, three processes at a time on otherwise idle cores would take about 20
+minutes (an estimate, not a measured run). On the loaded machine the high-dynamic build took 90 minutes
+(5,408 s). The hierarchical netlist has about 7 % more cells than the flat
+run of an earlier RTL (778,152 cells), because constants and unused outputs
+are no longer optimized across unit boundaries.
+
+Every unit passes the array check. The largest memory outside a RAM wrapper
+is the 128 x 27 step table of ``itz_facq`` (3,456 bits), and the largest
+register is the 768-bit ``chan_status`` bus of ``itz_loop``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``)
+     - 413
+     - -3
+     - 1,135
+     - -52
+
+Hold slack is that of ideal clocks before hold repair. The ten worst setup
+paths of the high-dynamic build at WC all lie inside ``itz_facq``, and all
+keep more than a tenth of the period (235 ps), so no register was added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - ``u_facq/u_engine.u_rate.dp_d_q_reg[9]``
+     - ``u_facq/u_engine.u_rate.dp_square_q_reg[34]``
+     - 413.21
+   * - ``u_facq/u_engine.u_convert.change_reg[0]``
+     - ``u_facq/u_engine.u_convert.mul_a_reg[63]``
+     - 440.03
+   * - ``u_facq/u_engine.u_convert.change_reg[0]``
+     - ``mul_a_reg[54]`` to ``mul_a_reg[61]`` (eight endpoints)
+     - 440.05
+
 RAM mapping
 -----------
 
@@ -599,13 +772,13 @@ average of about 25.
      - 84 min, 5,835 MB
      - ``make pnr U=fe``
    * - ``itz_sync``
-     - stopped in clock tree synthesis
+     - in detailed routing (clock tree synthesis passed)
      - 27,600
-     - no
+     - not yet
      -
      -
      -
-     - 28 min, 922 MB
+     -
      - ``make pnr U=sync``
    * - ``itz_code``
      - stopped in detailed routing
@@ -635,27 +808,23 @@ through two gates. The worst setup path at WC runs from the ``cfg_shift``
 input to the ``smp_i`` register. Detailed routing took 63 of the 84 minutes,
 with 2,360 violations after its first iteration and none after its fourth.
 
-``itz_sync`` fails in clock tree synthesis, on hold at the input ports. Its
-3,869 flip-flops are clocked through a tree of four to five buffer levels,
-and the port delays refer to the ideal clock, so every input that ends at a
-flip-flop or a RAM pin misses hold by up to about 300 ps. After the tree was
-built, hold repair found 3,114 failing endpoints. The worst was the write data
-of the secondary mask RAM (-301.9 ps at ``u_mask_ram``), which comes straight
-from ``code_rd_sec_mask`` and ``code_rd_sec_len``, followed by the eight
-entries of the event queue ``u_events``, which are written straight from the
-``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396 buffers and
-stopped at its buffer limit (RSZ-0060) with -103.0 ps and -6,511 ps of total
-hold slack left, so the flow ended there. No setup path failed at that stage.
+With the port delays against the ideal clock, ``itz_sync`` failed in clock
+tree synthesis. After the tree was built, hold repair found 3,114 failing
+endpoints, led by the write data of the secondary mask RAM (-301.9 ps at
+``u_mask_ram``), which comes straight from ``code_rd_sec_mask`` and
+``code_rd_sec_len``, and by the event queue ``u_events``, written straight
+from the ``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396
+buffers and stopped at its buffer limit (RSZ-0060) with -103.0 ps left.
 
-The RTL of ``itz_sync`` was not changed for this. A register ahead of the
-event queue or the mask RAM would reduce the number of failing endpoints, but
-the register itself would still be fed from a port and miss hold by the same
-amount. The shortfall comes from the port constraint described above. It goes
-away if the port delays are referred to the clock latency of the neighbouring
-unit, or it can be buffered out if hold repair is allowed more than its
-default of 20 % added buffers, which the stock flow gives no setting for.
-Either change applies to every unit, and the finished layouts would have to
-be run again.
+With the port delays referred to a flip-flop clock pin (commit ``6b4da32``,
+run in a copy of the branch at that commit with ``NUM_CORES=3 nice -n 5 make
+pnr U=sync``), clock tree synthesis of ``itz_sync`` passes. Hold repair
+found 1,967 failing endpoints, led by paths inside the unit to the write data
+of the header RAM of the navigation FIFO (-184.9 ps at
+``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
+with no setup violation. Global routing added 4 more hold buffers. The run
+was in detailed routing, with 4,681 MB in use, when these figures were
+taken, so the table has no routed figures for it.
 
 The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
