@@ -819,9 +819,8 @@ buffers and stopped at its buffer limit (RSZ-0060) with -103.0 ps left.
 With the port delays referred to a flip-flop clock pin (commit ``6b4da32``,
 run in a copy of the branch at that commit with ``NUM_CORES=3 nice -n 5 make
 pnr U=sync``), clock tree synthesis of ``itz_sync`` passes. Hold repair
-found 1,967 failing endpoints, led by paths inside the unit to the write data
-of the header RAM of the navigation FIFO (-184.9 ps at
-``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
+found 1,967 failing endpoints, led by the write data of the header RAM of the
+navigation FIFO (-184.9 ps at ``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
 with no setup violation. Global routing added 4 more hold buffers. The run
 was in detailed routing, with 4,681 MB in use, when these figures were
 taken, so the table has no routed figures for it.
