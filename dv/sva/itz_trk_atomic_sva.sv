@@ -127,6 +127,7 @@ module itz_trk_atomic_sva #(
   logic signed [15:0] chip_total;
   logic signed [15:0] chip_wrapped;
   logic step_back;
+  logic step_forward;
   logic [95:0] new_p;
   logic [63:0] new_f;
   logic [63:0] new_r;
@@ -163,6 +164,7 @@ module itz_trk_atomic_sva #(
   ) : chip_total;
 
   assign step_back = mask[`ITZ_FLD_CODE_PHASE] && (chip_total < 0);
+  assign step_forward = mask[`ITZ_FLD_CODE_PHASE] && (chip_total >= $signed({3'd0, ref_len}));
 
   always_comb begin
     new_p = adv_p;
@@ -200,9 +202,11 @@ module itz_trk_atomic_sva #(
       end
       if (step_back && ref_sec_len != 7'd0)
         new_sec = (adv_sec == 7'd0) ? ref_sec_len - 7'd1 : adv_sec - 7'd1;
+      if (step_forward && ref_sec_len != 7'd0)
+        new_sec = ({1'b0, adv_sec} + 8'd1 >= {1'b0, ref_sec_len}) ? 7'd0 : adv_sec + 7'd1;
       if (mask[`ITZ_FLD_SEC_INDEX]) new_sec = ref_mb[`ITZ_TRK_MB_SEC_LSB+:7];
       if (mask[`ITZ_FLD_INT_LEN]) new_int_len = ref_mb[`ITZ_TRK_MB_INT_LEN_LSB+:5];
-      new_period = step_back ? 5'd31 : 5'd0;
+      new_period = step_back ? 5'd31 : step_forward ? 5'd1 : 5'd0;
       if (mask[`ITZ_FLD_MODE]) new_mode = ref_mb[`ITZ_TRK_MB_MODE_LSB+:2];
       if (mask[`ITZ_FLD_SLOT]) begin
         new_slot = ref_mb[`ITZ_TRK_MB_SLOT_LSB+:6];
@@ -382,13 +386,34 @@ module itz_trk_atomic_sva #(
       (wb_state == ref_state && wb_settings == ref_settings &&
       wb_ctx[`ITZ_TRK_CTX_LEN_VALID] == ref_len_valid && wb_next_offset == ref_offset));
 
-  // Reach a commit, a latch after a commit and a write-back
-  logic seen_commit = 1'b0;
-  always_ff @(posedge clk) if (rst_n && advance && commit) seen_commit <= 1'b1;
+  // Follow one dispatch from its start to its write-back
+  logic disp_latched = 1'b0;
+  logic disp_committed = 1'b0;
+  logic disp_dumped = 1'b0;
+  logic disp_split_after_latch = 1'b0;
+  always_ff @(posedge clk) begin
+    if (dispatch) begin
+      disp_latched <= 1'b0;
+      disp_committed <= 1'b0;
+      disp_dumped <= 1'b0;
+      disp_split_after_latch <= 1'b0;
+    end else begin
+      if (epoch_hit) disp_latched <= 1'b1;
+      if (advance && commit) disp_committed <= 1'b1;
+      if (advance && commit && disp_latched) disp_split_after_latch <= 1'b1;
+      if (dump_req && disp_committed) disp_dumped <= 1'b1;
+    end
+  end
 
+  // Reach a commit, then a dispatch that latches S_e, commits the update at a later boundary
+  // sample, raises that dump and writes back at the end of its block
   cover property (@(posedge clk) rst_n && advance && commit);
-  cover property (@(posedge clk) rst_n && seen_commit && epoch_hit);
-  cover property (@(posedge clk) rst_n && seen_commit && wb_req);
+  cover property (@(posedge clk) rst_n && advance && commit && disp_latched);
+  cover property (@(posedge clk) rst_n && disp_latched && disp_committed && dump_req);
+  cover property (@(posedge clk) rst_n && disp_latched && disp_dumped && wb_req);
+  cover property (@(posedge clk) rst_n && disp_latched && disp_dumped && wb_req && wb_next_offset[9]);
+  cover property (@(posedge clk) rst_n && disp_split_after_latch && disp_dumped && wb_req &&
+      wb_next_offset[9]);
 
 `else
   // Every processed sample sees the whole state of that sample
