@@ -25,11 +25,12 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- The full-size synthesis of the terrestrial build on the final RTL had
-  not finished when these figures were taken, so only the high-dynamic
-  build has a full-size slack (``make synth`` at ``707657b``: 413 ps of WC
-  and 1,135 ps of BC setup slack, all ten worst paths inside
-  ``itz_facq``).
+- The full-size figures of ``make synth`` are for the RTL of ``0ebfd74``
+  (run at ``707657b`` of the layout branch). The lock and C/N0 register of
+  ``itz_meas`` and the NCO change of ``itz_trk`` that came later have not
+  been synthesized at full size. The high-dynamic build keeps 413 ps of WC
+  and 1,135 ps of BC setup slack, with all ten worst paths inside
+  ``itz_facq``.
 - The slack of the same logic varies by up to about 300 ps between
   synthesis runs (the ``itz_facq`` intake path moved between -58 and +251
   ps), so a unit figure is not a bound.
