@@ -33,12 +33,21 @@ synthesize() {
   flow_command "$1" "$2" "$3" "$4" "$5"
   shift 5
   mkdir -p "$dir"
+  local netlist=$dir/results/asap7/$nick/base/1_2_yosys.v
+  local before=$(stat -c %Y "$netlist" 2>/dev/null)
   local start=$(date +%s)
-  if ! /usr/bin/time -v -o "$dir/time.txt" "${flow[@]}" "$@" "$target" > "$dir/synth.log" 2>&1; then
+  if ! /usr/bin/time -v -o "$dir/time_run.txt" "${flow[@]}" "$@" "$target" > "$dir/synth.log" 2>&1; then
     echo "FAIL synth $nick (see $dir/synth.log)"
     tail -20 "$dir/synth.log"
     return 1
   fi
+
+  # Keep the figures of the last run that built the netlist
+  if [ -n "$before" ] && [ "$before" = "$(stat -c %Y "$netlist" 2>/dev/null)" ]; then
+    echo "MEASURE ${nick}_synth up to date, not run again"
+    return 0
+  fi
+  mv "$dir/time_run.txt" "$dir/time.txt"
   local peak_kb=$(awk -F': ' '/Maximum resident set size/ {print $2}' "$dir/time.txt")
   echo "MEASURE ${nick}_synth_wall_s $(( $(date +%s) - start ))"
   echo "MEASURE ${nick}_synth_peak_mb $([ -n "$peak_kb" ] && echo $(( peak_kb / 1024 )) || echo unknown)"
