@@ -29,8 +29,8 @@ Targets and tests not met
   (run at ``707657b`` of the layout branch). The lock and C/N0 register of
   ``itz_meas`` and the NCO change of ``itz_trk`` that came later have not
   been synthesized at full size. The high-dynamic build keeps 413 ps of WC
-  and 1,135 ps of BC setup slack, with all ten worst paths inside
-  ``itz_facq``.
+  and 1,135 ps of BC setup slack and the terrestrial build 353 and 1,131
+  ps.
 - The slack of the same logic varies by up to about 300 ps between
   synthesis runs (the ``itz_facq`` intake path moved between -58 and +251
   ps), so a unit figure is not a bound.

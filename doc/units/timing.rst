@@ -219,15 +219,29 @@ register is the 768-bit ``chan_status`` bus of ``itz_loop``.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``)
+   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``), 836,808 cells, 334,608 um2,
+       213 macros
      - 413
      - -3
      - 1,135
      - -52
+   * - ``HIGH_DYNAMIC=0`` (``itz_gnss_terr``), 793,313 cells, 329,385 um2,
+       213 macros
+     - 353
+     - -3
+     - 1,131
+     - -52
 
-Hold slack is that of ideal clocks before hold repair. The ten worst setup
-paths of the high-dynamic build at WC all lie inside ``itz_facq``, and all
-keep more than a tenth of the period (235 ps), so no register was added.
+Hold slack is that of ideal clocks before hold repair. In the terrestrial
+build ``itz_trk`` has 230,527 cells, ``itz_facq`` 172,275, ``itz_loop``
+63,029 and ``itz_host`` 54,215, and the other units are those of the
+high-dynamic build. Its ``itz_trk`` and ``itz_facq`` were synthesized ahead
+of the run, in the same folders and with the same flow command (57 and 53
+minutes of wall time), so the terrestrial run itself took 603 s.
+
+The ten worst setup paths at WC lie inside ``itz_facq`` in the high-dynamic
+build and inside ``itz_loop`` in the terrestrial build. Every one keeps more
+than a tenth of the period (235 ps), so no register was added.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +258,45 @@ keep more than a tenth of the period (235 ps), so no register was added.
    * - ``u_facq/u_engine.u_convert.change_reg[0]``
      - ``mul_a_reg[54]`` to ``mul_a_reg[61]`` (eight endpoints)
      - 440.05
+
+The terrestrial build at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - ``u_loop/u_engine.u_update.u_datapath.u_cordic.step_reg[3]``
+     - ``u_cordic.x_reg[35]``
+     - 353.30
+   * - ``u_cordic.step_reg[3]``
+     - ``u_cordic.x_reg[36]``
+     - 364.35
+   * - ``u_loop/u_engine.fdump_acc[141]``
+     - ``u_loop/u_engine.u_update.u_filter.shift_el_reg[1]``
+     - 367.26
+   * - ``u_loop/u_engine.fdump_acc[141]``
+     - ``u_filter.shift_el_reg[2]``
+     - 376.56
+   * - ``u_loop/u_engine.u_update.u_command.switch_late_reg``
+     - ``u_command.switch_reg[47]``
+     - 381.26
+   * - ``u_cordic.step_reg[3]``
+     - ``u_cordic.x_reg[34]``
+     - 388.24
+   * - ``u_cordic.step_reg[1]``
+     - ``u_cordic.y_reg[35]``
+     - 393.17
+   * - ``u_loop/u_engine.state_reg[2]``
+     - ``u_filter.acc3[61]``
+     - 406.33
+   * - ``u_cordic.step_reg[1]``
+     - ``u_cordic.y_reg[36]``
+     - 408.28
+   * - ``u_loop/u_engine.u_update.u_datapath.res_reg[8][1]``
+     - ``u_command.c_code_freq_reg[61]``
+     - 410.75
 
 RAM mapping
 -----------
