@@ -874,9 +874,17 @@ run in a copy of the branch at that commit with ``NUM_CORES=3 nice -n 5 make
 pnr U=sync``), clock tree synthesis of ``itz_sync`` passes. Hold repair
 found 1,967 failing endpoints, led by the write data of the header RAM of the
 navigation FIFO (-184.9 ps at ``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
-with no setup violation. Global routing added 4 more hold buffers. The run
-was in detailed routing, with 4,681 MB in use, when these figures were
+with no setup violation. Global routing added 4 more hold buffers. The first
+iteration of the detailed router took 32 minutes and left 9,540 violations,
+at 13,088 MB. The run was in the second iteration when these figures were
 taken, so the table has no routed figures for it.
+
+The route section of ``syn/pnr_check.tcl`` and ``scripts/pnr_report.py``
+were tried on the clock tree database of that run (``4_1_cts.odb``). They
+read 33,074 cells, 13 macros, 1,861 ports with no port delay missing, and
+34,342 nets without wires (no routing yet), and the reader failed on the
+missing timing reports and router log, as it should. They have not yet read
+a routed unit.
 
 The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
