@@ -8,7 +8,22 @@ The clock is 425 MHz (2,353 ps) with 50 ps of uncertainty, and every data
 port carries 30 % of the period as maximum and 5 % as minimum external delay
 (``syn/constraint.sdc``). Clocks are ideal and no wire load is applied, because
 placement and hold repair come later in the layout flow. The only timing
-exception is the false path from the asynchronous ``time_mark`` input.
+exception is the false path from the asynchronous ``time_mark`` input, which
+enters through ``itz_sync2``.
+
+The port delays are given against the clock pin of one flip-flop of the unit
+(``-reference_pin``, the first flip-flop clock pin in name order), not against
+the ``clk`` port. The flip-flops that drive the inputs and capture the outputs
+sit in the neighbouring units on the same clock tree, so they see the clock
+at about the insertion delay of the flip-flops inside. While the clock is ideal
+the reference pin has no latency, and synthesis timing is the same as against
+the port. After clock tree synthesis the reference pin carries the propagated
+latency of its own corner, so the 5 % minimum input delay is measured from
+the same point as the capturing flip-flops, and the skew between the reference
+flip-flop and the others is left to the clock uncertainty and hold repair.
+Against the ``clk`` port the inputs of ``itz_sync`` missed hold by up to
+301.9 ps after clock tree synthesis, and hold repair stopped at its buffer
+limit.
 
 Running the flow
 ----------------
@@ -27,6 +42,261 @@ slow corner are in ``sta_WC.log``. The script prints one line
 ``MEASURE <nickname>_<corner>_setup_slack_ps`` per corner and fails when the
 setup slack at the slow corner (WC) is negative. Give every run that you start
 in parallel a nickname of its own.
+
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes ``itz_gnss`` in both builds (nicknames
+``itz_gnss_hd`` and ``itz_gnss_terr``). Each unit is synthesized flat on its
+own, up to three at a time (``SYNTH_JOBS``), in ``build/syn/unit/``, and the
+top is synthesized with the eleven units as black boxes. The units without the
+``HIGH_DYNAMIC`` parameter are the same in both builds and are synthesized
+once, and ``itz_host``, ``itz_facq``, ``itz_trk`` and ``itz_loop`` once per
+build. The script then writes the stitched netlist
+``build/syn/<nickname>/itz_gnss.v``, with the parameters of the unit instances
+removed, and times it with OpenSTA at WC and BC. It prints cells, area and
+macros per unit and in total, the worst setup and hold slack at both corners
+and the ten worst setup paths at WC, and it fails on negative setup slack at
+WC.
+
+A flat run of the whole design spends most of its time in the single ABC
+mapping call, whose run time grows faster than the size of the netlist it
+maps. With each unit mapped in its own process, the longest call is that of
+the largest unit, and the units run side by side. Paths between units are
+timed on the stitched netlist exactly as in a flat run, but the mapping does
+not optimize across a unit boundary.
+
+Every synthesis run also checks the elaborated design
+(``1_1_yosys_canonicalize.rtlil``) with ``scripts/check_arrays.py``. It adds up
+the flip-flop bits of each register and array, and the bits of each memory,
+outside the wrappers ``itz_ram_1rw`` and ``itz_ram_1r1w``, and fails when one
+of them holds more than 4,096 bits.
+
+Full-size results
+~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make synth`` at commit ``707657b`` of this
+branch, whose RTL is that of ``0ebfd74`` with the ``ifndef`` guards of the
+size macros, which change nothing at full size. The machine had eight cores
+and a load average of 25 to 48 from other jobs during the run, so each
+synthesis process got about a fifth of a core. The CPU time is therefore the
+better measure of the work. The units are those of the ``HIGH_DYNAMIC=1``
+build, and the top row holds the glue logic of ``itz_gnss`` itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - CPU time (s)
+     - ABC (s)
+     - Wall time (s)
+     - Peak memory (MB)
+   * - ``itz_trk``
+     - 243,562
+     - 36,866
+     - 22
+     - 679
+     - 469
+     - 3,824
+     - 1,218
+   * - ``itz_facq``
+     - 200,195
+     - 50,805
+     - 93
+     - 679
+     - 488
+     - 3,763
+     - 923
+   * - ``itz_cacq``
+     - 131,157
+     - 99,002
+     - 35
+     - 480
+     - 364
+     - 2,498
+     - 705
+   * - ``itz_fft``
+     - 72,161
+     - 62,768
+     - 16
+     - 262
+     - 205
+     - 1,775
+     - 504
+   * - ``itz_loop``
+     - 65,108
+     - 16,692
+     - 13
+     - 257
+     - 146
+     - 1,507
+     - 632
+   * - ``itz_host``
+     - 54,676
+     - 10,507
+     - 3
+     - 147
+     - 93
+     - 944
+     - 480
+   * - ``itz_sync``
+     - 28,971
+     - 10,883
+     - 13
+     - 83
+     - 41
+     - 482
+     - 427
+   * - ``itz_code``
+     - 17,556
+     - 16,096
+     - 6
+     - 43
+     - 17
+     - 264
+     - 346
+   * - ``itz_fe``
+     - 10,092
+     - 2,403
+     - 4
+     - 34
+     - 13
+     - 208
+     - 321
+   * - ``itz_meas``
+     - 7,577
+     - 1,072
+     - 0
+     - 27
+     - 7
+     - 141
+     - 318
+   * - ``itz_rsmp``
+     - 5,738
+     - 27,514
+     - 8
+     - 28
+     - 7
+     - 158
+     - 307
+   * - top (``itz_gnss``)
+     - 15
+     - 0.3
+     - 0
+     - 89
+     - 0
+     - 273
+     - 171
+   * - whole design
+     - 836,808
+     - 334,608
+     - 213
+     - 2,808
+     - 1,850
+     - 5,408
+     - 1,218
+
+ABC takes 74 to 82 % of the CPU time of each large unit, and
+``itz_trk`` and ``itz_facq`` are the longest at 679 s each. From these CPU
+times, three processes at a time on otherwise idle cores would take about 20
+minutes (an estimate, not a measured run). On the loaded machine the high-dynamic build took 90 minutes
+(5,408 s). The hierarchical netlist has about 7 % more cells than the flat
+run of an earlier RTL (778,152 cells), because constants and unused outputs
+are no longer optimized across unit boundaries.
+
+Every unit passes the array check. The largest memory outside a RAM wrapper
+is the 128 x 27 step table of ``itz_facq`` (3,456 bits), and the largest
+register is the 768-bit ``chan_status`` bus of ``itz_loop``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``), 836,808 cells, 334,608 um2,
+       213 macros
+     - 413
+     - -3
+     - 1,135
+     - -52
+   * - ``HIGH_DYNAMIC=0`` (``itz_gnss_terr``), 793,313 cells, 329,385 um2,
+       213 macros
+     - 353
+     - -3
+     - 1,131
+     - -52
+
+Hold slack is that of ideal clocks before hold repair. In the terrestrial
+build ``itz_trk`` has 230,527 cells, ``itz_facq`` 172,275, ``itz_loop``
+63,029 and ``itz_host`` 54,215, and the other units are those of the
+high-dynamic build. Its ``itz_trk`` and ``itz_facq`` were synthesized ahead
+of the run, in the same folders and with the same flow command (57 and 53
+minutes of wall time), so the terrestrial run itself took 603 s.
+
+The ten worst setup paths at WC lie inside ``itz_facq`` in the high-dynamic
+build and inside ``itz_loop`` in the terrestrial build. Every one keeps more
+than a tenth of the period (235 ps), so no register was added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - ``u_facq/u_engine.u_rate.dp_d_q_reg[9]``
+     - ``u_facq/u_engine.u_rate.dp_square_q_reg[34]``
+     - 413.21
+   * - ``u_facq/u_engine.u_convert.change_reg[0]``
+     - ``u_facq/u_engine.u_convert.mul_a_reg[63]``
+     - 440.03
+   * - ``u_facq/u_engine.u_convert.change_reg[0]``
+     - ``mul_a_reg[54]`` to ``mul_a_reg[61]`` (eight endpoints)
+     - 440.05
+
+The terrestrial build at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - ``u_loop/u_engine.u_update.u_datapath.u_cordic.step_reg[3]``
+     - ``u_cordic.x_reg[35]``
+     - 353.30
+   * - ``u_cordic.step_reg[3]``
+     - ``u_cordic.x_reg[36]``
+     - 364.35
+   * - ``u_loop/u_engine.fdump_acc[141]``
+     - ``u_loop/u_engine.u_update.u_filter.shift_el_reg[1]``
+     - 367.26
+   * - ``u_loop/u_engine.fdump_acc[141]``
+     - ``u_filter.shift_el_reg[2]``
+     - 376.56
+   * - ``u_loop/u_engine.u_update.u_command.switch_late_reg``
+     - ``u_command.switch_reg[47]``
+     - 381.26
+   * - ``u_cordic.step_reg[3]``
+     - ``u_cordic.x_reg[34]``
+     - 388.24
+   * - ``u_cordic.step_reg[1]``
+     - ``u_cordic.y_reg[35]``
+     - 393.17
+   * - ``u_loop/u_engine.state_reg[2]``
+     - ``u_filter.acc3[61]``
+     - 406.33
+   * - ``u_cordic.step_reg[1]``
+     - ``u_cordic.y_reg[36]``
+     - 408.28
+   * - ``u_loop/u_engine.u_update.u_datapath.res_reg[8][1]``
+     - ``u_command.c_code_freq_reg[61]``
+     - 410.75
 
 RAM mapping
 -----------
@@ -415,19 +685,71 @@ out one unit with::
 
    make pnr U=meas
 
-and every unit below 40,000 cells (``meas``, ``rsmp``, ``fe``, ``code`` and
-``sync``, smallest first) with ``make pnr``. The script ``scripts/pnr.sh``
-runs synthesis, floorplan, placement, clock tree synthesis and detailed
-routing in ``build/pnr/itz_<unit>/``. It then loads the routed database
-in OpenROAD, counts the signal nets that have no wire, checks that every data
-port carries a minimum and a maximum delay, extracts parasitics with the RC
-rules of the platform and times the unit at the slow (WC) and fast (BC)
-corner with propagated clocks. Each figure is printed as a ``MEASURE`` line.
-A unit fails on an unrouted net, a router DRC violation, a port without both
-delays, negative setup or hold slack at either corner, or a report that is
-missing or cannot be read. Wall time and peak memory come from
-``/usr/bin/time -v`` around the flow (the peak is that of its largest
-process).
+and every unit except ``itz_fft`` and ``itz_cacq`` with ``make pnr``
+(``meas``, ``rsmp``, ``fe``, ``code``, ``sync``, then ``host``, ``loop``,
+``facq`` and ``trk`` at reduced size). The script ``scripts/pnr.sh`` runs
+synthesis, floorplan, placement, clock tree synthesis and detailed routing in
+``build/pnr/itz_<unit>/``. It then loads the routed database in OpenROAD
+(``syn/pnr_check.tcl``), counts the signal nets that have no wire, checks that
+every data port carries a minimum and a maximum delay, extracts parasitics
+with the RC rules of the platform and times the unit at the slow (WC) and fast
+(BC) corner with propagated clocks. Each of these steps writes one short
+report (``route.rpt``, ``time_WC.rpt``, ``time_BC.rpt``) that opens with a
+``section`` line and closes with an ``end`` line.
+
+``scripts/pnr_report.py`` reads those reports and the violation count of the
+last detailed routing iteration in ``5_2_route.log``, and prints routed nets,
+DRC count and setup and hold slack at both corners as ``MEASURE`` lines. It
+fails on a missing report, section or figure, on a line that it cannot parse,
+on an unrouted net, a router DRC violation, a port without both delays, and
+on negative setup or hold slack at either corner. You can run it again on a
+finished layout with::
+
+   python3 scripts/pnr_report.py build/pnr/itz_sync itz_sync
+
+Wall time and peak memory come from ``/usr/bin/time -v`` around the flow
+(the peak is that of its largest process).
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A unit of about 60,000 cells takes some 18 GB in the flow, more than the
+build machine can give one run, so the units past 40,000 cells are laid out
+at reduced sizes. ``scripts/pnr.sh`` passes ``REDUCED=1`` for them, and
+``syn/config.mk`` then defines smaller counts ahead of ``rtl/itz_defs.vh``,
+whose size macros are guarded with ``ifndef``. The RTL itself is unchanged,
+and every other target builds the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full size
+     - Layout size
+   * - ``itz_trk``
+     - 48 channels, 8 lanes
+     - 16 channels (``ITZ_NUM_CH=16``, ``ITZ_CH_W=4``), 2 lanes
+       (``ITZ_NUM_LANES=2``, ``ITZ_LANE_W=1``)
+   * - ``itz_loop``
+     - 48 channels
+     - 16 channels
+   * - ``itz_host``
+     - 48 channels
+     - 33 channels, the least that the split overrun and status words of
+       ``itz_host_glob`` accept
+   * - ``itz_facq``
+     - 8 fine slots
+     - 2 fine slots (``ITZ_FA_SLOTS=2``)
+   * - ``itz_fft``, ``itz_cacq``
+     - 16,384 points, four samples a beat
+     - not reduced
+
+The address widths of the ``itz_fft`` memory and of the ``itz_cacq``
+spectra are local parameters fixed for 16,384 points, so their largest
+transform cannot be set from the flow without an RTL change, and the two
+units are not in ``make pnr``. The RTL has not been simulated at the
+reduced sizes, so a reduced layout shows only that the structure places and
+routes at the clock.
 
 The layout settings in ``syn/config.mk`` are these.
 
@@ -447,13 +769,11 @@ The layout settings in ``syn/config.mk`` are these.
    * - Hold repair
      - both corners, 5 ps margin beyond the clock uncertainty
 
-Port delays are given against the ideal clock at the ``clk`` port, while the
-flops inside the unit see the propagated clock about 110 ps later at the slow
-corner. The 5 % minimum input delay is therefore short of the hold
+The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
+delays against the ideal clock at the ``clk`` port, before the reference pin
+was introduced. The 5 % minimum input delay was then short of the hold
 requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
-clock tree synthesis), and hold repair puts delay buffers on them. This is
-pessimistic, because the neighbouring unit that drives the input is clocked
-from the same tree. The constraint is kept as it is.
+clock tree synthesis), and hold repair put delay buffers on them.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -505,13 +825,13 @@ average of about 25.
      - 84 min, 5,835 MB
      - ``make pnr U=fe``
    * - ``itz_sync``
-     - stopped in clock tree synthesis
+     - in detailed routing (clock tree synthesis passed)
      - 27,600
-     - no
+     - not yet
      -
      -
      -
-     - 28 min, 922 MB
+     -
      - ``make pnr U=sync``
    * - ``itz_code``
      - stopped in detailed routing
@@ -541,27 +861,30 @@ through two gates. The worst setup path at WC runs from the ``cfg_shift``
 input to the ``smp_i`` register. Detailed routing took 63 of the 84 minutes,
 with 2,360 violations after its first iteration and none after its fourth.
 
-``itz_sync`` fails in clock tree synthesis, on hold at the input ports. Its
-3,869 flip-flops are clocked through a tree of four to five buffer levels,
-and the port delays refer to the ideal clock, so every input that ends at a
-flip-flop or a RAM pin misses hold by up to about 300 ps. After the tree was
-built, hold repair found 3,114 failing endpoints. The worst was the write data
-of the secondary mask RAM (-301.9 ps at ``u_mask_ram``), which comes straight
-from ``code_rd_sec_mask`` and ``code_rd_sec_len``, followed by the eight
-entries of the event queue ``u_events``, which are written straight from the
-``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396 buffers and
-stopped at its buffer limit (RSZ-0060) with -103.0 ps and -6,511 ps of total
-hold slack left, so the flow ended there. No setup path failed at that stage.
+With the port delays against the ideal clock, ``itz_sync`` failed in clock
+tree synthesis. After the tree was built, hold repair found 3,114 failing
+endpoints, led by the write data of the secondary mask RAM (-301.9 ps at
+``u_mask_ram``), which comes straight from ``code_rd_sec_mask`` and
+``code_rd_sec_len``, and by the event queue ``u_events``, written straight
+from the ``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396
+buffers and stopped at its buffer limit (RSZ-0060) with -103.0 ps left.
 
-The RTL of ``itz_sync`` was not changed for this. A register ahead of the
-event queue or the mask RAM would reduce the number of failing endpoints, but
-the register itself would still be fed from a port and miss hold by the same
-amount. The shortfall comes from the port constraint described above. It goes
-away if the port delays are referred to the clock latency of the neighbouring
-unit, or it can be buffered out if hold repair is allowed more than its
-default of 20 % added buffers, which the stock flow gives no setting for.
-Either change applies to every unit, and the finished layouts would have to
-be run again.
+With the port delays referred to a flip-flop clock pin (commit ``6b4da32``,
+run in a copy of the branch at that commit with ``NUM_CORES=3 nice -n 5 make
+pnr U=sync``), clock tree synthesis of ``itz_sync`` passes. Hold repair
+found 1,967 failing endpoints, led by the write data of the header RAM of the
+navigation FIFO (-184.9 ps at ``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
+with no setup violation. Global routing added 4 more hold buffers. The first
+iteration of the detailed router took 32 minutes and left 9,540 violations,
+at 13,088 MB. The run was in the second iteration when these figures were
+taken, so the table has no routed figures for it.
+
+The route section of ``syn/pnr_check.tcl`` and ``scripts/pnr_report.py``
+were tried on the clock tree database of that run (``4_1_cts.odb``). They
+read 33,074 cells, 13 macros, 1,861 ports with no port delay missing, and
+34,342 nets without wires (no routing yet), and the reader failed on the
+missing timing reports and router log, as it should. They have not yet read
+a routed unit.
 
 The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
 pin access of global and detailed routing and in the first two iterations
@@ -577,36 +900,3 @@ minutes. It was stopped 37 minutes in, at 40 % of its second iteration
 with 4,563 violations and a peak of 13,114 MB, to free memory and CPU for
 the CI run on the same machine, and the unit has not been laid out to the
 end.
-
-Units past 40,000 cells
-~~~~~~~~~~~~~~~~~~~~~~~
-
-``itz_host``, ``itz_loop``, ``itz_fft``, ``itz_cacq``, ``itz_trk`` and
-``itz_facq`` were not laid out. A unit of about 60,000 cells takes some 18 GB
-in the flow, more than the build machine can give one run. Their size is set
-by the macros of ``rtl/itz_defs.vh``, not by module parameters.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Size set by
-   * - ``itz_host``, ``itz_loop``
-     - ``ITZ_NUM_CH`` (48 channels) with ``ITZ_CH_W``
-   * - ``itz_trk``
-     - ``ITZ_NUM_LANES`` (8 correlator lanes) with ``ITZ_LANE_W``, and
-       ``ITZ_NUM_CH`` for the channel state of the scheduler
-   * - ``itz_facq``
-     - ``ITZ_FA_SLOTS`` (8 slots)
-   * - ``itz_fft``, ``itz_cacq``
-     - the beat of four complex samples (``ITZ_FFT_BEAT_W`` and the 144-bit
-       ``BEAT_W`` of ``itz_cacq``), which also fixes the banking of their
-       RAMs
-
-A reduced layout would read a copy of ``rtl/itz_defs.vh`` with fewer
-channels, lanes or slots from the build folder, ahead of ``rtl`` on the
-include path, so that the RTL itself is not changed. The RTL has not been
-simulated at such sizes, so a reduced layout shows only that the structure
-places and routes at the clock. ``itz_fft`` and ``itz_cacq`` cannot be reduced
-this way without changing their RAM banking, and would be laid out by
-submodule instead.
