@@ -95,20 +95,18 @@ from the same generators and models as the long case (``gen_e2e.py``,
        chip at most over 12 seeds)
      - 1,027,528 against 1,690,432 input samples, about 12.3 against 20.3
        million cycles
-   * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``
-     - ``top:boc_mem_short``
-     - The same BOC(1,1) signal on the 4,092-chip memory code with its
-       25-chip secondary code (seed 41), search, fine record of T = 64 ms,
-       candidates and handover records bit for bit against the model and
-       the truth (the rate too, at T = 64 ms), in the high-dynamic build.
-       The channel must be active in track mode three 4 ms dumps after the
-       last collected one (``CH_STATUS``). PLL lock, the two epochs at 64
-       and 68 ms and the terrestrial build are left to the long case. BOC
-       tracking with PLL lock and records against the truth stays in CI in
-       ``top:track_boc_lock`` (host start). The fine record alone is 68 ms
-       of signal, 6.7 million cycles, so no shorter case reaches a BOC
-       handover
-     - about 9.6 against 15 million cycles
+   * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``,
+       ``top:boc_rate_neg_long`` and their terrestrial runs
+     - ``top:boc_rate_pos``, ``top:boc_rate_neg``, ``top_terr:boc_rate_pos``
+     - A BOC(1,1) signal on the 4,092-chip memory code with its 25-chip
+       secondary code at +450 or -450 Hz/s, search, a fine record of T = 20
+       ms on quarter-period dumps, candidates and handover records bit for
+       bit against the model and the signal's record against the truth, and
+       the switch to track mode, without PLL lock or an epoch. BOC tracking
+       with PLL lock and records against the truth stays in CI in
+       ``top:track_boc_lock`` (host start). ``top_terr:boc_rate_neg`` runs in
+       ``make test-long``
+     - about 4.2 million cycles each, against 15 to 27 million
    * - ``top:boc_ca_r8``
      - ``top:e2e_ca_short`` and ``top:boc_ca_r32_short``
      - C/A through search, fine acquisition, handover, PLL lock and an
@@ -292,7 +290,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``dma_err``
      - ``host`` unit test
    * - 10
-     - ``boc_mem_short`` (rate against the truth in the high-dynamic build)
+     - ``boc_rate_pos``, ``boc_rate_neg`` (rate against the truth in the high-dynamic build)
      - ``facq`` unit test, with ``+trials=200`` in ``make test-long``
    * - 11
      - ``e2e_search_fine``
@@ -310,7 +308,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``cancel``
      - ``loop`` unit test
    * - R4
-     - ``boc_mem_short`` (high-dynamic rate against the truth)
+     - ``boc_rate_pos`` (high-dynamic rate against the truth)
      - ``facq`` unit test
    * - C1
      - ``obs_fine_abort`` (reuse of a revoked channel)
@@ -322,7 +320,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``e2e_ho_edge``
      - ``loop`` and ``meas`` unit tests
    * - C4
-     - ``boc_mem_short``, ``track_boc_lock``
+     - ``boc_rate_pos``, ``track_boc_lock``
      - ``trk`` unit test (``secedge``)
    * - C5
      - ``obs_reset_min`` and the read-before-write checker of every case
@@ -343,14 +341,13 @@ top-level case drives the same logic without isolating the failing case.
      - ``track_lock_r32`` (high-dynamic carrier NCO)
      - ``loop`` unit test (``jerk``)
    * - C11
-     - ``obs_fine_boc_r2``, ``boc_mem_short``
+     - ``obs_fine_boc_r2``, ``boc_rate_pos``
      - ``facq`` and ``cacq`` unit tests
    * - C12, C14
-     - ``boc_mem_short``, ``track_boc_lock``
+     - ``boc_rate_pos``, ``track_boc_lock``
      - ``loop`` unit test
    * - C13
-     - ``boc_mem_short`` (high-dynamic build, both builds in ``make
-       test-long``)
+     - ``boc_rate_pos`` (both builds)
      - ``facq`` unit test
    * - C15
      - ``track_stop``, ``track_commit_race``, ``cmd_wait``
@@ -368,7 +365,7 @@ top-level case drives the same logic without isolating the failing case.
        (``boc_ca_r8``)
      - ``facq`` unit test
    * - C22
-     - ``boc_mem_short``
+     - ``boc_rate_pos``
      - ``facq`` unit test (8 trials), with ``+boc_trials=100`` in ``make
        test-long``
    * - C23
@@ -378,7 +375,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``search_time``
      - ``cacq`` unit test (the gate-level run is outside CI)
    * - C25
-     - ``e2e_noise``, ``boc_mem_short``
+     - ``e2e_noise``, ``boc_rate_pos``
      - ``facq_mul`` and ``facq`` unit tests
    * - C26
      - ``e2e_ca_short`` (navigation symbols)
