@@ -298,13 +298,10 @@ Weaknesses found by reasoning or probes
   ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq`` passes with the
   ``itz_cacq`` netlist of the current RTL, and ``GLS_RESET_CYCLES=1
   scripts/gls.sh units fe rsmp code fft facq trk meas`` passes with seven
-  netlists at once. The run with all eleven netlists (``scripts/gls.sh
-  units all``) has not finished: it simulates about 5 cycles per second on
-  a loaded machine and passed every phase up to the samples before it was
-  stopped. The netlists of ``itz_loop``, ``itz_sync`` and ``itz_host``
-  have therefore not been simulated with the current RTL, and the test
-  tracks no channel, so ``itz_trk``, ``itz_loop`` and ``itz_sync`` see
-  only reset, register accesses and idle.
+  netlists at once, and ``GLS_RESET_CYCLES=1 scripts/gls.sh units all``
+  passes with all eleven. The test tracks no channel, so the netlists of
+  ``itz_trk``, ``itz_loop`` and ``itz_sync`` see only reset, register
+  accesses and idle.
 - The ``units`` mode of ``scripts/gls.sh`` runs the high-dynamic build
   only, because ``make synth-unit`` synthesizes every unit with
   ``HIGH_DYNAMIC`` 1 and the wrapper of a netlist stops on any other value.

@@ -1111,10 +1111,11 @@ reset cycles were run while 10 was the default of ``GLS_RESET_CYCLES``.
        ``itz_facq`` (200,195), ``itz_trk`` (243,562), ``itz_loop``
        (65,108), ``itz_sync`` (28,971), ``itz_meas`` (7,577), ``itz_host``
        (54,676), 837,027 cells in all
-     - Not finished. Control outputs were known after the one reset cycle,
-       and every phase up to the samples passed, with no ``ERROR`` line,
-       when the run was stopped.
-     - compile 188 s (8.3 GB), about 5 cycles per second
+     - PASS. Control outputs known after the one reset cycle, ``SRCH_CYCLES``
+       1,532, acquisition record equal to the model, no ``ERROR`` line. The
+       test tracks no channel, so ``itz_trk``, ``itz_loop`` and ``itz_sync``
+       see only reset, register accesses and idle.
+     - compile 188 s (8.3 GB), 15,770 cycles in 2,630 s (3.0 GB)
    * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
      - ``itz_fe``, ``itz_cacq`` of the current RTL (131,391 cells)
      - PASS. Control outputs known after the one reset cycle, ``SRCH_CYCLES``
