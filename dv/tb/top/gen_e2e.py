@@ -117,8 +117,11 @@ def predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_b
     coefficients = loop_model.loop_coefficients(RATE, 1e-3, **LOOP)
     status = 0
     for suffix, handover in handovers.items():
-        epoch_dumps = {periods: [int((tick - handover["collect_end"]) // PERIOD) - periods - 1 for tick in ticks]
-                       for periods in gen_boc.SWITCH_PERIODS}
+        end = handover["collect_end"]
+        handover["switch"] = [end + wait * PERIOD for wait in gen_boc.SWITCH_DUMPS]
+        handover["lag"] = {switch: (switch - end) / PERIOD for switch in handover["switch"]}
+        epoch_dumps = {switch: [gen_boc.tracking_dumps(tick, end, handover["lag"][switch], PERIOD) for tick in ticks]
+                       for switch in handover["switch"]}
         latest, doppler_worst, code_worst = gen_boc.predict_case(coefficients, RATE, "ca", settings["cn0"], handover,
                                                                  signal, suffix == "hd", epoch_dumps)
         first_ms = (ticks[0] - handover["collect_end"]) / RATE * 1e3
@@ -271,7 +274,6 @@ def build(out_dir, name, settings):
                 handovers[suffix] = {
                     "centre": centre / RATE, "doppler": fine["doppler_centre"] / 256.0, "rate": fine["rate"] / 65536.0,
                     "code_error": min(abs(offset_chips - tap_chips), abs(offset_chips + tap_chips)),
-                    "switch": lambda periods, end=info["samples"][-1]: (end + periods * PERIOD) / RATE,
                     "collect_end": info["samples"][-1]}
             if not is_signal and fine["passed"]:
                 print(f"gen_e2e: noise candidate {candidate['sequence']} passes in the {suffix} build")
