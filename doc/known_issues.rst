@@ -89,8 +89,9 @@ Targets and tests not met
   clock pin, ``make pnr U=sync`` passes clock tree synthesis (3,470 hold
   buffers, 5.0 ps of hold slack left, no setup violation). Its detailed
   router left 9,540 violations after the first iteration, at 13,088 MB,
-  and was still running when these figures were taken, so it has no routed
-  result yet, and the layout report reader has not read a routed unit. ``itz_rsmp`` (stopped by the out-of-memory killer in detailed
+  and 3,258 when the run ended, 90 % through the second, without a routed
+  database. It has not been run again, so it has no routed result, and the
+  layout report reader has not read a routed unit. ``itz_rsmp`` (stopped by the out-of-memory killer in detailed
   routing at 9,558 MB) and ``itz_code`` (stopped in detailed routing at
   13,114 MB) have not been run again, because one layout runs at a time.
 - The units past 40,000 cells have not been laid out. ``make pnr`` lays

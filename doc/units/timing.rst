@@ -825,7 +825,7 @@ average of about 25.
      - 84 min, 5,835 MB
      - ``make pnr U=fe``
    * - ``itz_sync``
-     - in detailed routing (clock tree synthesis passed)
+     - stopped in detailed routing (clock tree synthesis passed)
      - 27,600
      - not yet
      -
@@ -876,8 +876,10 @@ found 1,967 failing endpoints, led by the write data of the header RAM of the
 navigation FIFO (-184.9 ps at ``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
 with no setup violation. Global routing added 4 more hold buffers. The first
 iteration of the detailed router took 32 minutes and left 9,540 violations,
-at 13,088 MB. The run was in the second iteration when these figures were
-taken, so the table has no routed figures for it.
+at 13,088 MB. The second iteration was at 3,258 violations, 90 % through,
+when the run ended without a routed database (the flow process was gone and
+the router log was never closed), so the table has no routed figures for it.
+It has not been run again.
 
 The route section of ``syn/pnr_check.tcl`` and ``scripts/pnr_report.py``
 were tried on the clock tree database of that run (``4_1_cts.odb``). They
