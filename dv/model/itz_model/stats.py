@@ -4,6 +4,13 @@ import numpy as np
 from scipy import optimize, stats
 
 
+
+# Noise passes the chi-square thresholds of a 4,092-chip code at T = 100 and 500 ms (156 of 1,000 and 200 of 200,
+# fine_trials.py --boc --noise), so those records take thresholds just above the largest noise-only statistics of
+# the model: 21.2 and 24.8 over 3,000 runs at T = 100 (Nf = 128), 63.8 and 65.6 over 1,200 runs at T = 500
+# (Nf = 1,024), both at NB0 = 64. Fewer rate bins give fewer noise cells, so the values hold for NB0 below 64.
+MEMORY_NOISE_THRESHOLDS = {100: (22 * 256, 25 * 256), 500: (64 * 256, 66 * 256)}
+
 def cell_pfa(plane_pfa, cells):
     """False-alarm probability of one cell that gives plane_pfa over `cells` independent cells."""
     return -np.expm1(np.log1p(-plane_pfa) / cells)

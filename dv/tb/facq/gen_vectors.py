@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from itz_model import facq  # noqa: E402
+from itz_model import facq, stats  # noqa: E402
 
 SEED = 20260
 SUBSET_SEED = 4711
@@ -36,11 +36,6 @@ MEMORY_RESIDUAL_HZ = 250.0
 MEMORY_NB0 = 64
 MEMORY_PFA = 1e-3
 
-# Noise passes the chi-square thresholds of a 4,092-chip code at T = 100 and 500 ms (156 of 1,000 and 200 of 200,
-# fine_trials.py --boc --noise), so those records take thresholds just above the largest noise-only statistics of
-# the model: 21.2 and 24.8 over 3,000 runs at T = 100 (Nf = 128), 63.8 and 65.6 over 1,200 runs at T = 500
-# (Nf = 1,024), both at NB0 = 64
-MEMORY_NOISE_THRESHOLDS = {100: (22 * 256, 25 * 256), 500: (64 * 256, 66 * 256)}
 BOC_INC_LIMIT = 2**30
 SECONDARY_CODE = "0011100000001010110110010"
 TERRESTRIAL_CASES = ("terrestrial", "boc_terrestrial")
@@ -292,8 +287,8 @@ def write_memory_rate(out_dir, config, pool):
 def memory_config(t_ms, log2_nf):
     """FA_CFG fields and thresholds of a 4,092-chip case: T, NB, NB0, log2 Nf, rate and residual thresholds and
     the enable. The thresholds are the chi-square values at Pfa 1e-3 unless noise passes them."""
-    if t_ms in MEMORY_NOISE_THRESHOLDS:
-        rate_thr, res_thr = MEMORY_NOISE_THRESHOLDS[t_ms]
+    if t_ms in stats.MEMORY_NOISE_THRESHOLDS:
+        rate_thr, res_thr = stats.MEMORY_NOISE_THRESHOLDS[t_ms]
         return (t_ms, 20, MEMORY_NB0, log2_nf, rate_thr, res_thr, 1)
     rate_cells = 3 * (MEMORY_NB0 + 1) * facq.edge_hypotheses(4, MEMORY_NB)
     rate_thr = int(math.ceil(math.log(rate_cells / MEMORY_PFA) * 256))

@@ -111,13 +111,17 @@ def write_lines(path, lines):
 
 
 def fine_registers(high_dynamic, period, fine):
-    """FA_CFG and the chi-square thresholds (Pfa 1e-3) for the cells of a code of `period` ms."""
+    """FA_CFG and the thresholds for the cells of a code of `period` ms: chi-square at Pfa 1e-3, or for a
+    4,092-chip code the noise-only values of the model where noise passes the chi-square ones."""
     fa_cfg = facq.fa_cfg_word(fine["t"], fine["nb"], fine["nb0"], fine["log2_nf"])
     t, nb, nb0, log2_nf = facq.record_config(fa_cfg, period)
     bins = nb0 + 1 if high_dynamic else 1
+    if period > 1 and t in stats.MEMORY_NOISE_THRESHOLDS:
+        rate_thr, res_thr = stats.MEMORY_NOISE_THRESHOLDS[t]
+        return {"fa_cfg": fa_cfg, "rate_thr": rate_thr, "res_thr": res_thr, "source": "noise-only model runs"}
     rate_thr = stats.register_threshold(stats.fine_threshold(PFA, 3 * bins * facq.edge_hypotheses(period, nb)))
     res_thr = stats.register_threshold(stats.fine_threshold(PFA, facq.residual_cells(period, log2_nf)))
-    return {"fa_cfg": fa_cfg, "rate_thr": rate_thr, "res_thr": res_thr}
+    return {"fa_cfg": fa_cfg, "rate_thr": rate_thr, "res_thr": res_thr, "source": f"chi-square, Pfa {PFA}"}
 
 
 def loop_set(rate, kind):
@@ -361,7 +365,7 @@ def build(out_dir, name, case, target):
         expect[f"rate_thr_{suffix}"] = registers["rate_thr"]
         expect[f"res_thr_{suffix}"] = registers["res_thr"]
         print(f"gen_boc: {suffix} thresholds rate {registers['rate_thr'] / 256.0:.3f}, residual "
-              f"{registers['res_thr'] / 256.0:.3f} (chi-square, Pfa {PFA})")
+              f"{registers['res_thr'] / 256.0:.3f} ({registers['source']})")
         records, unsupported = [], []
         signal_sequence = -1
         for candidate in candidates:
