@@ -78,7 +78,15 @@
     if (data[15:8] != 8'(candidates)) fail($sformatf("%0d candidates queued, model %0d", data[15:8], candidates));
     if (longint'(samples_sent) >= e2e("fine_start")) fail("search ended after the fine start sample, the test is void");
 
-    // Candidates as the fine stage takes them
+    ring_wait(2, candidates, int'(e2e("record_wait")), index);
+    if (index[16:0] != 17'(candidates)) begin
+      fail($sformatf("acquisition ring write index %0d, expected %0d records", index[16:0], candidates));
+      return;
+    end
+    $display("[%0t] %0d handover records written at sample %0d", $time, candidates, samples_sent);
+
+    // Compare the candidates once every record is out, because the fine stage takes a queued one only when a slot
+    // and a channel are free
     foreach (boc_model_candidates[k]) begin
       if (k >= boc_probe_pkg::candidates.size()) begin
         boc_check(1'b0, "candidate", $sformatf("candidate %0d not seen at the fine stage", k));
@@ -90,13 +98,6 @@
       if (boc_probe_pkg::candidates[k] === boc_model_candidates[k])
         $display("[%0t] candidate %0d matches the model: %h", $time, k, boc_probe_pkg::candidates[k]);
     end
-
-    ring_wait(2, candidates, int'(e2e("record_wait")), index);
-    if (index[16:0] != 17'(candidates)) begin
-      fail($sformatf("acquisition ring write index %0d, expected %0d records", index[16:0], candidates));
-      return;
-    end
-    $display("[%0t] %0d handover records written at sample %0d", $time, candidates, samples_sent);
 
     for (int k = 0; k < candidates; k++) begin
       logic [255:0] record = ring_record(E2eAcqBase, k);
