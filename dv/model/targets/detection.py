@@ -306,8 +306,8 @@ def fine_thresholds(point, trials, seed, index):
         count = min(20, trials - first)
         noise = np.stack([rn.dumps(depth, -np.inf, 0.0, 0.0, 0, point["nb"], np.zeros(depth + 2, dtype=int), rng=rng)
                           for _ in range(count)])
-        statistic, _, energy, _ = facq_float.rate_stage(noise, point["t"], point["nb"], point["nb0"],
-                                                        point["high_dynamic"])
+        statistic, _, _, energy, _ = facq_float.rate_stage(noise, point["t"], point["nb"], point["nb0"],
+                                                           point["high_dynamic"])
         flat = statistic.reshape(count, -1)
         best = np.argmax(flat, axis=1)
         tap = np.unravel_index(best, statistic.shape[1:])[0]
