@@ -180,44 +180,36 @@ Targets and tests not met
   its seed is one whose lock holds at both epochs in the loop model (the 0.3
   threshold dropped lock in two of six seeds). At 35 dB-Hz the C/N0 field
   reads 33 dB-Hz.
-- CI still misses the 30-minute aim, and a two-core machine would not stay
-  inside the 7,200 s limit. The long cases moved to ``make test-long`` and
-  their CI twins are shorter, but the twins that reach a handover still
-  drive 9.6 to 12.9 million cycles each (about 1,000 CPU seconds with
-  coverage, above the five-minute aim): a fine record of the 4,092-chip
-  code is 68 ms of signal, one of C/A with bit edges 59 ms, and one at
-  32.736 Msps at least 21 ms, at 12 cycles per sample. The estimate of the
-  CI set from measured builds, unit tests and short cases and from the
-  cycle counts of the others is about 20,100 CPU seconds (top-level cases
-  12,100, proofs 3,600, builds 2,100, mutants 1,850), about 43 minutes on 8
-  cores and 168 minutes on 2 (``doc/verification.rst``, CI and release
-  sets). Reaching the aim needs about 8,000 CPU seconds fewer, from the
-  top-level cases of 200 to 460 s each (tracking, end-to-end, search) or
-  from the proofs. No complete ``make ci`` of this set has been run: the
-  machine was shared at a load average of 40 to 55 while it was built.
-- Of the CI twins only ``top:obs_irq_drop_short`` has passed on the RTL
-  (``COVERAGE=1 scripts/run_tests.sh top:obs_irq_drop_short``, 573,000
-  cycles, 54 CPU seconds). ``top:e2e_ca_short`` and
-  ``top_terr:e2e_ca_short`` were stopped at 1.5 of 12.3 million cycles,
-  with the snapshot, the search and its candidate equal to the model, to
-  free the shared machine, and ``top:boc_mem_short`` and
-  ``top:boc_ca_r32_short`` have not been run on the RTL. Their expected
-  values come from the generators, whose own checks pass: the model's fine
-  results match the truth, and for ``e2e_ca_short`` the loop model of each
-  build's handover keeps the errors at the epoch inside the bounds (10.1 Hz
-  and 0.032 chip over 12 seeds, bounds 15.5 Hz and 0.192 chip). The loop
-  model's lock indicator does not settle before the epoch in some seeds,
-  so lock at the epoch is checked by the run only. A first version of
-  ``obs_irq_drop_short`` put the secondary chips on the signal as well and
-  gave no navigation record in 2 million cycles, because the lanes apply
-  the chips themselves (``itz_trk`` unit document) and the prompts came out
-  of one sign.
-- Line and branch coverage and the cover points of the CI set without the
-  long cases have not been measured over the whole set. The 12 unit tests
-  and 39 top-level cases that ran give 98.0 % of lines, 90.9 % of branches
-  and 33 of 38 cover points, the other five being the aims of
-  ``track_commit_race`` and ``track_code_wrap``
-  (``doc/verification.rst``, CI and release sets).
+- CI misses the 30-minute aim on eight cores and would not stay well inside
+  two hours on two. The CI run of the final tree (``.ci/run`` from a clean
+  clone with an empty HOME, 8 cores, beside other jobs at a load average of
+  14 to 23) took 3,320 s, of which the tests took 3,035 s. Its tests used
+  13,382 CPU seconds (1,668 in builds, 11,714 in runs), the proofs 272 and
+  the mutants about 2,900, so the set needs about 19,000 CPU seconds in all,
+  at least 40 minutes on eight cores and 158 minutes on two. No run with
+  ``CI_JOBS=2`` has been made. The top-level cases take most of it: the
+  twins that reach a handover drive 9.6 to 13 million cycles each (about
+  1,100 CPU seconds with coverage), and 20 other cases take 200 to 460 s.
+  Reaching the aim needs a faster top-level simulation or fewer cycles per
+  case.
+- ``make models-full`` has not been run on the final tree. Its figures in
+  the README come from the run on ``0ebfd74``, before the double-precision
+  fine model took the quarter-period path and the record code phase of row
+  C35. The quick mode (``make models``) passes on the final tree.
+- The CI run of the final tree failed in the model targets and on three
+  cases, each fixed after the run started and run again on its own. ``make
+  models`` stopped in the fine detection points, because the target script
+  read four values from the double-precision rate stage, which now returns
+  five, and passes with the fix. ``top:e2e_ca_short`` and
+  ``top_terr:e2e_ca_short`` stopped in vector generation (the loop-model
+  prediction used a name of the BOC generator that its quarter-period
+  rework had replaced) and pass with the fix (``scripts/run_tests.sh
+  top:e2e_ca_short top_terr:e2e_ca_short``, 1,177 CPU seconds each).
+  ``top:boc_ca_r32_short`` compared the candidates at the fine stage before
+  the fine stage had taken the last four of its eight. The comparison now
+  follows the last handover record, and the case passes
+  (``scripts/run_tests.sh top:boc_ca_r32_short``, 575 CPU seconds without
+  coverage).
 - A mutant run ends at the first line that matches the failure pattern of
   ``scripts/run_tests.sh`` (``MISMATCH``, ``MODEL MISMATCH`` and ``ERROR``
   lines, ``%Error``), and counts as killed. A testbench that printed such a

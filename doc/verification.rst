@@ -148,6 +148,36 @@ from the same generators and models as the long case (``gen_e2e.py``,
        fixed, so a shorter symbol is the only way to a shorter case
      - 573,000 cycles (54 CPU seconds with coverage, passes) against about
        6.5 million
+   * - ``top:track_cn0_35``
+     - ``top:track_lock_r8``
+     - Tracking from a host start with measurement records against the
+       truth, at 47 to 50 dB-Hz instead of 35 dB-Hz
+     -
+   * - ``top_terr:track_lock_r8``
+     - ``top_terr:e2e_ca_short``, ``top:track_lock_r8``
+     - Tracking to PLL lock and an epoch against the truth in the
+       terrestrial build after a fine handover, and host-started tracking in
+       the high-dynamic build
+     -
+   * - ``top:e2e_repeat_slow``
+     - ``top:e2e_repeat_fast``
+     - Repeated searches and whole handover records against the model, with
+       the other host timing
+     -
+   * - ``top_terr:acq_r8``
+     - ``top_terr:e2e_ca_short``, ``top:acq_r8``
+     - Snapshot, search and candidates against the model in the terrestrial
+       build, and the two-PRN search with AXI backpressure in the
+       high-dynamic build
+     -
+   * - ``top:obs_ca_r32``
+     - ``top:acq_r32``, ``top:obs_boc_r32``
+     - The search at 32.736 Msps for C/A and for BOC(1,1)
+     -
+   * - ``top_terr:boc_rate_neg``
+     - ``top_terr:boc_rate_pos``, ``top:boc_rate_neg``
+     - The 4,092-chip chain at the other rate sign in the terrestrial build
+     -
    * - ``facq`` with ``+trials=200`` (``facq:target_200``) and
        ``+boc_trials=100`` (``facq:boc_4092``)
      - ``facq`` (6 and 8 trials)
@@ -179,68 +209,36 @@ the first failing check that its testbench prints (``STOP_AT_FIRST_FAIL``).
 A mutant that survives still runs its whole test, so the verdict rules of
 ``dv/mutants/README.rst`` are unchanged.
 
-CPU seconds measured on the shared 8-core machine (load average 40 to 55
-from other runs, so wall times say nothing), with coverage as in CI, each
-build and case run once from the builds in ``build/m``
-(``COVERAGE=1 BUILD=build/m scripts/run_tests.sh <test>``, CPU time from
-``/usr/bin/time`` for builds and Verilator's report for runs):
+The CI run of the final tree (``.ci/run`` from a clean clone with an empty
+HOME, 8 cores, beside other jobs at a load average of 14 to 23) gave these
+figures, from the ``MEASURE`` lines of its logs:
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - CPU seconds
-   * - ``top`` and ``top_terr`` builds with coverage
-     - 637 and 636 at a load average near 40, 389 for ``top`` again near 26
-   * - unit testbench builds with coverage (12)
-     - 877 (``cacq`` 245, ``trk`` 121, ``loop`` 108, ``host`` 102, ``facq`` 76)
-   * - unit test runs, vectors included (12)
-     - 320 (``facq`` 146, ``trk`` 116, every other below 15)
-   * - lint, elab, header, ``make models``
-     - 12, 27, 1, 29
-   * - mutants (``MUTANT_UNITS="code rsmp" scripts/mutants.sh``,
-       ``MUTANT_UNITS=trk scripts/mutants.sh``)
-     - builds without coverage with the runtime reused: 13 to 14 per
-       ``rsmp`` mutant, 25 per ``code`` mutant and 59 per ``trk`` mutant
-       (22, 41 and 121 for the CI builds with coverage), 13 to 17 once for
-       the runtime. ``M02`` stopped at its first ``MISMATCH`` line, the
-       surviving ``M21`` ran the whole ``trk`` test (58 s). 285 CPU seconds
-       for the three ``trk`` rows, 111 for the four of ``code`` and
-       ``rsmp``
-   * - top-level cases, 39 of the 58
-     - 3,903 in all: ``late`` 287, ``obs_fine_abort`` 248, ``search_time``
-       240, ``obs_boc16k_power`` 234, ``obs_boc16k_width`` 222, ``acq_r8``
-       221 and 216 (terrestrial), ``acq_r32`` 219, ``obs_boc_r32`` 181,
-       ``obs_ca_r32`` 171, ``track_stop`` 159, ``track_reassign`` 156,
-       ``track_code_step`` 114, ``obs_agc`` 110, ``obs_irq_sync`` 98,
-       ``obs_boc_two`` 88, ``stop_restart`` 76, ``obs_boc_dsb`` 71, ``load``
-       65, ``obs_boc_r8`` 59 and 62, ``obs_reset_min`` 61 in each build,
-       ``obs_boc_ssb_lo`` 60, ``obs_ring_nav`` 60, ``cmd_wait`` 59,
-       ``obs_boc_ssb_hi`` 58, ``obs_irq_drop_short`` 54, ``obs_irq`` 47,
-       ``cancel`` 42, ``obs_fine_boc_r2`` 28, ``ring_full`` 20,
-       ``obs_reset`` 15 and 14, ``obs_overrun`` 10, ``dma_err`` 10,
-       ``regs`` 3 in each build, ``obs_time_mark`` 1
+     - Result
+   * - testbench builds with coverage (``top``, ``top_terr`` and 12 units)
+     - 1,668 CPU seconds
+   * - unit and top-level runs
+     - 11,714 CPU seconds, every case passed except the three below
+   * - proofs (nine tasks side by side)
+     - 479 s of wall time, 272 CPU seconds, every task passed
+   * - tests done
+     - 3,035 s after the start
+   * - whole run
+     - 3,320 s, mutants 28 killed and 2 waived (M08, M21)
+   * - coverage
+     - 98.1 % of lines, 93.4 % of branches, 38 of 38 cover points
 
-The top level simulates 9,800 to 12,000 cycles per CPU second with coverage
-(``obs_reset_min`` 596,708 cycles in 61 s), and 12,300 to 14,800 without
-coverage (the first hour of a ``make test-long`` run), so the twins that
-reach a handover cost about 800 to 1,100 CPU seconds each. The vectors cost
-little (5.7 CPU seconds for ``e2e_noise``, 1.4 for ``track_lock_r8``). The
-estimate of the whole CI from these figures, the cycle counts and earlier
-CPU times of the other cases and the proofs at 15 minutes on 4 cores (3,600
-CPU seconds) is about 20,100 CPU seconds: top-level cases 12,100 (twins
-4,000, 3,850 of the others measured), builds 2,100, proofs 3,600, mutants
-1,850 and unit runs 320. Shared out over the cores in the order of the run,
-that gives about 43 minutes on 8 cores and 168 minutes on 2 (``doc/known_issues.rst``).
-
-Coverage has not been measured over the whole CI set. The coverage data
-of the runs above (the 12 unit tests and 39 top-level cases of the set,
-merged with ``verilator_coverage`` and read by
-``scripts/coverage_report.py``) give 98.0 % of lines, 90.9 % of branches
-and 33 of the 38 cover points. The five others are the aims of
-``track_commit_race`` and ``track_code_wrap`` (table Cover points), cases
-of the set that did not run here, and none is aimed at by a case that left
-CI.
+Three cases of that run failed and were fixed after it started, each run
+again on its own: ``top:e2e_ca_short`` and ``top_terr:e2e_ca_short``
+(1,177 CPU seconds each with coverage, PLL lock 21.1 and 17.1 ms after the
+collection, the epoch inside the bounds) and ``top:boc_ca_r32_short``
+(the comparison now follows the last handover record, and the case passes, ``scripts/run_tests.sh top:boc_ca_r32_short``, 575 CPU seconds without coverage). The coverage figures above do not include them. The set needs
+about 19,000 CPU seconds, so it takes at least 40 minutes on eight cores
+and 158 minutes on two (``doc/known_issues.rst``). No run with
+``CI_JOBS=2`` has been made.
 
 The Covers column of the test tables below names the feature of each case.
 The features of the cases that left CI are kept by their twins above, and
@@ -273,7 +271,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``late``
      - ``facq`` unit test
    * - 5
-     - ``repeat``, ``e2e_repeat_fast``, ``e2e_repeat_slow``
+     - ``repeat``, ``e2e_repeat_fast`` (``e2e_repeat_slow`` in ``make test-long``)
      -
    * - 6
      - ``obs_fine_abort`` (owner registers after claims, releases and
@@ -389,6 +387,28 @@ top-level case drives the same logic without isolating the failing case.
    * - C29
      - ``track_code_step``
      - ``trk`` unit test (``corr``)
+   * - C31
+     - ``track_lock_latch``
+     - ``meas`` unit test
+   * - C32
+     - ``track_code_step_fwd``
+     - ``trk`` unit test (``corr``)
+   * - C34, C38
+     - ``boc_rate_pos``, ``boc_rate_neg``
+     - ``facq`` unit test (``boc_alias``, ``boc_target_200``,
+       ``boc_rate_bins``)
+   * - C35
+     - ``boc_ca_r32_short`` (record of an early-tap handover against the
+       model)
+     - ``facq`` unit test (``boc_4092_data``, ``ca_outer_tap``)
+   * - C36
+     - none, open (``doc/design_review.rst``)
+     - ``facq`` unit test with the noise-only thresholds at T = 100 and 500
+       ms
+   * - C37
+     - ``top_terr:boc_rate_pos``, the long terrestrial cases in ``make
+       test-long``
+     - ``facq`` unit test (``boc_terrestrial``)
 
 
 Tests
