@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan added cases R1 to R5, and a review
-of the landed RTL and of its known issues added cases C1 to C30. Each row gives
+of the landed RTL and of its known issues added cases C1 to C32. The fine
+path of 4,092-chip codes on quarter-period dumps was reviewed before it was
+built, from the specification and the change, and that review added C34 to
+C38 (C33 is not used). Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
