@@ -328,7 +328,7 @@ open, and stands in the known issues of the README.
      - In the terrestrial build the record Doppler of a 4,092-chip code is the Doppler at the window centre (Dc = 0) while the record calls it the Doppler at R(0), and a rate of 400 Hz/s leaves about 22 Hz at the switch that no test budgets.
      - minor
      - The ``itz_facq`` document states that the terrestrial record Doppler is that at t_c and that a long code holds only while ``|alpha| T / 2`` stays well below 125 Hz. The terrestrial top-level cases use T = 20 ms.
-     - Terrestrial runs of ``top:boc_rate_pos_long`` and ``top:boc_rate_neg_long`` (make test-long). Open until they have run.
+     - Terrestrial runs of ``top:boc_rate_pos_long`` and ``top:boc_rate_neg_long`` (``make test-long``), which both pass: PLL lock 17.1 and 131.1 ms after the collection and both epochs inside the measurement bounds (at most 0.041 chip and 1.67 Hz), and ``top_terr:boc_rate_pos`` in CI.
    * - C38
      - The products of a 4,092-chip code span four dumps, so the rate main lobe is about 500 Hz/s wide at T = 500 ms, and the best rate bin lay three to eight bins from the truth in 4 of 200 trials of a double-precision model, outside the two bins either side that the residual stage evaluated.
      - major

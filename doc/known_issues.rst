@@ -36,31 +36,21 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- ``top:boc_rate_pos_long`` and ``top:boc_rate_neg_long`` (``make
-  test-long``) fail at the epochs. Both candidates of the search pass the
-  chi-square fine thresholds at T = 100 ms and NB0 = 8 in the model and
-  the RTL, the second one at another code phase (1,249 against 81 samples)
-  and Doppler hypothesis, so two channels are handed over and
-  every epoch writes two channel records where the test expects one
-  (measurement ring write index 3 after epoch 0, 6 after epoch 1). The
-  handover records equal the model, the signal record matches the truth
-  (edge 0 and 2, Doppler at the window centre 1,705.08 and 947.27 Hz against
-  1,705.72 and 945.91 Hz, rate +500 and -500 Hz/s against +450 and -450
-  Hz/s) and the channel reaches track mode with PLL lock 17.1 and 27.1 ms
-  after the collection, but the measurement bounds are not checked. The
-  thresholds need noise-only values for NB0 = 8 at T = 100 ms, or the test
-  must pick the signal channel's record (``SKIP_BUILD=1 RUN_TIMEOUT=30000
-  scripts/run_tests.sh top:boc_rate_pos_long``, 18.4 million cycles).
-- The terrestrial runs of those two cases and ``boc_mem_r8`` on the
-  quarter-period fine dumps have not been run to the end. Each drives 17 to
-  27 million cycles, and the runs were stopped at 0.5 million cycles when
-  the loaded machine would have needed two to three hours. Their
-  generators pass, including the loop-model prediction of lock and of the
-  errors at the epochs. The terrestrial runs take the rate as zero, collect
-  T = 20 ms, and the loop model gives them lock only 131 to 137 ms after the
-  collection and a Doppler error of up to 4.14 Hz at 160 and 164 ms against
-  the 4.15 Hz bound, which holds for start values within 2 Hz/s of the
-  signal's rate and not for a start rate 450 Hz/s off.
+- ``top:boc_rate_neg_long`` (``make test-long``, -450 Hz/s, high-dynamic
+  build) fails at its second epoch: the Doppler error is 4.166 Hz against
+  the 4.154 Hz bound, with the code error 0.062 chip (bound 0.092) and PLL
+  lock held from 27.1 ms after the collection. The loop model of the
+  generator predicts at most 3.38 Hz over its 12 seeds. The C/N0 field reads
+  35 dB-Hz at that epoch against 51 at the first, so a noise excursion of
+  the loop is the likely cause, and the 5-sigma Doppler bound is about 4
+  sigma of the 4 ms loop (see the loop jitter item below). The case stays
+  in the release set as it is. ``top:boc_rate_pos_long`` and both
+  terrestrial runs pass (``RUN_TIMEOUT=30000 scripts/run_tests.sh
+  top:boc_rate_pos_long top:boc_rate_neg_long top_terr:boc_rate_pos_long
+  top_terr:boc_rate_neg_long``, about 18 to 20 million cycles each).
+- ``top:boc_mem_r8`` and ``top_terr:boc_mem_r8`` have not been run on the
+  quarter-period fine dumps. Their generators pass, including the
+  loop-model prediction of lock and of the errors at the epochs.
 - The full-size figures of ``make synth`` are for the RTL of ``0ebfd74``
   (run at ``707657b`` of the layout branch). The lock and C/N0 register of
   ``itz_meas`` and the NCO change of ``itz_trk`` that came later have not

@@ -864,14 +864,15 @@ free channel a claim is granted.
        itself predicts to be exceeded prints KNOWN with its reason
      - BOC(1,1) at +-450 Hz/s through search, fine acquisition, handover and
        tracking, in both builds
-     - high-dynamic runs fail at the epochs: both search candidates pass
-       the chi-square fine thresholds and are handed over, so each epoch
-       writes two channel records where the test expects one. Handover
-       records equal the model, the signal record matches the truth
-       (including the rate within half a bin) and PLL lock comes 17.1 and
-       27.1 ms after the collection (18.4 and 18.7 million cycles). The
-       measurement bounds are not checked (known issues). The terrestrial
-       runs were not run to the end
+     - with the noise-only thresholds of the model at T = 100 ms (22 and 25)
+       the second search candidate fails and one channel is handed over.
+       High-dynamic: ``boc_rate_pos_long`` passes (PLL lock 17.1 ms after the
+       collection, 0.0445 and 0.0442 chip, -1.17 and -1.35 Hz), and
+       ``boc_rate_neg_long`` fails at its second epoch on the Doppler bound
+       (4.166 Hz against 4.154 Hz, known issues) after PLL lock at 27.1 ms
+       and a first epoch at 0.065 chip and 3.05 Hz. Terrestrial: both pass
+       (lock 17.1 and 131.1 ms, at most 0.041 chip and 1.67 Hz). About 18 to
+       20 million cycles each
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
