@@ -51,21 +51,20 @@ Targets and tests not met
 - ``top:boc_mem_r8`` and ``top_terr:boc_mem_r8`` have not been run on the
   quarter-period fine dumps. Their generators pass, including the
   loop-model prediction of lock and of the errors at the epochs.
-- The full-size figures of ``make synth`` are for the RTL of ``0ebfd74``
-  (run at ``707657b`` of the layout branch). The lock and C/N0 register of
-  ``itz_meas`` and the NCO change of ``itz_trk`` that came later have not
-  been synthesized at full size. The high-dynamic build keeps 413 ps of WC
-  and 1,135 ps of BC setup slack and the terrestrial build 353 and 1,131
-  ps.
+- The per-unit table of ``doc/units/timing.rst`` is from the full-size run
+  on the RTL of ``0ebfd74``. The run on the final RTL gave the totals and
+  the worst paths of the README (high-dynamic 848,835 cells, WC setup 417
+  ps, terrestrial 804,750 cells, 437 ps), and its per-unit figures are in
+  its log only.
 - The slack of the same logic varies by up to about 300 ps between
   synthesis runs (the ``itz_facq`` intake path moved between -58 and +251
   ps), so a unit figure is not a bound.
-- ``make synth`` took 90 minutes of wall time for the high-dynamic build,
-  not well under an hour, because the machine ran at a load average of 25
-  to 48 and each synthesis process got about a fifth of a core. The run
-  used 2,808 s of CPU time, 1,850 s of it in ABC, and its longest units
-  (``itz_trk`` and ``itz_facq``, 679 s each) would bound it at about 20
-  minutes on idle cores. The unit netlists are not optimized across unit
+- ``make synth`` has not been timed on an idle machine. The run on the
+  final RTL took 2,526 s for the high-dynamic build at a lower priority
+  beside other jobs, and an earlier one 90 minutes at a load average of 25
+  to 48 (2,808 s of CPU time, 1,850 s of it in ABC). Its longest units
+  (``itz_trk`` and ``itz_facq``, 679 CPU seconds each) would bound it at
+  about 20 minutes on idle cores. The unit netlists are not optimized across unit
   boundaries, which gives about 7 % more cells than a flat run.
 - Of the units below 40,000 cells ``itz_meas`` and ``itz_fe`` have been laid
   out and pass (``make pnr U=meas`` and ``make pnr U=fe``: every net routed,
