@@ -75,6 +75,13 @@ of them holds more than 4,096 bits.
 Full-size results
 ~~~~~~~~~~~~~~~~~
 
+On the final RTL, ``make synth`` gives 848,835 cells and 336,263 um2 with
+213 macros in the high-dynamic build (WC setup slack 417 ps, BC 1,135 ps)
+and 804,750 cells and 331,002 um2 in the terrestrial build (437 and 1,131
+ps), hold -3 and -52 ps before hold repair in both. The ten worst paths of
+both builds lie inside ``itz_facq``, in the symbol decisions, the rate
+stage and the record conversion. The table below is from the earlier run.
+
 The figures below come from ``make synth`` at commit ``707657b`` of this
 branch, whose RTL is that of ``0ebfd74`` with the ``ifndef`` guards of the
 size macros, which change nothing at full size. The machine had eight cores
