@@ -82,8 +82,7 @@ ps), hold -3 and -52 ps before hold repair in both. The ten worst paths of
 both builds lie inside ``itz_facq``, in the symbol decisions, the rate
 stage and the record conversion. The table below is from the earlier run.
 
-The figures below come from ``make synth`` at commit ``707657b`` of this
-branch, whose RTL is that of ``0ebfd74`` with the ``ifndef`` guards of the
+The figures below come from ``make synth`` at commit ``707657b``, whose RTL is that of ``0ebfd74`` with the ``ifndef`` guards of the
 size macros, which change nothing at full size. The machine had eight cores
 and a load average of 25 to 48 from other jobs during the run, so each
 synthesis process got about a fifth of a core. The CPU time is therefore the
@@ -877,7 +876,7 @@ from the ``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396
 buffers and stopped at its buffer limit (RSZ-0060) with -103.0 ps left.
 
 With the port delays referred to a flip-flop clock pin (commit ``6b4da32``,
-run in a copy of the branch at that commit with ``NUM_CORES=3 nice -n 5 make
+run in a copy of the tree at that commit with ``NUM_CORES=3 nice -n 5 make
 pnr U=sync``), clock tree synthesis of ``itz_sync`` passes. Hold repair
 found 1,967 failing endpoints, led by the write data of the header RAM of the
 navigation FIFO (-184.9 ps at ``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
