@@ -74,21 +74,32 @@ def main():
         result = facq.fine_acquisition(rn.to_dump_words(values, DUMP_SCALE), facq.fa_cfg_word(T_MS, NB, NB0, LOG2_NF),
                                        rate_thr, res_thr, 0, high_dynamic=True)
         truth = rn.truth_doppler_at_centre(f0, alpha, b0, NB, T_MS)
-        rate_error = result["rate"] / 65536.0 - alpha
-        doppler_error = result["doppler_centre"] / 256.0 - truth
-        good = (result["b0"] == b0 and abs(rate_error) <= rate_bin / 2 and abs(doppler_error) <= residual_bin / 2)
-        correct += good
+        correct += score_trial(trial, result, b0, f0, alpha, truth, rate_bin, residual_bin)
         passed += result["passed"]
-        if not good:
-            print(f"MISS trial {trial}: edge {result['b0']} (true {b0}), rate error {rate_error:+.2f} Hz/s, "
-                  f"Doppler error {doppler_error:+.3f} Hz, f0 {f0:+.1f} Hz, rate {alpha:+.1f} Hz/s, "
-                  f"passed {result['passed']}")
         if (trial + 1) % 20 == 0:
             print(f"  {trial + 1} trials, {correct} correct, {passed} passed both tests, {time.time() - start:.0f} s")
 
     fraction = correct / trials
     print(f"MEASURE fine_correct_{mode} {correct}/{trials} ({100 * fraction:.1f}%)")
     print(f"MEASURE fine_passed_{mode} {passed}/{trials}")
+    return verdict(fraction)
+
+
+def score_trial(trial, result, b0, f0, alpha, truth, rate_bin, residual_bin):
+    """Whether a record has the right edge, rate within half a rate bin and Doppler within half a residual
+    bin. A miss is printed."""
+    rate_error = result["rate"] / 65536.0 - alpha
+    doppler_error = result["doppler_centre"] / 256.0 - truth
+    good = (result["b0"] == b0 and abs(rate_error) <= rate_bin / 2 and abs(doppler_error) <= residual_bin / 2)
+    if not good:
+        print(f"MISS trial {trial}: edge {result['b0']} (true {b0}), rate error {rate_error:+.2f} Hz/s, "
+              f"Doppler error {doppler_error:+.3f} Hz, f0 {f0:+.1f} Hz, rate {alpha:+.1f} Hz/s, "
+              f"passed {result['passed']}")
+    return good
+
+
+def verdict(fraction):
+    """Exit status of a trial run against the required fraction."""
     if fraction < REQUIRED:
         print(f"FAIL {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
         return 1
@@ -133,15 +144,8 @@ def boc_trials(args, trials, mode):
                                        facq.fa_cfg_word(T_MS, NB, NB0, LOG2_NF), rate_thr, res_thr, 0,
                                        high_dynamic=True, period=4, edge=b0)
         truth = rn.truth_doppler_at_centre(f0, alpha, b0, BOC_NB, T_MS)
-        rate_error = result["rate"] / 65536.0 - alpha
-        doppler_error = result["doppler_centre"] / 256.0 - truth
-        good = (result["b0"] == b0 and abs(rate_error) <= rate_bin / 2 and abs(doppler_error) <= residual_bin / 2)
-        correct += good
+        correct += score_trial(trial, result, b0, f0, alpha, truth, rate_bin, residual_bin)
         passed += result["passed"]
-        if not good:
-            print(f"MISS trial {trial}: edge {result['b0']} (true {b0}), rate error {rate_error:+.2f} Hz/s, "
-                  f"Doppler error {doppler_error:+.3f} Hz, f0 {f0:+.1f} Hz, rate {alpha:+.1f} Hz/s, "
-                  f"passed {result['passed']}")
 
         # same method in double precision on the same dumps
         reference = facq_float.fine_acquisition(values, T_MS, NB, NB0, LOG2_NF, rate_thr / 256.0, res_thr / 256.0,
@@ -156,11 +160,7 @@ def boc_trials(args, trials, mode):
     print(f"MEASURE fine_correct_{mode} {correct}/{trials} ({100 * fraction:.1f}%)")
     print(f"MEASURE fine_passed_{mode} {passed}/{trials}")
     print(f"MEASURE fine_correct_{mode}_float {float_correct}/{trials}")
-    if fraction < REQUIRED:
-        print(f"FAIL {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
-        return 1
-    print(f"PASS {100 * fraction:.1f}% correct, {100 * REQUIRED:.0f}% required")
-    return 0
+    return verdict(fraction)
 
 
 def boc_noise(args, trials):
