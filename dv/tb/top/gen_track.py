@@ -63,28 +63,40 @@ BOC_SIGNAL = (2900.0, 15.0, 48.0)
 # Largest code error of a coarse cell: half a sample at 4.096 Msps
 BOC_ERRORS = dict(carrier_cycles=0.02, doppler_hz=0.3, rate_hz_s=1.0, code_chips=0.125)
 
-# Test settings, sized for about 5 minutes at 17,000 simulated cycles per second. The 8.184 Msps cases strobe
-# every 12 cycles instead of every 52, because tracking does not depend on the strobe cadence. Runs last 12 to
-# 50 ms, with a 30 Hz PLL, a 5 Hz DLL and C/N0 of 47 to 50 dB-Hz, so lock comes within a few milliseconds. The
-# 32.736 Msps case strobes at the real rate and stops after 12 ms, before its first navigation symbol (45 ms).
+# Test settings. The 8.184 Msps cases strobe every 12 cycles instead of every 52, because tracking does not
+# depend on the strobe cadence. The CI cases run 4.5 to 15 ms (track_commit_race 34 ms) with a 30 Hz PLL, a
+# 5 Hz DLL and C/N0 of 47 to 50 dB-Hz, so lock comes within about 3 ms. track_lock_r8_short has an 80 Hz PLL,
+# so that its last epoch comes after 1 / B_p. The 32.736 Msps case strobes at the real rate. The cases of
+# make test-long run 35 to 152 ms.
 CASES = {
     "track_lock_r8": dict(rate=8.184e6, bits=4, seed=21, signals=[0, 1, 2, 3], channels=[3, 17, 30, 46],
                           run_ms=48.0, epochs_ms=[10.0, 20.0, 30.0, 40.0], nav=True, strobe=12.0),
+    "track_lock_r8_short": dict(rate=8.184e6, bits=4, seed=21, signals=[0, 1, 2, 3], channels=[3, 17, 30, 46],
+                                run_ms=14.0, epochs_ms=[5.0, 13.0], nav=False, strobe=12.0, pll_bw=80.0),
     "track_lock_r32": dict(rate=32.736e6, bits=2, seed=22, signals=[0, 2, 3], channels=[1, 24, 47],
-                           run_ms=12.0, epochs_ms=[6.0, 9.0, 11.5], nav=False, strobe=425.0 / 32.736),
+                           run_ms=4.5, epochs_ms=[3.2, 3.6, 4.0], nav=False, strobe=425.0 / 32.736),
     "track_code_wrap": dict(rate=8.184e6, bits=3, seed=23, signals=[1, 4], channels=[6, 33], run_ms=44.0,
                             nav=False, strobe=12.0, hold=True, first_edge_ms=0.5),
+    "track_code_wrap_short": dict(rate=8.184e6, bits=3, seed=23, signals=[1, 4], channels=[6, 33], run_ms=13.0,
+                                  nav=False, strobe=12.0, hold=True, no_data=True, code_len=256),
     "track_stop": dict(rate=8.184e6, bits=4, seed=24, signals=[0, 1, 2, 3, 4, 5], channels=[2, 9, 15, 28, 36, 44],
-                       run_ms=16.5, epochs_ms=[13.0, 16.0], nav=False, strobe=12.0, aligned=True),
+                       run_ms=11.0, epochs_ms=[9.9, 10.5], nav=False, strobe=12.0, aligned=True),
     "track_reassign": dict(rate=8.184e6, bits=4, seed=25, signals=[0, 1, 2, 3, 4, 5, 6, 7],
-                           channels=[2, 9, 15, 28, 36, 44], run_ms=16.5, epochs_ms=[13.0, 16.0], nav=False,
+                           channels=[2, 9, 15, 28, 36, 44], run_ms=11.0, epochs_ms=[9.9, 10.5], nav=False,
                            strobe=12.0, aligned=True),
     "track_commit_len": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=50.0,
-                             epochs_ms=[5.0, 31.0, 47.0], nav=False, strobe=12.0, pll_bw=10.0, no_data=True),
+                             epochs_ms=[5.0, 31.0, 47.0], nav=False, strobe=12.0, pll_bw=10.0, no_data=True,
+                             commit_len=20),
+    "track_commit_len_short": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=15.0,
+                                   epochs_ms=[3.4, 9.5, 14.0], nav=False, strobe=12.0, pll_bw=10.0,
+                                   no_data=True, commit_len=4, commit_ms=4.0),
     "track_commit_race": dict(rate=8.184e6, bits=4, seed=27, signals=[3], channels=[12], run_ms=34.0, nav=False,
                               strobe=12.0),
     "track_boc_lock": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=152.0,
                            epochs_ms=[110.0, 130.0, 145.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True),
+    "track_boc_lock_short": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=15.0,
+                                 epochs_ms=[10.0, 13.0, 14.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True,
+                                 cn0_window_log2=2),
     "track_code_step": dict(rate=8.184e6, bits=4, seed=29, signals=[4, 6], channels=[11, 38], run_ms=12.5,
                             epochs_ms=[2.6, 5.6, 7.6, 11.6], nav=False, strobe=12.0, code_step=True),
     "track_cn0_35": dict(rate=8.184e6, bits=4, seed=31, signals=[8], channels=[27], run_ms=35.0,
@@ -95,13 +107,16 @@ CASES = {
                                 step_forward=True, int_len=2, no_data=True),
     "track_lock_latch": dict(rate=8.184e6, bits=4, seed=34, signals=[0, 1, 2, 3], channels=[5, 20, 33, 42],
                              run_ms=36.0, nav=False, strobe=12.0, lock_latch=True),
+    "track_lock_latch_short": dict(rate=8.184e6, bits=4, seed=34, signals=[0, 1, 2, 3], channels=[5, 20, 33, 42],
+                                   run_ms=12.0, nav=False, strobe=12.0, lock_latch=True,
+                                   cn0_window_log2=3),
 }
 
 START_MS = 0.25
 BLOCK = 512
 # Stop and restart cases: the aligned dump batch, the restart sample
-BATCH_MS = 5.0
-RESTART_MS = 7.0
+BATCH_MS = 3.5
+RESTART_MS = 5.5
 # Commit of the integration length
 COMMIT_MS = 6.0
 # First bit edge with a transition, after PLL lock is expected
@@ -141,7 +156,7 @@ def boc_signal(case, rng):
 
 
 def code_length(case):
-    return BOC_LEN if case.get("boc") else 1023
+    return BOC_LEN if case.get("boc") else case.get("code_len", 1023)
 
 
 def integration(case):
@@ -158,14 +173,17 @@ def secondary_mask(signal):
 
 def slot_writes(slot, signal):
     """Code slot load: G2 state of a C/A code, or the chips, length, subcarrier and secondary code."""
-    if not signal.boc:
+    if not signal.boc and not getattr(signal, "memory", False):
         return [(CODE_SLOT, slot), (CODE_GEN, 1 << 31 | siggen.g2_state_word(siggen.g2_initial_state(signal.prn)))]
     writes = [(CODE_SLOT, slot)]
     chips = [int(c) for c in signal.code]
     for word in range(len(chips) // 32 + (1 if len(chips) % 32 else 0)):
         writes.append((CODE_DATA, sum(chips[32 * word + k] << k for k in range(32) if 32 * word + k < len(chips))))
+    writes.append((CODE_LEN, len(chips) | int(signal.boc) << 16))
+    if signal.secondary is None:
+        return writes
     mask = secondary_mask(signal)
-    writes += [(CODE_LEN, len(chips) | 1 << 16), (CODE_SEC_LEN, len(signal.secondary))]
+    writes += [(CODE_SEC_LEN, len(signal.secondary))]
     writes += [(CODE_SEC0 + 4 * k, (mask >> (32 * k)) & track.M32) for k in range(4)]
     return writes
 
@@ -179,7 +197,8 @@ def make_signals(case, rng):
         prn, doppler, dop_rate, cn0 = SIGNALS[index]
         if case.get("hold"):
             dop_rate = 0.0
-        code = siggen.ca_code(prn)
+        # A short memory code ends its 20-period integrations sooner than the C/A code
+        code = siggen.memory_code(case["code_len"], case["seed"] + order) if "code_len" in case else siggen.ca_code(prn)
         if case.get("aligned"):
             # Put every code period boundary near one sample, so the dumps of all channels meet in one block
             code_phase = (1023.0 - 0.2 * order) % 1023.0
@@ -187,6 +206,7 @@ def make_signals(case, rng):
             code_phase = float(rng.uniform(0, 1023))
         signal = siggen.Signal(code, doppler_hz=doppler, rate_hz_s=dop_rate, code_phase_chips=code_phase,
                                carrier_phase_cycles=float(rng.uniform()), cn0_dbhz=cn0)
+        signal.memory = "code_len" in case
         if not case.get("no_data"):
             # Bit edge at the first code period after FIRST_EDGE_MS, with transitions at the first two edges
             period = int(math.floor(signal.chips_at(case.get("first_edge_ms", FIRST_EDGE_MS) * 1e-3) / 1023.0)) + 1
@@ -210,9 +230,10 @@ def coefficient_writes(rate, case, coef_set=0, lock_shift=2, bump=0):
     regs = loop_model.loop_coefficients(rate, integration(case), pll_bw=pll_bw, fll_bw=LOOP["fll_bw"],
                                         dll_bw=LOOP["dll_bw"], spacing=spacing_chips(case), boc=boc,
                                         period_ms=4 if boc else 1)
-    # Slip at 1/8 cycle, code lock at 35 dB-Hz, PLL lock at 0.5. C/N0 over 16 dumps, lock filter shift 2
+    # Slip at 1/8 cycle, code lock at 35 dB-Hz, PLL lock at 0.5. C/N0 over 16 dumps unless the case sets its
+    # window, lock filter shift 2
     regs[6] = (32 << 24) | (35 << 16) | case.get("lock_threshold", 16384)
-    regs[7] = (case.get("lock_shift", lock_shift) << 4) | 4
+    regs[7] = (case.get("lock_shift", lock_shift) << 4) | case.get("cn0_window_log2", 4)
     if boc:
         # Bump-jumping after 4 dumps, the BOC spacing for a handover
         regs[7] |= 4 << 8 | BOC_SPACING << 16
@@ -304,7 +325,11 @@ def main(out_dir, name):
                 errors = dict(errors, code_chips=STEP_FORWARD_CHIPS)
         signal = signals[order]
         first = start
-        if hold:
+        if hold and case.get("no_data"):
+            # Hold at the true terms from the first code period end after the start
+            probe = track.Channel(number, signal, order + 1, rate, 0, {})
+            first = probe.boundary_sample(probe.period_at(start) + 1)
+        elif hold:
             # Hold at the true terms from a bit edge, so 20 ms integrations keep whole bits
             edge = [s for s, _ in track.Channel(number, signal, order + 1, rate, 0, {}).bit_edges(1, run_samples)]
             first = edge[0]
@@ -335,7 +360,7 @@ def main(out_dir, name):
         if case.get("code_step") and channel is channels[0]:
             return dict(track.bounds(channel.signal.cn0_dbhz, LOOP["pll_bw"], LOOP["fll_bw"], LOOP["dll_bw"],
                                      integration(case), spacing_chips(case)), code_chips=STEP_RESIDUAL_CHIPS)
-        if name == "track_commit_len" and channel is channels[0] and sample > ms_sample(COMMIT_MS, rate):
+        if "commit_len" in case and channel is channels[0] and sample > commit_sample:
             # The set is made for 1 ms, so after the length-only commit only continuity is bounded: no slipped
             # cycle, the code phase kept, and the frequency within the pull of the proportional term
             return {"carrier_cycles": 0.125, "code_chips": 0.1, "doppler_hz": 10.0}
@@ -343,6 +368,7 @@ def main(out_dir, name):
                             LOOP["dll_bw"], integration(case), spacing_chips(case))
 
     step_applied = {}
+    commit_sample = ms_sample(case.get("commit_ms", COMMIT_MS), rate)
     for channel in channels:
         bound = bound_of(channel)
         print(f"gen_track: channel {channel.number} bounds carrier {bound['carrier_cycles']:.4f} cycle, code "
@@ -363,7 +389,7 @@ def main(out_dir, name):
         step_commit = code_step_commit(channels[0], rate, case) if case.get("code_step") else None
         for order, channel in enumerate(channels):
             modelled = [sample for sample in epochs
-                        if name != "track_commit_len" or channel is not channels[0] or sample < ms_sample(COMMIT_MS, rate)]
+                        if "commit_len" not in case or channel is not channels[0] or sample < commit_sample]
             coef_set = order if case.get("code_step") else 0
             commit = step_commit if order == 0 else None
             result = replay(samples, case, starts, channel, modelled, high_dynamic, coef_set, commit) if modelled else Latches()
@@ -402,10 +428,11 @@ def main(out_dir, name):
             for channel in channels:
                 for sample, bit in channel.bit_edges(channel.start, stop):
                     lines.append(f"edge {channel.number} {sample} {bit}\n")
-        if name == "track_commit_len":
-            lines.append(f"param commit_sample {ms_sample(COMMIT_MS, rate)}\n")
+        if "commit_len" in case:
+            lines.append(f"param commit_sample {commit_sample}\n")
+            lines.append(f"param commit_len {case['commit_len']}\n")
             channel = channels[0]
-            for period in range(channel.period_at(ms_sample(COMMIT_MS, rate)), channel.period_at(run_samples) + 1):
+            for period in range(channel.period_at(commit_sample), channel.period_at(run_samples) + 1):
                 lines.append(f"boundary {channel.number} {channel.boundary_sample(period)}\n")
 
     with open(os.path.join(out_dir, "track.txt"), "w") as handle:
@@ -430,6 +457,8 @@ def code_wrap_lines(channels, rate, run_samples):
             if boundary < run_samples - 4096:
                 epochs.append(boundary + (-1, 0, 1)[step % 3])
     epochs.sort()
+    gap = min(b - a for a, b in zip(epochs, epochs[1:]))
+    print(f"gen_track: {len(epochs)} epochs next to code period ends, at least {gap} samples apart")
     lines = [f"epoch {index} {sample}\n" for index, sample in enumerate(epochs)]
     lock_check = max(channel.boundary_sample(channel.period_at(channel.start) + 40) for channel in channels) + 2048
     lines.append(f"param lock_check_sample {lock_check}\n")

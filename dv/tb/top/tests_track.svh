@@ -405,7 +405,7 @@
     code_pos = (128'(hold.code) << 32) + 128'(hold.code_freq) * 128'(elapsed);
     carr_pos = (128'(hold.phase[31:0]) << 32) + 128'(signed'(hold.carr_freq)) * 128'(elapsed);
     record[95:64] = code_pos[63:32];
-    record[107:96] = 12'((code_pos >> 64) % 1023);
+    record[107:96] = 12'((code_pos >> 64) % track_get("code_len"));
     record[159:128] = carr_pos[63:32];
     record[191:160] = carr_pos[95:64];
     record[255:192] = hold.carr_freq;
@@ -453,13 +453,13 @@
           track_meas_count += 1 + track_chans.size();
         end
 
-        // Two whole 20 ms integrations have been correlated across code period ends
+        // Two whole 20-period integrations have been correlated across code period ends
         wait (longint'(samples_sent) >= track_get("lock_check_sample"));
         track_poll_lock(track_chans);
         foreach (track_chans[k]) begin
           apb_read(ch_reg(track_chans[k], CH_STATUS), data);
-          $display("[%0t] track: channel %0d status %h after two 20 ms integrations", $time, track_chans[k], data);
-          if (!data[8]) fail($sformatf("channel %0d without PLL lock after two 20 ms hold integrations", track_chans[k]));
+          $display("[%0t] track: channel %0d status %h after two 20-period integrations", $time, track_chans[k], data);
+          if (!data[8]) fail($sformatf("channel %0d without PLL lock after two 20-period hold integrations", track_chans[k]));
         end
         track_check_no_overrun(track_chans);
         done = 1'b1;
@@ -586,8 +586,8 @@
         apb_read(ch_reg(ch, CH_STATUS), data);
         if (!data[8]) fail($sformatf("channel %0d not locked before the commit, status %h", ch, data));
 
-        // Write byte 1 of CH_MODE alone: 20 code periods, loop set unchanged
-        apb_access(1'b1, ch_reg(ch, 16'h04), 32'(20) << 8, 4'b0010, err_data, err);
+        // Write byte 1 of CH_MODE alone: the new length in code periods, loop set unchanged
+        apb_access(1'b1, ch_reg(ch, 16'h04), 32'(track_get("commit_len")) << 8, 4'b0010, err_data, err);
         if (err) fail("CH_MODE byte 1 write refused");
         written_at = longint'(samples_sent);
         apb_write(ch_reg(ch, CH_CTRL), 32'h2);
@@ -612,7 +612,8 @@
         end
         apb_read(ch_reg(ch, CH_STATUS), data);
         if (data[3]) fail($sformatf("channel %0d commit cancelled, status %h", ch, data));
-        apb_check(ch_reg(ch, 16'h04), 32'h0000_1402, 32'h0000_7F03, "CH_MODE after the commit");
+        apb_check(ch_reg(ch, 16'h04), 32'h0000_0002 | (32'(track_get("commit_len")) << 8), 32'h0000_7F03,
+                  "CH_MODE after the commit");
 
         // Lock must hold through the long integrations
         for (int k = epoch; k < track_epochs.size(); k++) begin
@@ -628,8 +629,8 @@
           end
           track_epoch(k, track_chans);
         end
-        if (lost < 0) $display("[%0t] track: channel %0d kept PLL lock through the commit and %0d samples of 20 ms integrations",
-                               $time, ch, samples_sent - commit_at);
+        if (lost < 0) $display("[%0t] track: channel %0d kept PLL lock through the commit and %0d samples of %0d ms integrations",
+                               $time, ch, samples_sent - commit_at, track_get("commit_len"));
         track_check_no_overrun(track_chans);
         done = 1'b1;
       end
@@ -963,15 +964,16 @@
   task automatic run_track_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
-      "track_lock_r8", "track_lock_r32", "track_boc_lock": test_track_lock();
-      "track_code_wrap": test_track_code_wrap();
+      "track_lock_r8", "track_lock_r8_short", "track_lock_r32", "track_boc_lock", "track_boc_lock_short":
+        test_track_lock();
+      "track_code_wrap", "track_code_wrap_short": test_track_code_wrap();
       "track_stop": test_track_restart(1'b0);
       "track_reassign": test_track_restart(1'b1);
-      "track_commit_len": test_track_commit_len();
+      "track_commit_len", "track_commit_len_short": test_track_commit_len();
       "track_commit_race": test_track_commit_race();
       "track_code_step": test_track_code_step();
       "track_code_step_fwd": test_track_code_step();
-      "track_lock_latch": test_track_lock_latch();
+      "track_lock_latch", "track_lock_latch_short": test_track_lock_latch();
       "track_cn0_35": test_track_lock();
       default: handled = 1'b0;
     endcase
