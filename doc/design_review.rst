@@ -30,7 +30,7 @@ open, and stands in the known issues of the README.
      - ``itz_loop`` is the only source of channel changes and merges stop,
        host commit, handover and loop output in that order into one update per
        dump. A handover loads the loop state. Commits carry a field mask.
-     - ``loop`` unit test (stop, commit, handover and dump on one channel, commit plus handover on one dump), ``top:track_commit_len`` (a commit of the integration length alone on a locked channel keeps lock and takes effect at a code-period end) and ``top:track_commit_race``. Open: the top-level handover test checks the frequency after the switch (``top:e2e_ho_edge``) but not the first closed-loop values against the model.
+     - ``loop`` unit test (stop, commit, handover and dump on one channel, commit plus handover on one dump), ``top:track_commit_len`` in ``make test-long`` and its CI twin ``top:track_commit_len_short`` (a commit of the integration length alone on a locked channel keeps lock and takes effect at a code-period end, with 20 and 4 code periods) and ``top:track_commit_race``. Open: the top-level handover test checks the frequency after the switch (``top:e2e_ho_edge``) but not the first closed-loop values against the model.
    * - 2
      - A channel stopped or reassigned with a dump in flight never received
        the update that the dispatch interlock waits for, so it never ran again
@@ -218,7 +218,7 @@ open, and stands in the known issues of the README.
      - A fine start selected loop coefficient set 0 for every handover, so one configuration could not hand over BOC(1,1) and C/A channels at once.
      - major
      - A handover moves the channel to the set named in its current set for C/A slots or for BOC slots. The set carries the code period, which the C/N0 estimate divides out, and a BOC handover sends no bit edge.
-     - ``loop`` unit test (``boc_handover``), which fails on the old design (no BOC spacing loaded), ``loop:boc4`` and ``top:track_boc_lock``.
+     - ``loop`` unit test (``boc_handover``), which fails on the old design (no BOC spacing loaded), ``loop:boc4``, ``top:track_boc_lock`` in ``make test-long`` and its CI twin ``top:track_boc_lock_short``.
    * - C15
      - A ``CH_CTRL`` write waited up to 143 cycles while the loop engine ran a job of that channel, against the 16-cycle bound for forwarded accesses.
      - major
@@ -243,7 +243,7 @@ open, and stands in the known issues of the README.
      - The top-level closed-loop model started a track channel with ``CH_CODE_FREQ``, while the loop engine sends the carrier-aided code frequency, so a record could read 1 unit of 2^-32 chip off.
      - minor
      - The model takes a start's code terms from ``loop_model.start``, which keeps the host value in hold mode only, and ``itz_loop.rst`` states the rule.
-     - ``loop`` unit test (``start_code``), which fails on the old model, and ``top:track_lock_r8`` and ``top:track_lock_r32`` with no code difference (the old model was 1 unit off at channel 30 at 30 ms and at channel 24 at 11.5 ms).
+     - ``loop`` unit test (``start_code``), which fails on the old model, and ``top:track_lock_r8``, ``top:track_lock_r8_short`` and ``top:track_lock_r32`` with no code difference (the old model was 1 unit off at channel 30 at 30 ms in ``top:track_lock_r8`` and at channel 24 at 11.5 ms in the former 12 ms run of ``top:track_lock_r32``).
    * - C20
      - After a mode change the boundary dump is answered null, so the second integration in the new mode runs without a loop correction.
      - minor
@@ -303,7 +303,7 @@ open, and stands in the known issues of the README.
      - The channel measurement record took PLL lock, code lock and C/N0 from the loop status in the cycle it was built, after every lane had latched ``S_e``, while its code and carrier phase are latched at ``S_e``. A loop update that answered a dump ending in the sample block of ``S_e``, or any later one while the record port was held, reached the record. In ``top:track_lock_latch`` the record of channel 42 showed PLL lock at an epoch 221 samples after the dump that first set it, where the status at the tick had none.
      - minor
      - ``itz_meas`` copies PLL lock, code lock and C/N0 of all 48 channels into a 480-bit register in the cycle of the accepted tick and builds the records from the copy, as the interface specification now states. The cycle slip flag still covers updates up to the record build.
-     - ``meas`` unit test (status moved between the tick and the first report in half the epochs), which fails on the old design at the first moved status (cycle 342, word 0 bits [31:16] 0x131B against 0x401D), and ``top:track_lock_latch``, which fails on the old design (epoch 0, channel 42 PLL lock 1 against 0 at the tick) passes on the new design with all 32 channel records equal to the model's status at the tick. The bounded proof ``dv/formal/meas`` passes at depth 24 with the change.
+     - ``meas`` unit test (status moved between the tick and the first report in half the epochs), which fails on the old design at the first moved status (cycle 342, word 0 bits [31:16] 0x131B against 0x401D), and ``top:track_lock_latch``, which fails on the old design (epoch 0, channel 42 PLL lock 1 against 0 at the tick) passes on the new design with all 32 channel records equal to the model's status at the tick. It runs in ``make test-long``, and its CI twin ``top:track_lock_latch_short`` (six epochs of the same kind, at the first PLL lock and at the first C/N0 estimate) passes on the new design and has not been run on the old one. The bounded proof ``dv/formal/meas`` passes at depth 24 with the change.
    * - C32
      - A code phase step forward past the next code period end (a host step of nearly a whole period, for example chip field 1,022 and fraction 0.94 on a C/A code, applied where the code fraction is above 0.06 chip) wrapped the chip index without counting the period end it passed or moving the secondary index. A two-period integration after such a step held three periods, every later dump came one period late, and with a secondary code the index ran one period behind the code.
      - minor

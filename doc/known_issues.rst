@@ -150,8 +150,11 @@ Targets and tests not met
   terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after
   the collection, where the model predicted 56 ms, with code lock not yet
   set at its epochs in the last CI run before the C/N0 estimate changed.
-- ``top:track_boc_lock`` starts its BOC(1,1) channel from the host with a
-  1/8-chip code error, not from a fine handover. The fine handover of a
+- ``top:track_boc_lock`` (``make test-long``) and its CI twin
+  ``top:track_boc_lock_short`` start their BOC(1,1) channel from the host
+  with a 1/8-chip code error, not from a fine handover. The twin ends 14 ms
+  after the start, before ``1 / B_p`` (67 ms), so in CI the BOC(1,1)
+  records are compared with the truth within the continuity bounds only. The fine handover of a
   4,092-chip code is run end to end, with PLL lock and two epochs, by
   ``top:boc_mem_r8`` in ``make test-long``. In CI the BOC(1,1) chain of a
   4,092-chip code runs through search, fine acquisition and the handover
@@ -160,10 +163,14 @@ Targets and tests not met
   compared with the truth.
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
   records is checked against the loop model in the ``loop`` unit test
-  (``cn0`` group) and in ``top:track_lock_latch`` (44 to 51 dB-Hz for 47 to
-  50 dB-Hz once the first window ends), and the other top-level cases print
-  it: ``top:track_boc_lock`` reads 37 and then 43 dB-Hz for 48 dB-Hz, and
-  ``top:track_lock_r8`` 46 to 51 dB-Hz for 47 to 50 dB-Hz.
+  (``cn0`` group), in ``top:track_lock_latch`` (44 to 51 dB-Hz for 47 to
+  50 dB-Hz once the first window ends) and in its CI twin
+  ``top:track_lock_latch_short`` (41 to 49 dB-Hz from 8-dump windows), and
+  the other top-level cases print it: ``top:track_boc_lock`` reads 37 and
+  then 43 dB-Hz for 48 dB-Hz, ``top:track_boc_lock_short`` 33 dB-Hz from
+  its first 4-dump window, 13 ms after the start with the code still 0.11
+  chip off (the loop model reads the same), and ``top:track_lock_r8`` 46 to
+  51 dB-Hz for 47 to 50 dB-Hz.
 - ``top:track_cn0_35`` sets PLL lock threshold 0.3 and lock filter shift 3,
   because at 35 dB-Hz the 0.5 threshold of the other cases drops lock, and
   its seed is one whose lock holds at both epochs in the loop model (the 0.3

@@ -149,16 +149,66 @@ from the same generators and models as the long case (``gen_e2e.py``,
      - 573,000 cycles (54 CPU seconds with coverage, passes) against about
        6.5 million
    * - ``top:track_cn0_35``
-     - ``top:track_lock_r8``
+     - ``top:track_lock_r8_short``
      - Tracking from a host start with measurement records against the
        truth, at 47 to 50 dB-Hz instead of 35 dB-Hz
      -
    * - ``top_terr:track_lock_r8``
-     - ``top_terr:e2e_ca_short``, ``top:track_lock_r8``
+     - ``top_terr:e2e_ca_short``, ``top:track_lock_r8_short``
      - Tracking to PLL lock and an epoch against the truth in the
        terrestrial build after a fine handover, and host-started tracking in
        the high-dynamic build
      -
+   * - ``top:track_lock_r8``
+     - ``top:track_lock_r8_short``
+     - The same four signals, channels, start errors and sample file
+       settings, on an 80 Hz PLL instead of 30 Hz, so that ``1 / B_p`` is
+       12.5 ms. PLL lock, and epochs at 5 and 13 ms against the closed-loop
+       model bit for bit, the second also against the truth within the
+       measurement accuracy bounds of the interface specification for that
+       PLL. The navigation symbols need a transition after lock and two
+       more bit edges (about 45 ms), so they stay in the long case. In CI,
+       symbols after a fine handover are checked in ``top:e2e_ca_short`` and
+       bit sync from signs in ``top:obs_irq_sync``
+     - 1.28 million cycles, 132 CPU seconds with coverage, against 4.6 million
+   * - ``top:track_boc_lock``
+     - ``top:track_boc_lock_short``
+     - The same BOC(1,1) channel (4,092-chip memory code, 25-chip secondary
+       code, host start 1/8 chip off at 2,900 Hz, 4 ms set with
+       bump-jumping), PLL lock, and three epochs at 10, 13 and 14 ms against
+       the closed-loop model bit for bit and against the truth within the
+       continuity bounds (1/4 cycle, 1/4 chip, 25 Hz). The C/N0 window is 4
+       dumps instead of 16, so an estimate reaches the records. The accuracy
+       bounds, which hold from ``1 / B_p`` (67 ms for the 15 Hz PLL), are
+       checked in the long case only
+     - 1.38 million cycles, 135 CPU seconds with coverage, against 14.2 million
+   * - ``top:track_commit_len``
+     - ``top:track_commit_len_short``
+     - The same two channels on the 10 Hz PLL set. The commit of
+       ``CH_MODE`` byte 1 alone is written at 4 ms and sets 4 code periods
+       instead of 20 at 6 ms. ``CH_COMMIT_AT`` must be a code period end,
+       PLL lock must hold on every status read through two whole 4 ms
+       integrations, and epochs at 3.4, 9.5 and 14 ms check the committed
+       channel for continuity and the other against the model
+     - 1.38 million cycles, 132 CPU seconds with coverage, against 4.6 million
+   * - ``top:track_code_wrap``
+     - ``top:track_code_wrap_short``
+     - Two hold-mode channels with 20-period integrations, 19 epochs one
+       sample before, at and after code period ends, every record against
+       the NCO arithmetic and PLL lock after two integrations, on 256-chip
+       memory codes without data instead of C/A codes, so that an
+       integration takes 5 ms instead of 20. The channels start at a code
+       period end instead of a bit edge. Hold mode on a C/A slot stays in
+       CI in ``top:track_commit_race``
+     - 1.04 million cycles, 106 CPU seconds with coverage, against about 4 million
+   * - ``top:track_lock_latch``
+     - ``top:track_lock_latch_short``
+     - The same four channels and the same placement of the epochs, with a
+       C/N0 window of 8 dumps instead of 16 and a 12 ms run. That gives six
+       epochs, three at the first PLL lock of a channel and three at its
+       first C/N0 estimate, where code lock is also set. The two epochs at a
+       change from one C/N0 estimate to the next are in the long case only
+     - 0.80 million cycles, 86 CPU seconds with coverage, against 3.1 million
    * - ``top:e2e_repeat_slow``
      - ``top:e2e_repeat_fast``
      - Repeated searches and whole handover records against the model, with
@@ -259,7 +309,7 @@ top-level case drives the same logic without isolating the failing case.
      - Top-level case in CI
      - Other checks in CI
    * - 1
-     - ``track_commit_len``, ``track_commit_race``, ``e2e_ho_edge``
+     - ``track_commit_len_short``, ``track_commit_race``, ``e2e_ho_edge``
      - ``loop`` unit test
    * - 2
      - ``stop_restart``, ``track_stop``, ``track_reassign``
@@ -318,13 +368,13 @@ top-level case drives the same logic without isolating the failing case.
      - ``e2e_ho_edge``
      - ``loop`` and ``meas`` unit tests
    * - C4
-     - ``boc_rate_pos``, ``track_boc_lock``
+     - ``boc_rate_pos``, ``track_boc_lock_short``
      - ``trk`` unit test (``secedge``)
    * - C5
      - ``obs_reset_min`` and the read-before-write checker of every case
      - ``code`` and ``loop`` unit tests
    * - C6, C17
-     - ``track_lock_r8``, ``track_code_step``
+     - ``track_lock_r8_short``, ``track_code_step``
      - ``make lint``, ``trk`` unit test
    * - C7
      - ``obs_irq_sync`` (moved edge, loss)
@@ -342,7 +392,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``obs_fine_boc_r2``, ``boc_rate_pos``
      - ``facq`` and ``cacq`` unit tests
    * - C12, C14
-     - ``boc_rate_pos``, ``track_boc_lock``
+     - ``boc_rate_pos``, ``track_boc_lock_short``
      - ``loop`` unit test
    * - C13
      - ``boc_rate_pos`` (both builds)
@@ -355,7 +405,7 @@ top-level case drives the same logic without isolating the failing case.
        record)
      - ``host`` unit test
    * - C19
-     - ``track_lock_r8``, ``track_lock_r32``
+     - ``track_lock_r8_short``, ``track_lock_r32``
      - ``loop`` unit test
    * - C21
      - ``boc_ca_r32_short`` (handover from the early tap, then track mode),
@@ -367,7 +417,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``facq`` unit test (8 trials), with ``+boc_trials=100`` in ``make
        test-long``
    * - C23
-     - ``track_boc_lock`` (C/N0 printed)
+     - ``track_boc_lock_short`` (C/N0 printed)
      - ``loop`` unit test (``cn0``)
    * - C24, C30
      - ``search_time``
@@ -388,7 +438,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``track_code_step``
      - ``trk`` unit test (``corr``)
    * - C31
-     - ``track_lock_latch``
+     - ``track_lock_latch_short``
      - ``meas`` unit test
    * - C32
      - ``track_code_step_fwd``
@@ -528,14 +578,29 @@ Tests
        closes the partial groups, the navigation symbols against the
        generated bits
      - closed-loop tracking, measurement accuracy, navigation symbols
-     - passes
+     - passes. Runs in ``make test-long``
+   * - ``track_lock_r8_short``
+     - the signals, channels and start errors of ``track_lock_r8`` without
+       the navigation check, on loop set 0 with an 80 Hz PLL, so that the
+       accuracy bounds hold from 12.5 ms after the start. PLL lock, and
+       epochs at 5 and 13 ms whose records equal the closed-loop model bit
+       for bit, the second also within the bounds of the interface
+       specification for that PLL (0.036 to 0.048 cycle, 0.048 to 0.065
+       chip, 18.8 to 26.7 Hz)
+     - closed-loop tracking, measurement accuracy
+     - passes (1.28 million cycles, 132 CPU seconds with coverage, PLL lock at 2.6 to 3.3 ms, errors at 13 ms
+       at most 0.0186 chip, 0.0174 cycle and 4.4 Hz)
    * - ``track_lock_r32``
-     - three of the signals at 32.736 Msps (2-bit input) for 12 ms, PLL lock
-       and three epochs against the model and the truth. Navigation symbols
+     - three of the signals at 32.736 Msps (2-bit input), PLL lock and three
+       epochs at 3.2, 3.6 and 4.0 ms against the model bit for bit and
+       against the truth within the continuity bounds. Navigation symbols
        are not checked, because the first complete symbol needs about 45 ms
        (19 million cycles)
      - as above at the highest rate
-     - passes
+     - passes (1.70 million cycles, 166 CPU seconds with coverage, PLL lock at 2.4 to 2.6 ms). The case was
+       shortened in place from epochs at 6, 9 and 11.5 ms (4.9 million
+       cycles), which were also checked for continuity only, because the
+       accuracy bounds hold from 33 ms
    * - ``track_code_wrap``
      - two hold-mode channels with 20-period integrations started on a bit
        edge (3-bit input), 19 epochs one sample before, at and after code
@@ -543,7 +608,16 @@ Tests
        the NCO arithmetic of the ``itz_trk`` unit document, and both
        channels show PLL lock after two 20 ms integrations
      - code wrap inside a long integration
-     - passes
+     - passes (4.08 million cycles, 394 CPU seconds with coverage). Runs in
+       ``make test-long``
+   * - ``track_code_wrap_short``
+     - ``track_code_wrap`` on two 256-chip memory codes without data, so a
+       20-period integration takes 5 ms. The channels start at a code
+       period end, and 19 epochs one sample before, at and after code
+       period ends are checked against the NCO arithmetic, with PLL lock
+       after two integrations
+     - code wrap inside a long integration
+     - passes (1.04 million cycles, 106 CPU seconds with coverage)
    * - ``track_stop``
      - six track-mode channels whose code periods end within 8 samples of
        each other, so their dumps meet in the FIFO. Once the loop engine
@@ -554,14 +628,18 @@ Tests
        no overrun. The model starts each channel afresh from its restart, so
        any state kept from before the stop shows as a mismatch
      - design-review row 2 (dump in the FIFO and in the loop engine)
-     - passes, every channel command within 16 cycles
+     - passes, every channel command within 16 cycles (1.04 million cycles, 97 CPU seconds with coverage).
+       The case was shortened in place: the stop acts on the batch after
+       3.5 ms instead of 5 ms, the restart is at 5.5 ms instead of 7 ms, and
+       the epochs at 9.9 and 10.5 ms instead of 13 and 16 ms are, as
+       before, the first after every restarted channel shows PLL lock
    * - ``track_reassign``
      - as ``track_stop``, but the six channels are released in one
        ``OWN_RELEASE`` write, claimed again and started on other signals,
        two of them not tracked before. A stale update would carry a Doppler
        at least 1 kHz off
      - design-review row 2 (reassignment)
-     - passes
+     - passes (1.04 million cycles, 101 CPU seconds with coverage, shortened in place as ``track_stop``)
    * - ``track_commit_len``
      - two channels without data bits on a 10 Hz PLL set. On the locked
        channel 9 a write of ``CH_MODE`` byte 1 alone (20 code periods, loop
@@ -572,7 +650,17 @@ Tests
        chip and 1/4 cycle, because the set is made for 1 ms). The other
        channel's records equal the model
      - design-review row 1
-     - passes
+     - passes (4.62 million cycles, 447 CPU seconds with coverage). Runs in
+       ``make test-long``
+   * - ``track_commit_len_short``
+     - ``track_commit_len`` with the commit written at 4 ms and 4 code
+       periods instead of 20. ``CH_COMMIT_AT`` must be a code period end,
+       PLL lock must hold on every status read through two whole 4 ms
+       integrations, and the epochs at 3.4, 9.5 and 14 ms are checked as in
+       the long case
+     - design-review row 1
+     - passes (1.38 million cycles, 132 CPU seconds with coverage, the commit written at sample
+       32,541 took effect at sample 45,081)
    * - ``track_commit_race``
      - a hold-mode channel with 1 ms integrations and eleven commits of
        carrier phase step, code phase step, carrier frequency and code
@@ -589,7 +677,16 @@ Tests
        epochs from 110 ms against the truth within the measurement accuracy
        bounds and against the closed-loop model
      - BOC(1,1) tracking on the main peak
-     - passes (worst errors 0.0046 chip, 0.0039 cycle, 0.905 Hz)
+     - passes (worst errors 0.0046 chip, 0.0039 cycle, 0.905 Hz). Runs in
+       ``make test-long``
+   * - ``track_boc_lock_short``
+     - the channel of ``track_boc_lock`` with a C/N0 window of 4 dumps. PLL
+       lock, and three epochs at 10, 13 and 14 ms against the closed-loop
+       model bit for bit and against the truth within the continuity
+       bounds. The C/N0 field is printed
+     - BOC(1,1) tracking on the main peak
+     - passes (1.38 million cycles, 135 CPU seconds with coverage, PLL lock at 8.7 ms, C/N0 field
+       33 dB-Hz)
    * - ``track_code_step``
      - two C/A channels at 8.184 Msps and 48 dB-Hz. Channel 11 starts 0.3
        chip ahead of the signal, and a commit written half a code period
@@ -649,7 +746,15 @@ Tests
        the first estimate window ends and 44 to 51 dB-Hz after it, 3.14
        million cycles). The old design fails at all eight
        epochs, the first at epoch 0 (channel 42 PLL lock 1 against 0 at the
-       tick)
+       tick). Runs in ``make test-long``
+   * - ``track_lock_latch_short``
+     - ``track_lock_latch`` with a C/N0 window of 8 dumps and a 12 ms run,
+       which gives six epochs, three at the first PLL lock of a channel and
+       three at its first C/N0 estimate, where code lock is also set
+     - design-review row C31, lock and C/N0 latched at the tick
+     - passes (0.80 million cycles, 86 CPU seconds with coverage, all 24 channel records equal
+       to the closed-loop model, with lock and C/N0 as the model has them
+       at the tick). Not run on the old design
 
 The terrestrial build runs ``regs``, ``acq_r8`` and ``track_lock_r8``. The
 first two pass. ``track_lock_r8`` was last run on a build without the code
@@ -685,11 +790,12 @@ checks the lock flags, they are expected as the model has them after its
 last dump that ends before the sample block of ``S_e``, which is the status
 that the record latches at the tick. The generator places the epochs of
 ``track_lock_latch`` 470 samples into their block, so the dumps of the block
-before have been answered at the tick. The 8.184 Msps cases strobe every 12 cycles instead of every 52, because tracking
-does not depend on the strobe cadence and the shorter run keeps each case
-near 5 minutes of CPU time. The loops are wider (30 Hz PLL, 5 Hz DLL), the
-C/N0 higher and the runs shorter (12 to 50 ms) than in service for the same
-reason. The probe ``dv/tb/top/track_probe.sv`` is bound to ``itz_trk`` and
+before have been answered at the tick. The 8.184 Msps cases strobe every
+12 cycles instead of every 52, because tracking does not depend on the
+strobe cadence. To keep the cases short, the loops are wider (30 Hz PLL,
+80 Hz in ``track_lock_r8_short``, 5 Hz DLL), the C/N0 higher and the runs
+shorter (4.5 to 34 ms in CI, 35 to 152 ms in ``make test-long``) than in
+service. The probe ``dv/tb/top/track_probe.sv`` is bound to ``itz_trk`` and
 counts dumps pushed and taken and updates sent, with the channel of each
 update and the channel and sample of each dump taken.
 
@@ -1199,10 +1305,10 @@ Measured figures
      - at most 0.0032 cycle, 0.0165 chip and 2.8 Hz
      - ``scripts/run_tests.sh top:track_lock_r8``
 
-A top-level test simulates about 17,000 cycles per CPU second. The
-tracking tests took 99 to 276 s of CPU time each (``track_lock_r8`` 276 s,
-``track_code_wrap`` 246 s), and 490 to 1,070 s of wall time with the
-machine fully loaded.
+A top-level test simulates about 10,000 cycles per CPU second with
+coverage. The tracking cases of CI took 86 to 275 CPU seconds each with
+coverage (``COVERAGE=1 scripts/run_tests.sh top:<case>``, 1,453 CPU seconds
+together), against 115 to 1,431 in the CI run before they were shortened.
 On the shared machine (load average near 18) the acquisition tests took
 670 to 730 s of wall time each, above the 5-minute aim.
 
@@ -1258,7 +1364,8 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
      - ``cov_rec_epoch``, ``cov_rec_measurement``,
        ``cov_rec_measurement_pll_lock``, ``cov_rec_time_mark``,
        ``cov_rec_navigation``
-     - ``track_lock_r8``, ``obs_time_mark``
+     - ``track_lock_r8_short``, ``obs_time_mark``, ``e2e_ca_short``
+       (navigation records)
    * - handover records of status pass, fail, late, aborted and not handed
        over
      - ``cov_rec_handover_pass`` and the four others
@@ -1293,7 +1400,7 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
        20-period integration
      - ``cov_epoch_before_code_end``, ``cov_epoch_at_code_end``,
        ``cov_epoch_after_code_end``
-     - ``track_code_wrap``
+     - ``track_code_wrap_short``
 
 The last four rows watch the ports of ``itz_loop`` and ``itz_trk``. A stop
 command and a release both reach the loop engine as a stop commit, so one
@@ -1312,11 +1419,8 @@ reached ``cov_stop_dump_engine_fifo`` 6 times in ``track_stop`` and 6 in
 ``track_reassign``, ``cov_stop_dump_in_flight`` once in ``stop_restart``
 (and 3 and 2 times in the other two), and ``cov_commit_before_dump`` 3 and
 ``cov_commit_after_dump`` 5 times in ``track_commit_race``. The three epoch
-points counted nothing in ``track_code_wrap``, because the classification was
-assigned in its declaration and so evaluated once. It now assigns it as a
-statement, which a standalone testbench of the checker confirmed on code
-phases latched in that run. ``track_code_wrap`` has not been run again with
-coverage.
+points counted 2, 1 and 1 times in ``track_code_wrap_short`` and 2, 1 and
+1 times in ``track_code_wrap``.
 
 Requests that meet
 ------------------
