@@ -10,11 +10,11 @@ UNITS := trk facq fe rsmp code fft cacq loop sync meas host
 # with short ones. The *_short and boc_rate_* cases are the CI twins of the long cases of make test-long
 # (scripts/test_long.sh, doc/verification.rst).
 TOP_TESTS := top:boc_ca_r32_short top:e2e_ca_short top_terr:e2e_ca_short \
-             top:track_boc_lock top:e2e_noise top:repeat top:track_lock_r32 \
+             top:track_boc_lock_short top:e2e_noise top:repeat top:track_lock_r32 \
              top:boc_rate_pos top:boc_rate_neg top_terr:boc_rate_pos
-TOP_TESTS += top:track_commit_len top:track_lock_r8 top:e2e_ho_before top:e2e_search_fine top:track_code_wrap \
+TOP_TESTS += top:track_commit_len_short top:track_lock_r8_short top:e2e_ho_before top:e2e_search_fine top:track_code_wrap_short \
              top:e2e_ho_edge top:track_commit_race top:e2e_repeat_fast top:late top:search_time \
-             top:track_code_step_fwd top:track_lock_latch
+             top:track_code_step_fwd top:track_lock_latch_short
 TOP_TESTS += top:acq_r32 top:acq_r8 top:obs_boc16k_width top:obs_fine_abort top:obs_boc16k_power \
              top:track_reassign top:track_stop top:track_code_step top:obs_boc_r32 top:obs_boc_two \
              top:obs_agc top:obs_irq_drop_short

@@ -27,6 +27,11 @@ top:boc_rate_neg_long|
 top_terr:boc_rate_pos_long|
 top_terr:boc_rate_neg_long|
 top:track_cn0_35|
+top:track_boc_lock|
+top:track_lock_r8|
+top:track_commit_len|
+top:track_code_wrap|
+top:track_lock_latch|
 top_terr:track_lock_r8|
 top:e2e_repeat_slow|
 top_terr:acq_r8|
