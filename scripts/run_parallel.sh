@@ -25,7 +25,7 @@ for unit in "${units[@]}"; do
   case "$unit" in top | top_*) ;; *) build_order+=("$unit") ;; esac
 done
 
-# Run the unit tests while the top level builds, then the top-level cases longest first
+# Run the unit tests as soon as they are built, then the top-level cases longest first
 run_order=()
 for test in "$@"; do
   case "${test%%:*}" in top | top_*) ;; *) run_order+=("$test") ;; esac
@@ -42,16 +42,45 @@ printf '%s\n' "${build_order[@]}" | xargs -P "$build_jobs" -I{} bash -c \
    touch "'"$build"'/logs/build_{}.done"' &
 builder=$!
 
-# Run the tests, each waits for the build of its testbench
-printf '%s\n' "${run_order[@]}" | xargs -P "$jobs" -I{} bash -c \
-  'test={}; unit=${test%%:*}; name=$(echo "$test" | tr ":" "_"); log="'"$build"'/logs/$name.log";
-   while [ ! -f "'"$build"'/logs/build_$unit.done" ]; do sleep 5; done;
-   if grep -q "^PASS $unit: built" "'"$build"'/logs/build_$unit.log"; then
-     SKIP_BUILD=1 scripts/run_tests.sh "$test" > "$log" 2>&1; echo "ran $test (exit $?)";
-   else
-     echo "FAIL $test: no build of $unit" > "$log"; echo "skipped $test, no build of $unit";
-   fi'
-wait $builder
+# Run the first test in the list whose testbench is built, so that no slot waits on a build while a
+# built testbench has tests left
+run_one() {
+  local test=$1 unit=${1%%:*} name log
+  name=$(echo "$test" | tr ":" "_")
+  log=$build/logs/$name.log
+  if grep -q "^PASS $unit: built" "$build/logs/build_$unit.log"; then
+    SKIP_BUILD=1 scripts/run_tests.sh "$test" > "$log" 2>&1
+    echo "ran $test (exit $?)"
+  else
+    echo "FAIL $test: no build of $unit" > "$log"
+    echo "skipped $test, no build of $unit"
+  fi
+}
+pending=("${run_order[@]}")
+runners=()
+while [ ${#pending[@]} -gt 0 ]; do
+  running=0
+  for pid in "${runners[@]}"; do
+    kill -0 "$pid" 2> /dev/null && running=$((running + 1))
+  done
+  next=""
+  if [ "$running" -lt "$jobs" ]; then
+    for index in "${!pending[@]}"; do
+      if [ -f "$build/logs/build_${pending[$index]%%:*}.done" ]; then
+        next=$index
+        break
+      fi
+    done
+  fi
+  if [ -n "$next" ]; then
+    run_one "${pending[$next]}" &
+    runners+=($!)
+    unset "pending[$next]"
+  else
+    sleep 1
+  fi
+done
+wait
 
 fail=0
 build_cpu=0
@@ -66,17 +95,21 @@ for unit in "${units[@]}"; do
   build_cpu=$(( build_cpu + ${cpu:-0} ))
 done
 run_cpu=0
+vectors_cpu=0
 for test in "$@"; do
   name=$(echo "$test" | tr ":" "_")
   echo "---- $test"
   grep -E "^(PASS|FAIL|MEASURE|KNOWN|MISS)" "$build/logs/$name.log"
   cpu=$(sed -n 's/^MEASURE run_cpu_s //p' "$build/logs/$name.log")
   run_cpu=$(( run_cpu + ${cpu:-0} ))
+  cpu=$(sed -n 's/^MEASURE vectors_cpu_s //p' "$build/logs/$name.log")
+  vectors_cpu=$(( vectors_cpu + ${cpu:-0} ))
   if ! grep -q "^PASS $test\$" "$build/logs/$name.log"; then
     fail=1
   fi
 done
 echo "MEASURE tests_build_cpu_s $build_cpu"
 echo "MEASURE tests_run_cpu_s $run_cpu"
+echo "MEASURE tests_vectors_cpu_s $vectors_cpu"
 [ $fail -eq 0 ] && echo "PASS all tests" || echo "FAIL some tests"
 exit $fail

@@ -62,14 +62,32 @@ for test in "$@"; do
     echo "PASS $label: built"
     continue
   fi
-  if [ -f "$dir/gen_vectors.py" ]; then
+  # Copy the vectors from VECTORS_FROM when it holds them, since they depend on the generator only
+  if [ -f "$dir/gen_vectors.py" ] && [ -n "${VECTORS_FROM:-}" ]; then
+    echo "== $label: copy vectors from $VECTORS_FROM"
+    if ! grep -q "^PASS vectors" "$VECTORS_FROM/vectors.done" 2> /dev/null || ! cp -r "$VECTORS_FROM/." "$run_dir/"; then
+      echo "FAIL $label: no vectors in $VECTORS_FROM"
+      fail=1
+      continue
+    fi
+  elif [ -f "$dir/gen_vectors.py" ]; then
     echo "== $label: generate vectors"
-    if ! python3 "$dir/gen_vectors.py" "$run_dir" $case_name > "$run_dir/gen.log" 2>&1; then
+    gen_status=0
+    TIMEFORMAT="%U %S"
+    { time python3 "$dir/gen_vectors.py" "$run_dir" $case_name > "$run_dir/gen.log" 2>&1 || gen_status=1; } \
+      2> "$run_dir/gen_cpu.txt"
+    if [ $gen_status -ne 0 ]; then
       echo "FAIL $label: vector generation (see $run_dir/gen.log)"
       tail -20 "$run_dir/gen.log"
       fail=1
       continue
     fi
+    echo "MEASURE vectors_cpu_s $(awk '{printf "%.0f", $1 + $2}' "$run_dir/gen_cpu.txt")"
+    [ "${VECTORS_ONLY:-0}" = 1 ] && echo "PASS vectors" > "$run_dir/vectors.done"
+  fi
+  if [ "${VECTORS_ONLY:-0}" = 1 ]; then
+    echo "PASS $label: vectors"
+    continue
   fi
   echo "== $label: run"
   run_start=$(date +%s)
