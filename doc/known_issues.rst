@@ -204,10 +204,24 @@ Targets and tests not met
   lines, ``%Error``), and counts as killed. A testbench that printed such a
   line and still passed would be counted wrong; no unit test prints one in
   a passing run of this tree.
-- ``scripts/ci.sh`` runs the proofs beside the tests with ``FORMAL_JOBS`` at
-  half the cores. Their time limits are wall-clock limits of sby, so on a
-  two-core machine, where they share the cores with the tests, a proof
-  close to its limit could time out.
+- ``scripts/ci.sh`` runs the proofs beside the tests at normal priority,
+  with ``FORMAL_JOBS`` at the core count. Their time limits are wall-clock
+  limits of sby, so on a two-core machine, where they share the cores with
+  the tests, a proof close to its limit could time out. The longest, the
+  ``bmc`` task of ``trk_atomic``, needs about 170 CPU seconds against a
+  limit of 2,400 s.
+- The object cache of the mutant builds (``scripts/mutants_objcache.sh``)
+  reuses an object when the compiler command, the C++ source with the files
+  it includes and the generated headers are the same. It does not hash the
+  Verilator runtime headers or the compiler, which it takes to be unchanged
+  within one run of ``scripts/mutants.sh``, so that script empties the cache
+  at its start.
+- The schedule of ``scripts/ci.sh`` for two cores (the mutants at
+  ``nice -n 10`` filling the cores the tests leave idle, every test started
+  as soon as its testbench is built) has not been measured in a full run
+  with ``CI_JOBS=2`` or under ``taskset -c 0,1``. Its expected run time is
+  the total CPU time over two, from the parts measured one by one in
+  ``doc/verification.rst``.
 - Two of the 30 mutants survive and are waived, each with its reason in
   ``dv/mutants/waivers.tsv``: M08 is proved equivalent with eqy, and M21
   (``itz_trk_sched``, a reset value that is overwritten before it is read)

@@ -197,17 +197,38 @@ Run time of the CI set
 
 The flow builds each testbench once per run: ``scripts/run_parallel.sh``
 builds ``top`` and ``top_terr`` first, with ``VERILATOR_JOBS`` compile jobs
-each, and runs the unit tests while they build, then the top-level cases
-longest first. Job counts follow ``nproc``, and ``CI_JOBS=<n> make ci`` forces
-them (tests ``n`` at a time, builds and proofs ``n/2``, mutants ``n/4``, the
-mutants and the models at a lower priority). ``scripts/run_tests.sh`` prints
-``MEASURE build_cpu_s`` and ``MEASURE run_cpu_s`` for every build and case
-(CPU seconds of the simulator and compiler processes), and
-``scripts/run_parallel.sh`` adds them up. The mutants compile the Verilator
-runtime once and reuse it in every mutant build, and end a mutant's run at
-the first failing check that its testbench prints (``STOP_AT_FIRST_FAIL``).
-A mutant that survives still runs its whole test, so the verdict rules of
-``dv/mutants/README.rst`` are unchanged.
+each, and starts the first test of its list whose testbench is built, so a
+unit test runs as soon as its build ends and the top-level cases run longest
+first. Job counts follow ``nproc``, and ``CI_JOBS=<n> make ci`` forces them
+(tests and proofs ``n`` at a time, builds ``n/2``, mutants ``n/2`` but at
+least two). The lint, elab, header check, proofs and models run beside the
+tests at normal priority, because each is one long process or has wall-clock
+limits. The mutants are many short jobs and run at ``nice -n 10``, so they
+take the cores that the tests leave idle and fill the end of the run on two
+cores as on eight.
+
+``scripts/run_tests.sh`` prints ``MEASURE build_cpu_s``, ``MEASURE
+vectors_cpu_s`` and ``MEASURE run_cpu_s`` for every build and case (CPU
+seconds of the compiler, generator and simulator processes), and
+``scripts/run_parallel.sh`` adds them up. At the end ``scripts/ci.sh`` prints
+one line, ``MEASURE ci_part_cpu_s``, with the CPU seconds of every part
+(test builds, test runs, test vectors, the rest of the test part, proofs,
+models, mutants, lint, elab and header), taken from the shell's ``times`` of
+each part's process tree, and ``MEASURE ci_cpu_s`` for the whole run.
+
+The mutants compile the Verilator runtime once and reuse it in every mutant
+build. They generate the vectors of each unit test once and copy them into
+every mutant of the unit. The first mutant of each unit builds in full, and
+the others wait for that build and reuse its objects through
+``scripts/mutants_objcache.sh``, an object cache that Verilator's makefile
+calls as ``OBJCACHE``. An object is reused only when the compiler command,
+the C++ source with the files it includes and every generated header are
+the same, so a mutant recompiles the one or two generated files that its
+fault changes. Mutant builds use ``VERILATOR_JOBS=4``, because at one job
+Verilator concatenates the generated files into one, which every fault
+changes. A mutant's run ends at the first failing check that its testbench
+prints (``STOP_AT_FIRST_FAIL``). A mutant that survives still runs its whole
+test, so the verdict rules of ``dv/mutants/README.rst`` are unchanged.
 
 The CI run of the final tree (``.ci/run`` from a clean clone with an empty
 HOME, 8 cores, beside other jobs at a load average of 14 to 23) gave these
@@ -239,6 +260,49 @@ collection, the epoch inside the bounds) and ``top:boc_ca_r32_short``
 about 19,000 CPU seconds, so it takes at least 40 minutes on eight cores
 and 158 minutes on two (``doc/known_issues.rst``). No run with
 ``CI_JOBS=2`` has been made.
+
+The parts outside the simulation take these CPU seconds. The figures come
+from the logs of that run where they have one, and otherwise from the part
+run on its own on the same shared machine (load average 8 to 25), with the
+command given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU seconds
+     - Measured by
+   * - 14 testbench builds with coverage
+     - 1,668 (``top`` 478, ``top_terr`` 456, ``cacq`` 175, ``loop`` 108,
+       ``host`` 104, ``trk`` 103, ``facq`` 63, seven others 181)
+     - ``MEASURE build_cpu_s`` of the CI run
+   * - vectors of the CI cases
+     - 154 (``facq`` 58, the 57 top-level cases 86, ``boc_ca_r32_short``
+       the largest at 12.6, eight other units 10)
+     - ``time python3 dv/tb/<tb>/gen_vectors.py <dir> [case]``
+   * - coverage merge and report
+     - 2
+     - ``verilator_coverage --write-info`` and
+       ``scripts/coverage_report.py`` on the 66 ``coverage.dat`` of the run
+   * - lint, elab, header check
+     - 8.5, 25 and 0.6
+     - ``/usr/bin/time scripts/lint.sh``, ``scripts/elab.sh``,
+       ``scripts/check_header.py``
+   * - proofs
+     - 272 (``trk_atomic`` bmc 167)
+     - ``MEASURE formal_cpu_s`` of the CI run
+   * - models in quick mode
+     - 29
+     - ``/usr/bin/time make -s models``
+   * - mutants, before the vector and object reuse
+     - 1,322 in builds, 175 in runs, about 250 in vectors (the ``facq``
+       vectors, 58 each, once for each of its four mutants)
+     - ``MEASURE build_cpu_s`` and ``run_cpu.txt`` of every mutant of the run
+   * - mutants, with the vector and object reuse
+     - 1,118 in all: 868 in builds, 167 in runs, 65 in vectors, with 28
+       killed and 2 waived as before
+     - ``time scripts/mutants.sh`` with ``MUTANT_JOBS=2``, at a load
+       average of about 25
 
 The Covers column of the test tables below names the feature of each case.
 The features of the cases that left CI are kept by their twins above, and
