@@ -98,6 +98,12 @@
 `define ITZ_STOP_FINE       2'd2
 
 // FFT engine
+// The layout of the FFT and coarse search units sets a smaller largest
+// transform from the command line. It must be even, because the banks are
+// addressed by base-4 digits.
+`ifndef ITZ_FFT_LOG2N_MAX
+`define ITZ_FFT_LOG2N_MAX   14
+`endif
 `define ITZ_FFT_DATA_W      18
 `define ITZ_FFT_CPLX_W      36
 `define ITZ_FFT_BEAT_W      144

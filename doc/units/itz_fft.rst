@@ -156,6 +156,48 @@ that have not started are not run. A beat that completes its handshake in
 the abort cycle counts as transferred, and ``out_valid`` stays low from the
 next cycle on.
 
+Reduced size
+------------
+
+The size of the memory follows from ``ITZ_FFT_LOG2N_MAX`` in
+``rtl/itz_defs.vh``, the log2 of the largest transform. It is 14 unless it is
+defined ahead of that file, and it must be even, because the bank of a
+position is the sum of its base-4 digits. Every bank holds
+``2^(ITZ_FFT_LOG2N_MAX - 2)`` words, and the positions, bins, bank addresses
+and beat counts inside the unit are as wide as that size needs. A batch may
+hold ``2^ITZ_FFT_LOG2N_MAX`` points. The ports keep their full widths, and the
+bins on ``out_index`` are zero above bit ``ITZ_FFT_LOG2N_MAX - 1``. The
+twiddle tables keep the step of 16,384 points at every size. The index of a
+smaller transform is scaled up to that step, so its low bits are constant and
+synthesis removes what they feed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full size
+     - Layout size
+   * - ``ITZ_FFT_LOG2N_MAX``
+     - 14
+     - 8
+   * - Largest transform and batch
+     - 16,384 points
+     - 256 points
+   * - Bank
+     - 4,096 x 36
+     - 64 x 36
+   * - Bank address, position
+     - 12 bits, 14 bits
+     - 6 bits, 8 bits
+
+The layout size is set by ``REDUCED_itz_fft`` in ``syn/config.mk`` and used
+only by the layout of the unit on its own. It is never a product build. The
+other units of ``itz_gnss`` keep the full size, so a job with L above
+``ITZ_FFT_LOG2N_MAX`` or ``B x 2^L`` above ``2^ITZ_FFT_LOG2N_MAX`` is illegal
+in that build. The hardware does not check it, and the bound assertions
+check only the limits of the full size. The unit has not been simulated at a
+reduced size.
+
 Verification
 ------------
 

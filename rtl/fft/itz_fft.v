@@ -40,6 +40,12 @@ module itz_fft (
 );
 
   localparam integer BEAT_W = `ITZ_FFT_BEAT_W;
+  localparam integer LANES = 4;
+  localparam integer BANKS = 8;
+  localparam integer LOG2N_MAX = `ITZ_FFT_LOG2N_MAX;
+  localparam integer ADDR_W = LOG2N_MAX - 2;
+  localparam integer BIN_W = LOG2N_MAX;
+  localparam integer INDEX_W = `ITZ_FFT_IDX_W;
   localparam integer FIFO_DEPTH_LOG2 = 4;
   localparam [2:0] STREAK_LIMIT = 3'd4;
   localparam CLIENT_A = 1'b0;
@@ -62,7 +68,8 @@ module itz_fft (
   wire                     in_capture;
   wire [       BEAT_W-1:0] in_data;
   wire                     out_enable;
-  wire [             55:0] out_index;
+  wire [  LANES*BIN_W-1:0] out_index;
+  wire [LANES*INDEX_W-1:0] out_index_wide;
   wire                     out_last;
   wire                     out_ready;
   wire                     out_pop;
@@ -70,18 +77,18 @@ module itz_fft (
   wire                     pass_start;
   wire                     first_pass;
   wire                     radix2;
-  wire [             11:0] twiddle_base;
+  wire [       ADDR_W-1:0] twiddle_base;
   wire [              1:0] rd_rotate;
   wire                     rd_set;
   wire                     data_valid;
   wire                     push;
   wire [              1:0] wr_rotate;
   wire                     wr_swap;
-  wire [              7:0] bank_rd;
-  wire [              7:0] bank_wr;
-  wire [              7:0] bank_en;
-  wire [              7:0] bank_we;
-  wire [             95:0] bank_addr;
+  wire [        BANKS-1:0] bank_rd;
+  wire [        BANKS-1:0] bank_wr;
+  wire [        BANKS-1:0] bank_en;
+  wire [        BANKS-1:0] bank_we;
+  wire [ BANKS*ADDR_W-1:0] bank_addr;
   wire [       BEAT_W-1:0] rd_lanes;
   wire [       BEAT_W-1:0] result;
   wire [              4:0] job_exp;
@@ -135,7 +142,9 @@ module itz_fft (
   assign f_in_ready = rst_n && in_ready && (client_reg == CLIENT_F);
   assign out_ready = (client_reg == CLIENT_F) ? f_out_ready : a_out_ready;
 
-  itz_fft_ctrl u_ctrl (
+  itz_fft_ctrl #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_ctrl (
       .clk         (clk),
       .rst_n       (rst_n),
       .job_start   (job_start),
@@ -170,7 +179,9 @@ module itz_fft (
   assign bank_en = bank_rd | bank_wr;
   assign bank_we = bank_wr;
 
-  itz_fft_mem u_mem (
+  itz_fft_mem #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_mem (
       .clk      (clk),
       .bank_en  (bank_en),
       .bank_we  (bank_we),
@@ -183,7 +194,9 @@ module itz_fft (
       .rd_lanes (rd_lanes)
   );
 
-  itz_fft_dp u_dp (
+  itz_fft_dp #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_dp (
       .clk         (clk),
       .rst_n       (rst_n),
       .pass_start  (pass_start),
@@ -198,6 +211,17 @@ module itz_fft (
       .result      (result),
       .job_exp     (job_exp)
   );
+
+  // Widen the bins to the port
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_index
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [INDEX_W+BIN_W-1:0] padded = {{INDEX_W{1'b0}}, out_index[BIN_W*lane+:BIN_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign out_index_wide[INDEX_W*lane+:INDEX_W] = padded[INDEX_W-1:0];
+    end
+  endgenerate
 
   // Buffer last-pass beats
   itz_fifo #(
@@ -222,8 +246,8 @@ module itz_fft (
   assign f_out_valid = rst_n && fifo_valid && out_enable && (client_reg == CLIENT_F);
   assign a_out_data = fifo_data;
   assign f_out_data = fifo_data;
-  assign a_out_index = out_index;
-  assign f_out_index = out_index;
+  assign a_out_index = out_index_wide;
+  assign f_out_index = out_index_wide;
   assign a_out_last = out_last;
   assign f_out_last = out_last;
   assign a_out_exp = job_exp;

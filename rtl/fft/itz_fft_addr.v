@@ -1,15 +1,18 @@
 // FFT butterfly bank addresses
 
-module itz_fft_addr (
-    input  wire [11:0] count,
-    input  wire [ 3:0] span,
-    input  wire        swap,
-    output wire [ 1:0] rotate,
-    output wire [47:0] bank_addr
+module itz_fft_addr #(
+    parameter integer LOG2N_MAX = 14
+) (
+    input  wire [  (LOG2N_MAX-2)-1:0] count,
+    input  wire [                3:0] span,
+    input  wire                       swap,
+    output wire [                1:0] rotate,
+    output wire [4*(LOG2N_MAX-2)-1:0] bank_addr
 );
 
-  localparam integer POS_W = 14;
-  localparam integer ADDR_W = 12;
+  localparam integer POS_W = LOG2N_MAX;
+  localparam integer ADDR_W = LOG2N_MAX - 2;
+  localparam [3:0] ADDR_SPAN = ADDR_W[3:0];
 
   // Spread a beat count into the base position of its butterfly
   function [POS_W-1:0] spread;
@@ -64,7 +67,7 @@ module itz_fft_addr (
     input [1:0] lane;
     input [3:0] lane_span;
     begin
-      spread_lane = base_address | ({lane, 10'd0} >> (4'd12 - lane_span));
+      spread_lane = base_address | ({lane, {(ADDR_W - 2) {1'b0}}} >> (ADDR_SPAN - lane_span));
     end
   endfunction
 

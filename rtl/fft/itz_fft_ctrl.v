@@ -1,40 +1,45 @@
 // FFT pass sequencer
 
-module itz_fft_ctrl (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        job_start,
-    input  wire [ 3:0] job_log2n,
-    input  wire [ 8:0] job_batch,
-    input  wire        job_abort,
-    output wire        idle,
-    input  wire        in_valid,
-    output wire        in_ready,
-    output wire        in_capture,
-    input  wire        out_pop,
-    input  wire        fifo_empty,
-    output wire        out_enable,
-    output wire [55:0] out_index,
-    output wire        out_last,
-    output wire        done,
-    output wire        pass_start,
-    output wire        first_pass,
-    output wire        radix2,
-    output wire [11:0] twiddle_base,
-    output wire [ 1:0] rd_rotate,
-    output wire        rd_set,
-    output wire        data_valid,
-    output wire        push,
-    output wire [ 1:0] wr_rotate,
-    output wire        wr_swap,
-    output wire [ 7:0] bank_rd,
-    output wire [ 7:0] bank_wr,
-    output wire [95:0] bank_addr
+module itz_fft_ctrl #(
+    parameter integer LOG2N_MAX = 14
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       job_start,
+    input  wire [                3:0] job_log2n,
+    input  wire [                8:0] job_batch,
+    input  wire                       job_abort,
+    output wire                       idle,
+    input  wire                       in_valid,
+    output wire                       in_ready,
+    output wire                       in_capture,
+    input  wire                       out_pop,
+    input  wire                       fifo_empty,
+    output wire                       out_enable,
+    output wire [    4*LOG2N_MAX-1:0] out_index,
+    output wire                       out_last,
+    output wire                       done,
+    output wire                       pass_start,
+    output wire                       first_pass,
+    output wire                       radix2,
+    output wire [  (LOG2N_MAX-2)-1:0] twiddle_base,
+    output wire [                1:0] rd_rotate,
+    output wire                       rd_set,
+    output wire                       data_valid,
+    output wire                       push,
+    output wire [                1:0] wr_rotate,
+    output wire                       wr_swap,
+    output wire [                7:0] bank_rd,
+    output wire [                7:0] bank_wr,
+    output wire [8*(LOG2N_MAX-2)-1:0] bank_addr
 );
 
-  localparam integer COUNT_W = 13;
-  localparam integer POS_W = 14;
-  localparam integer ADDR_W = 12;
+  localparam integer POS_W = LOG2N_MAX;
+  localparam integer ADDR_W = LOG2N_MAX - 2;
+  localparam integer COUNT_W = ADDR_W + 1;
+  localparam [3:0] ADDR_SPAN = ADDR_W[3:0];
+  localparam integer BATCH_W = 9;
+  localparam integer MIN_LOG2N = 6;
   localparam integer WR_DELAY = 6;
   localparam integer TIMER_W = 5;
   localparam integer CREDIT_W = 5;
@@ -61,7 +66,7 @@ module itz_fft_ctrl (
     /* verilator lint_on UNUSEDSIGNAL */
     begin
       bin_of = position;
-      for (size = 6; size <= POS_W; size = size + 1) begin
+      for (size = MIN_LOG2N; size <= POS_W; size = size + 1) begin
         if ($signed({28'd0, log2n}) == size) begin
           for (bit_index = 0; bit_index < size; bit_index = bit_index + 1) begin
             if ((size & 1) == 0) begin
@@ -78,63 +83,70 @@ module itz_fft_ctrl (
     end
   endfunction
 
-  reg     [         2:0] state_reg;
-  reg     [         2:0] state_next;
-  reg     [         3:0] log2n_reg;
-  reg     [ COUNT_W-1:0] beats_reg;
-  reg     [ COUNT_W-1:0] beats_next;
-  reg     [         2:0] pass_reg;
-  reg     [         2:0] pass_next;
-  reg     [         3:0] span_reg;
-  reg     [         3:0] span_next;
-  reg     [ COUNT_W-1:0] count_reg;
-  reg     [ COUNT_W-1:0] count_next;
-  reg     [ TIMER_W-1:0] timer_reg;
-  reg     [ TIMER_W-1:0] timer_next;
-  reg     [CREDIT_W-1:0] reserved_reg;
-  reg     [CREDIT_W-1:0] reserved_next;
-  reg     [ COUNT_W-1:0] out_count_reg;
-  reg     [ COUNT_W-1:0] out_count_next;
-  reg                    aborted_reg;
-  reg                    aborted_next;
-  reg                    done_reg;
-  reg                    done_next;
-  reg                    pass_start_reg;
-  reg                    pass_start_next;
+  reg     [                2:0] state_reg;
+  reg     [                2:0] state_next;
+  reg     [                3:0] log2n_reg;
+  reg     [        COUNT_W-1:0] beats_reg;
+  reg     [        COUNT_W-1:0] beats_next;
+  reg     [                2:0] pass_reg;
+  reg     [                2:0] pass_next;
+  reg     [                3:0] span_reg;
+  reg     [                3:0] span_next;
+  reg     [        COUNT_W-1:0] count_reg;
+  reg     [        COUNT_W-1:0] count_next;
+  reg     [        TIMER_W-1:0] timer_reg;
+  reg     [        TIMER_W-1:0] timer_next;
+  reg     [       CREDIT_W-1:0] reserved_reg;
+  reg     [       CREDIT_W-1:0] reserved_next;
+  reg     [        COUNT_W-1:0] out_count_reg;
+  reg     [        COUNT_W-1:0] out_count_next;
+  reg                           aborted_reg;
+  reg                           aborted_next;
+  reg                           done_reg;
+  reg                           done_next;
+  reg                           pass_start_reg;
+  reg                           pass_start_next;
 
-  reg                    issue_reg;
-  reg     [  ADDR_W-1:0] twiddle_base_reg;
-  reg     [         1:0] rd_rotate_reg;
-  reg                    rd_set_reg;
-  reg     [         1:0] rd_lane_rotate_reg;
-  reg                    rd_lane_set_reg;
-  reg     [  ADDR_W-1:0] issue_count_reg;
-  reg     [         3:0] rd_bank_reg;
-  reg     [  ADDR_W-1:0] rd_addr_reg                             [         0:3];
+  reg                           issue_reg;
+  reg     [         ADDR_W-1:0] twiddle_base_reg;
+  reg     [                1:0] rd_rotate_reg;
+  reg                           rd_set_reg;
+  reg     [                1:0] rd_lane_rotate_reg;
+  reg                           rd_lane_set_reg;
+  reg     [         ADDR_W-1:0] issue_count_reg;
+  reg     [                3:0] rd_bank_reg;
+  reg     [         ADDR_W-1:0] rd_addr_reg                             [         0:3];
 
-  reg     [WR_DELAY-1:0] wr_pipe_valid_reg;
-  reg     [  ADDR_W-1:0] wr_pipe_count_reg                       [0:WR_DELAY-1];
-  reg                    data_valid_reg;
-  reg                    push_reg;
-  reg     [         1:0] wr_rotate_reg;
-  reg                    wr_swap_reg;
-  reg     [         3:0] wr_bank_reg;
-  reg                    wr_set_reg;
-  reg     [  ADDR_W-1:0] wr_addr_reg                             [         0:3];
+  reg     [       WR_DELAY-1:0] wr_pipe_valid_reg;
+  reg     [         ADDR_W-1:0] wr_pipe_count_reg                       [0:WR_DELAY-1];
+  reg                           data_valid_reg;
+  reg                           push_reg;
+  reg     [                1:0] wr_rotate_reg;
+  reg                           wr_swap_reg;
+  reg     [                3:0] wr_bank_reg;
+  reg                           wr_set_reg;
+  reg     [         ADDR_W-1:0] wr_addr_reg                             [         0:3];
 
-  wire                   running = (state_reg == ST_RUN);
-  wire                   first_pass_now = (pass_reg == 3'd0);
-  wire                   last_pass_now = (span_reg == 4'd0);
-  wire                   beats_left = (count_reg != beats_reg);
-  wire                   credit_ok = (reserved_reg < FIFO_DEPTH);
-  wire                   issue_now;
-  wire    [         1:0] rd_rotate_now;
-  wire    [        47:0] rd_addr_now;
-  wire    [         1:0] wr_rotate_now;
-  wire    [        47:0] wr_addr_now;
-  wire                   wr_stage_now;
-  integer                stage;
-  integer                bank;
+  wire                          running = (state_reg == ST_RUN);
+  wire                          first_pass_now = (pass_reg == 3'd0);
+  wire                          last_pass_now = (span_reg == 4'd0);
+  wire                          beats_left = (count_reg != beats_reg);
+  wire                          credit_ok = (reserved_reg < FIFO_DEPTH);
+  wire                          issue_now;
+  // A batch never holds more points than the memory, so the upper bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [COUNT_W+BATCH_W-1:0] job_beats;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [                1:0] rd_rotate_now;
+  wire    [       4*ADDR_W-1:0] rd_addr_now;
+  wire    [                1:0] wr_rotate_now;
+  wire    [       4*ADDR_W-1:0] wr_addr_now;
+  wire                          wr_stage_now;
+  integer                       stage;
+  integer                       bank;
+
+  // Count the beats of one pass over the batch
+  assign job_beats = {{COUNT_W{1'b0}}, job_batch} << (job_log2n - 4'd2);
 
   assign in_ready = running && first_pass_now && beats_left;
   assign in_capture = in_ready && in_valid;
@@ -169,7 +181,7 @@ module itz_fft_ctrl (
       ST_IDLE: begin
         if (job_start) begin
           state_next = ST_RUN;
-          beats_next = {4'd0, job_batch} << (job_log2n - 4'd2);
+          beats_next = job_beats[COUNT_W-1:0];
           pass_next = 3'd0;
           span_next = job_log2n - 4'd2;
           count_next = {COUNT_W{1'b0}};
@@ -256,7 +268,9 @@ module itz_fft_ctrl (
   end
 
   // Form read addresses
-  itz_fft_addr u_rd_addr (
+  itz_fft_addr #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_rd_addr (
       .count    (count_reg[ADDR_W-1:0]),
       .span     (span_reg),
       .swap     (1'b0),
@@ -276,7 +290,7 @@ module itz_fft_ctrl (
 
   always @(posedge clk) begin
     issue_count_reg <= count_reg[ADDR_W-1:0];
-    twiddle_base_reg <= count_reg[ADDR_W-1:0] << (4'd12 - span_reg);
+    twiddle_base_reg <= count_reg[ADDR_W-1:0] << (ADDR_SPAN - span_reg);
     rd_rotate_reg <= rd_rotate_now;
     rd_lane_rotate_reg <= rd_rotate_reg;
     rd_set_reg <= ~pass_reg[0];
@@ -304,7 +318,9 @@ module itz_fft_ctrl (
 
   // Form write addresses
   assign wr_stage_now = wr_pipe_valid_reg[WR_DELAY-1];
-  itz_fft_addr u_wr_addr (
+  itz_fft_addr #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_wr_addr (
       .count    (wr_pipe_count_reg[WR_DELAY-1]),
       .span     (span_reg),
       .swap     (span_reg[0]),
@@ -341,7 +357,7 @@ module itz_fft_ctrl (
       localparam SET_INDEX = (bank_gen >= 4) ? 1'b1 : 1'b0;
       assign bank_rd[bank_gen] = rd_bank_reg[BANK_INDEX] && (rd_set_reg == SET_INDEX);
       assign bank_wr[bank_gen] = wr_bank_reg[BANK_INDEX] && (wr_set_reg == SET_INDEX);
-      assign bank_addr[12*bank_gen+:12] = bank_wr[bank_gen] ? wr_addr_reg[BANK_INDEX] : rd_addr_reg[BANK_INDEX];
+      assign bank_addr[ADDR_W*bank_gen+:ADDR_W] = bank_wr[bank_gen] ? wr_addr_reg[BANK_INDEX] : rd_addr_reg[BANK_INDEX];
     end
   endgenerate
 
@@ -350,7 +366,7 @@ module itz_fft_ctrl (
   generate
     for (lane_gen = 0; lane_gen < 4; lane_gen = lane_gen + 1) begin : g_index
       localparam [1:0] LANE_INDEX = lane_gen;
-      assign out_index[14*lane_gen+:14] = bin_of(
+      assign out_index[POS_W*lane_gen+:POS_W] = bin_of(
           {out_count_reg[ADDR_W-1:0], LANE_INDEX}, log2n_reg
       );
     end

@@ -1,19 +1,21 @@
 // FFT butterfly datapath
 
-module itz_fft_dp (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         pass_start,
-    input  wire         first_pass,
-    input  wire         radix2,
-    input  wire         inverse,
-    input  wire         in_capture,
-    input  wire [143:0] in_data,
-    input  wire [143:0] rd_lanes,
-    input  wire [ 11:0] twiddle_base,
-    input  wire         data_valid,
-    output wire [143:0] result,
-    output wire [  4:0] job_exp
+module itz_fft_dp #(
+    parameter integer LOG2N_MAX = 14
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     pass_start,
+    input  wire                     first_pass,
+    input  wire                     radix2,
+    input  wire                     inverse,
+    input  wire                     in_capture,
+    input  wire [            143:0] in_data,
+    input  wire [            143:0] rd_lanes,
+    input  wire [(LOG2N_MAX-2)-1:0] twiddle_base,
+    input  wire                     data_valid,
+    output wire [            143:0] result,
+    output wire [              4:0] job_exp
 );
 
   localparam integer DATA_W = 18;
@@ -58,7 +60,9 @@ module itz_fft_dp (
   wire       [ DATA_W-1:0] quad_max_hi;
   wire       [ DATA_W-1:0] quad_max;
 
-  itz_fft_twiddle u_twiddle (
+  itz_fft_twiddle #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_twiddle (
       .clk         (clk),
       .radix2      (radix2),
       .inverse     (inverse),

@@ -1,22 +1,37 @@
 // FFT twiddle generator
 
-module itz_fft_twiddle (
-    input  wire         clk,
-    input  wire         radix2,
-    input  wire         inverse,
-    input  wire [ 11:0] twiddle_base,
-    output wire [107:0] twiddle
+module itz_fft_twiddle #(
+    parameter integer LOG2N_MAX = 14
+) (
+    input  wire                     clk,
+    input  wire                     radix2,
+    input  wire                     inverse,
+    input  wire [(LOG2N_MAX-2)-1:0] twiddle_base,
+    output wire [            107:0] twiddle
 );
 
   localparam integer DATA_W = 18;
   localparam integer INDEX_W = 14;
+  localparam integer TABLE_SHIFT = INDEX_W - LOG2N_MAX;
+  localparam [INDEX_W-1:0] QUARTER_TURN = 1 << (INDEX_W - 2);
   localparam integer PROD_W = 36;
   localparam integer SUM_W = 37;
   localparam integer SLOTS = 3;
   localparam signed [SUM_W-1:0] ROUND = 37'sd32768;
 
-  wire [INDEX_W-1:0] base = {2'b00, twiddle_base};
+  wire [INDEX_W-1:0] base;
   wire [INDEX_W-1:0] index_now[0:SLOTS-1];
+
+  // Scale the base to the table step
+  // The tables keep the step of 16,384 points at every size, so the fine index
+  // of a smaller largest transform is constant and its products drop out.
+  generate
+    if (TABLE_SHIFT == 0) begin : g_full_turn
+      assign base = {2'b00, twiddle_base};
+    end else begin : g_coarse_turn
+      assign base = {2'b00, twiddle_base, {TABLE_SHIFT{1'b0}}};
+    end
+  endgenerate
 
   reg [INDEX_W-1:0] index_reg[0:SLOTS-1];
   reg [1:0] quadrant_1_reg[0:SLOTS-1];
@@ -38,7 +53,7 @@ module itz_fft_twiddle (
   // Select slot indices
   assign index_now[0] = radix2 ? {INDEX_W{1'b0}} : base;
   assign index_now[1] = radix2 ? base : {base[INDEX_W-2:0], 1'b0};
-  assign index_now[2] = radix2 ? (base + 14'd4096) : (base + {base[INDEX_W-2:0], 1'b0});
+  assign index_now[2] = radix2 ? (base + QUARTER_TURN) : (base + {base[INDEX_W-2:0], 1'b0});
 
   genvar slot;
   generate
