@@ -293,11 +293,55 @@ deduplication about 300 cycles.
      - Measured by
    * - Cycles from command to last candidate, C/A target
      - 2,000,000
-     - 1,476,604
+     - 1,476,615
      - ``make unit U=cacq`` (``MEASURE search_cycles``)
 
 The search holds its priority on the engine, so fine acquisition jobs add at
 most one job in five. That case is not measured by the unit test.
+
+Reduced size
+------------
+
+The spectra, the accumulator and the bin arithmetic follow from the same
+``ITZ_FFT_LOG2N_MAX`` in ``rtl/itz_defs.vh`` as ``itz_fft`` (14 unless it is
+defined ahead of that file). For a largest transform of ``2^Lmax`` points,
+each spectrum bank holds ``2^(Lmax-2)`` words and each accumulator bank
+``2^(Lmax-3)`` cells, bins and bin rotations are ``Lmax`` bits wide, and the
+code feeder reduces an ``Lmax``-bit chip index in ``Lmax`` steps. A group
+holds ``min(2^Lmax/N, 128)`` hypotheses, and a go with log2 N above ``Lmax``
+is refused like any other field out of range. The ports keep their full
+widths. The bins are the low ``Lmax`` bits of each ``fft_out_index`` lane,
+the sideband rotation is the low ``Lmax`` bits of ``cmd_sb_rot``, and the
+masks are compared at their full 14 bits. The code offset keeps its 14-bit
+field in the staging table and in the candidate record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full size
+     - Layout size
+   * - ``ITZ_FFT_LOG2N_MAX``
+     - 14
+     - 8
+   * - Largest transform
+     - 16,384 points
+     - 256 points
+   * - Spectrum bank
+     - 4,096 x 36
+     - 64 x 36
+   * - Accumulator bank
+     - 2,048 x 32
+     - 32 x 32
+   * - Largest group
+     - 128 hypotheses
+     - 4 hypotheses (N = 64)
+
+The layout size is set by ``REDUCED_itz_cacq`` in ``syn/config.mk`` and used
+only by the layout of the unit on its own. It is never a product build,
+because the host registers and ``itz_fft`` in ``itz_gnss`` keep the full size
+and the interface specification allows log2 N up to 14. The unit has not
+been simulated at a reduced size.
 
 Verification
 ------------

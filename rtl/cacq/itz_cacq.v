@@ -76,6 +76,11 @@ module itz_cacq (
   localparam integer IN_SLACK = `ITZ_CACQ_IN_SLACK;
   localparam integer REC_W = `ITZ_CAND_W;
   localparam integer STAGE_W = 320;
+  localparam integer LANES = 4;
+  localparam integer BIN_W = `ITZ_CACQ_BIN_W;
+  localparam integer INDEX_W = `ITZ_FFT_IDX_W;
+  localparam integer QUARTER_W = `ITZ_CACQ_QUARTER_W;
+  localparam integer ROW_W = `ITZ_CACQ_ROW_W;
 
   // Command fields held for the search
   reg [5:0] slot_reg;
@@ -107,7 +112,7 @@ module itz_cacq (
   wire [15:0] snap_sub_bin;
   wire snap_feed_busy;
   wire prod_start;
-  wire [13:0] prod_rotation;
+  wire [BIN_W-1:0] prod_rotation;
   wire [13:0] prod_mask_lo;
   wire [13:0] prod_mask_hi;
   wire prod_busy;
@@ -200,10 +205,10 @@ module itz_cacq (
   wire prod_beat_valid;
   wire [BEAT_W-1:0] prod_beat_data;
   wire signal_rd_en;
-  wire [11:0] signal_rd_addr;
+  wire [QUARTER_W-1:0] signal_rd_addr;
   wire [BEAT_W-1:0] signal_rd_data;
   wire code_spec_rd_en;
-  wire [11:0] code_spec_rd_addr;
+  wire [QUARTER_W-1:0] code_spec_rd_addr;
   wire [BEAT_W-1:0] code_spec_rd_data;
 
   itz_cacq_code_feed u_code_feed (
@@ -365,13 +370,22 @@ module itz_cacq (
     exp_base_reg <= {2'd0, code_exp_reg} + {2'd0, signal_exp_reg} + 7'd21;
   end
 
+  // Take the bins of the largest transform from the index lanes
+  wire [LANES*BIN_W-1:0] fft_bins;
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bins
+      assign fft_bins[BIN_W*lane+:BIN_W] = fft_out_index[INDEX_W*lane+:BIN_W];
+    end
+  endgenerate
+
   itz_cacq_spectrum u_signal_spectrum (
       .clk      (clk),
       .rst_n    (rst_n),
       .log2n    (log2n_reg),
       .wr_valid (out_take && out_signal),
       .wr_data  (fft_out_data),
-      .wr_bins  (fft_out_index),
+      .wr_bins  (fft_bins),
       .rd_en    (signal_rd_en),
       .rd_addr  (signal_rd_addr),
       .rd_data  (signal_rd_data),
@@ -384,7 +398,7 @@ module itz_cacq (
       .log2n    (log2n_reg),
       .wr_valid (out_take && out_code),
       .wr_data  (fft_out_data),
-      .wr_bins  (fft_out_index),
+      .wr_bins  (fft_bins),
       .rd_en    (code_spec_rd_en),
       .rd_addr  (code_spec_rd_addr),
       .rd_data  (code_spec_rd_data),
@@ -394,7 +408,7 @@ module itz_cacq (
   // Accumulate and detect
   wire acc_valid;
   wire [127:0] acc_cells;
-  wire [55:0] acc_bins;
+  wire [LANES*BIN_W-1:0] acc_bins;
   wire acc_plane_end;
   wire acc_plane_last;
   wire [6:0] acc_hyp;
@@ -403,7 +417,7 @@ module itz_cacq (
   wire post_release;
   wire accum_idle;
   wire scan_en;
-  wire [10:0] scan_row;
+  wire [ROW_W-1:0] scan_row;
   wire [255:0] scan_cells;
   wire stage_wr_en;
   wire [6:0] stage_wr_hyp;
@@ -418,7 +432,7 @@ module itz_cacq (
       .beat_valid    (fft_out_valid && out_corr && !aborting),
       .beat_ready    (accum_ready),
       .beat_data     (fft_out_data),
-      .beat_bins     (fft_out_index),
+      .beat_bins     (fft_bins),
       .beat_exp      (fft_out_exp),
       .beat_last     (fft_out_last),
       .job_slot      (desc[`ITZ_CACQ_DESC_SLOT]),

@@ -1,45 +1,49 @@
 // Noncoherent accumulator, eight single-port banks
 
+`include "itz_defs.vh"
+`include "cacq/itz_cacq_defs.vh"
+
 module itz_cacq_accum (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    input  wire [  3:0] log2n,
-    input  wire         beat_valid,
-    output wire         beat_ready,
-    input  wire [143:0] beat_data,
-    input  wire [ 55:0] beat_bins,
-    input  wire [  4:0] beat_exp,
-    input  wire         beat_last,
-    input  wire [  6:0] job_slot,
-    input  wire [  6:0] job_hyp,
-    input  wire         job_first,
-    input  wire         job_last,
-    input  wire [  6:0] job_exp_base,
-    output wire         out_valid,
-    output wire [127:0] out_cells,
-    output wire [ 55:0] out_bins,
-    output wire         out_plane_end,
-    output wire         out_plane_last,
-    output wire [  6:0] out_hyp,
-    output wire [  6:0] out_slot,
-    output wire [  7:0] out_exp,
-    input  wire         post_release,
-    output wire         idle,
-    input  wire         scan_en,
-    input  wire [ 10:0] scan_row,
-    output wire [255:0] scan_cells,
-    output wire         bank_conflict
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire [                  3:0] log2n,
+    input  wire                         beat_valid,
+    output wire                         beat_ready,
+    input  wire [                143:0] beat_data,
+    input  wire [4*`ITZ_CACQ_BIN_W-1:0] beat_bins,
+    input  wire [                  4:0] beat_exp,
+    input  wire                         beat_last,
+    input  wire [                  6:0] job_slot,
+    input  wire [                  6:0] job_hyp,
+    input  wire                         job_first,
+    input  wire                         job_last,
+    input  wire [                  6:0] job_exp_base,
+    output wire                         out_valid,
+    output wire [                127:0] out_cells,
+    output wire [4*`ITZ_CACQ_BIN_W-1:0] out_bins,
+    output wire                         out_plane_end,
+    output wire                         out_plane_last,
+    output wire [                  6:0] out_hyp,
+    output wire [                  6:0] out_slot,
+    output wire [                  7:0] out_exp,
+    input  wire                         post_release,
+    output wire                         idle,
+    input  wire                         scan_en,
+    input  wire [  `ITZ_CACQ_ROW_W-1:0] scan_row,
+    output wire [                255:0] scan_cells,
+    output wire                         bank_conflict
 );
 
   localparam integer LANES = 4;
   localparam integer BANKS = 8;
   localparam integer DATA_W = 18;
   localparam integer CPLX_W = 36;
-  localparam integer BIN_W = 14;
+  localparam integer BIN_W = `ITZ_CACQ_BIN_W;
   localparam integer CELL_W = 32;
-  localparam integer ROW_W = 11;
-  localparam integer ROWS = 2048;
+  localparam integer ROW_W = `ITZ_CACQ_ROW_W;
+  localparam integer ROWS = 1 << ROW_W;
+  localparam integer SLOT_W = `ITZ_HYP_W;
   localparam integer SQ_W = 2 * DATA_W;
   localparam integer POWER_W = 26;
   localparam integer POWER_SHIFT = 10;
@@ -124,23 +128,28 @@ module itz_cacq_accum (
   end
 
   // Map lanes to banks and rows
-  reg     [      2:0] a_bank     [0:LANES-1];
-  reg     [ROW_W-1:0] a_row      [0:LANES-1];
-  reg     [BIN_W-1:0] lane_bin;
-  reg     [ROW_W-1:0] plane_base;
-  reg                 bit_l3;
-  reg                 bit_l4;
-  reg     [      1:0] top_bits;
-  integer             lane;
+  reg     [             2:0] a_bank          [0:LANES-1];
+  reg     [       ROW_W-1:0] a_row           [0:LANES-1];
+  reg     [       BIN_W-1:0] lane_bin;
+  reg     [       ROW_W-1:0] plane_base;
+  // A plane always starts inside the banks, so the upper bits are zero
+  // verilator lint_off UNUSEDSIGNAL
+  reg     [ROW_W+SLOT_W-1:0] plane_base_wide;
+  // verilator lint_on UNUSEDSIGNAL
+  reg                        bit_l3;
+  reg                        bit_l4;
+  reg     [             1:0] top_bits;
+  integer                    lane;
   always @(*) begin
-    plane_base = {4'd0, a_tag_reg[13:7]} << shift_l3;
+    plane_base_wide = {{ROW_W{1'b0}}, a_tag_reg[13:7]} << shift_l3;
+    plane_base = plane_base_wide[ROW_W-1:0];
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_bin     = a_bins_reg[lane*BIN_W+:BIN_W] & bin_mask;
-      bit_l3       = lane_bin[shift_l3];
-      bit_l4       = lane_bin[shift_l4];
-      top_bits     = {lane_bin[log2n-4'd1], lane_bin[shift_l2]};
+      lane_bin = a_bins_reg[lane*BIN_W+:BIN_W] & bin_mask;
+      bit_l3 = lane_bin[shift_l3];
+      bit_l4 = lane_bin[shift_l4];
+      top_bits = {lane_bin[log2n-4'd1], lane_bin[shift_l2]};
       a_bank[lane] = {bit_l4, top_bits};
-      a_row[lane]  = plane_base | (lane_bin[ROW_W-1:0] & low_mask) | ({10'd0, bit_l3} << shift_l4);
+      a_row[lane]  = plane_base | (lane_bin[ROW_W-1:0] & low_mask) | ({{(ROW_W - 1) {1'b0}}, bit_l3} << shift_l4);
     end
   end
 

@@ -1,5 +1,8 @@
 // Code spectrum feeder
 
+`include "itz_defs.vh"
+`include "cacq/itz_cacq_defs.vh"
+
 module itz_cacq_code_feed (
     input  wire         clk,
     input  wire         rst_n,
@@ -26,12 +29,15 @@ module itz_cacq_code_feed (
 
   localparam integer LANES = 4;
   localparam integer WINDOW = 128;
-  localparam integer POS_W = 46;
+  localparam integer BIN_W = `ITZ_CACQ_BIN_W;
+  localparam integer FRAC_W = 32;
+  localparam integer POS_W = FRAC_W + BIN_W;
   localparam integer CHIP_W = 12;
   localparam integer LEN_W = 13;
-  localparam integer REM_W = 27;
-  localparam integer BEAT_W = 13;
-  localparam [3:0] LAST_STEP = 4'd13;
+  localparam integer REM_W = LEN_W + BIN_W;
+  localparam integer BEAT_W = BIN_W - 1;
+  localparam integer TOP_STEP = BIN_W - 1;
+  localparam [3:0] LAST_STEP = TOP_STEP[3:0];
   localparam [17:0] PLUS_ONE = 18'd8191;
   localparam [17:0] MINUS_ONE = 18'h3E001;
 
@@ -151,7 +157,7 @@ module itz_cacq_code_feed (
         window_valid_reg <= {LANES{1'b0}};
         setup_lane_reg   <= 2'd0;
         position_reg     <= {POS_W{1'b0}};
-        quarter_step_reg <= {14'd0, code_inc} << (log2n - 4'd2);
+        quarter_step_reg <= {{BIN_W{1'b0}}, code_inc} << (log2n - 4'd2);
         beats_left_reg   <= {{(BEAT_W - 1) {1'b0}}, 1'b1} << (log2n - 4'd2);
       end
 
@@ -174,7 +180,7 @@ module itz_cacq_code_feed (
 
       // Reduce the quarter start chip modulo the code length
       if (state_reg == ST_LOAD) begin
-        remainder_reg   <= {{(REM_W - 14) {1'b0}}, position_reg[45:32]};
+        remainder_reg   <= {{LEN_W{1'b0}}, position_reg[POS_W-1:FRAC_W]};
         reduce_step_reg <= LAST_STEP;
       end
       if (state_reg == ST_REDUCE) begin

@@ -24,6 +24,11 @@
 `define ITZ_CACQ_STAGE_SEC 78:47
 `define ITZ_CACQ_STAGE_EXP 86:79
 
+// Bin, spectrum row and accumulator row widths of the largest transform
+`define ITZ_CACQ_BIN_W `ITZ_FFT_LOG2N_MAX
+`define ITZ_CACQ_QUARTER_W (`ITZ_FFT_LOG2N_MAX - 2)
+`define ITZ_CACQ_ROW_W (`ITZ_FFT_LOG2N_MAX - 3)
+
 // Feeder pipeline allowance in the input FIFO
 `define ITZ_CACQ_IN_DEPTH_LOG2 4
 `define ITZ_CACQ_IN_SLACK 8

@@ -12,7 +12,7 @@ module itz_cacq_peak (
     input  wire [                 15:0] threshold,
     input  wire                         in_valid,
     input  wire [                127:0] in_cells,
-    input  wire [                 55:0] in_bins,
+    input  wire [4*`ITZ_CACQ_BIN_W-1:0] in_bins,
     input  wire                         in_plane_last,
     input  wire                         in_plane_end,
     input  wire [                  6:0] in_hyp,
@@ -21,7 +21,7 @@ module itz_cacq_peak (
     input  wire                         accum_idle,
     output wire                         post_release,
     output wire                         scan_en,
-    output wire [                 10:0] scan_row,
+    output wire [  `ITZ_CACQ_ROW_W-1:0] scan_row,
     input  wire [                255:0] scan_cells,
     output wire                         stage_wr_en,
     output wire [                  6:0] stage_wr_hyp,
@@ -31,9 +31,12 @@ module itz_cacq_peak (
 
   localparam integer BANKS = 8;
   localparam integer CELL_W = 32;
-  localparam integer BIN_W = 14;
+  localparam integer BIN_W = `ITZ_CACQ_BIN_W;
   localparam integer SUM_W = 48;
-  localparam integer ROW_W = 11;
+  localparam integer ROW_W = `ITZ_CACQ_ROW_W;
+  localparam integer SLOT_W = `ITZ_HYP_W;
+  localparam integer DEDUP_W = 4;
+  localparam integer OFFSET_W = `ITZ_FFT_IDX_W;
 
   localparam [2:0] ST_STREAM = 3'd0;
   localparam [2:0] ST_DRAIN = 3'd1;
@@ -155,15 +158,21 @@ module itz_cacq_peak (
   end
 
   // Scan the finished plane for the second peak
-  reg  [BIN_W-1:0] scan_count_reg;
-  reg  [BIN_W-1:0] scan_last_row_reg;
-  reg              scan_valid_reg;
-  reg  [BIN_W-1:0] scan_offset_reg;
-  reg  [      3:0] scan_drain_reg;
-  wire             scan_issue = (state_reg == ST_SCAN);
-  wire [ROW_W-1:0] plane_base = {4'd0, plane_slot_reg} << (log2n - 4'd3);
+  reg  [       BIN_W-1:0] scan_count_reg;
+  reg  [       BIN_W-1:0] scan_last_row_reg;
+  reg                     scan_valid_reg;
+  reg  [       BIN_W-1:0] scan_offset_reg;
+  reg  [             3:0] scan_drain_reg;
+  wire                    scan_issue = (state_reg == ST_SCAN);
+  wire [       ROW_W-1:0] plane_base;
+  // A plane always starts inside the banks, so the upper bits are zero
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ROW_W+SLOT_W-1:0] plane_base_wide = {{ROW_W{1'b0}}, plane_slot_reg} << (log2n - 4'd3);
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign scan_en  = scan_issue;
+  assign plane_base = plane_base_wide[ROW_W-1:0];
+
+  assign scan_en = scan_issue;
   assign scan_row = plane_base | scan_count_reg[ROW_W-1:0];
 
   always @(posedge clk) begin
@@ -185,26 +194,27 @@ module itz_cacq_peak (
   end
 
   // Keep cells outside the peak neighbourhood
-  reg     [CELL_W-1:0] q_value_reg                                          [0:BANKS-1];
-  reg                  q_valid_reg;
-  reg     [ BIN_W-1:0] cell_bin                                             [0:BANKS-1];
-  reg     [ BIN_W-1:0] distance                                             [0:BANKS-1];
-  wire    [   BIN_W:0] far_limit = {1'b0, bin_mask} + 1'b1 - {11'd0, dedup};
-  integer              bank;
+  reg [CELL_W-1:0] q_value_reg[0:BANKS-1];
+  reg q_valid_reg;
+  reg [BIN_W-1:0] cell_bin[0:BANKS-1];
+  reg [BIN_W-1:0] distance[0:BANKS-1];
+  wire [BIN_W:0] far_limit = {1'b0, bin_mask} + 1'b1 - {{(BIN_W + 1 - DEDUP_W) {1'b0}}, dedup};
+  integer bank;
 
   // Find the bin of every bank at the scanned row
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       cell_bin[bank] = (scan_offset_reg & low_mask) |
-          ({13'd0, scan_offset_reg[log2n-4'd4]} << (log2n - 4'd3)) |
-          ({13'd0, bank[2]} << (log2n - 4'd4)) | ({12'd0, bank[1:0]} << (log2n - 4'd2));
+          ({{(BIN_W - 1) {1'b0}}, scan_offset_reg[log2n-4'd4]} << (log2n - 4'd3)) |
+          ({{(BIN_W - 1) {1'b0}}, bank[2]} << (log2n - 4'd4)) |
+          ({{(BIN_W - 2) {1'b0}}, bank[1:0]} << (log2n - 4'd2));
       distance[bank] = (cell_bin[bank] - peak_bin_reg) & bin_mask;
     end
   end
 
   always @(posedge clk) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (distance[bank] > {10'd0, dedup} && {1'b0, distance[bank]} < far_limit) begin
+      if (distance[bank] > {{(BIN_W - DEDUP_W) {1'b0}}, dedup} && {1'b0, distance[bank]} < far_limit) begin
         q_value_reg[bank] <= scan_cells[bank*CELL_W+:CELL_W];
       end else begin
         q_value_reg[bank] <= {CELL_W{1'b0}};
@@ -307,9 +317,16 @@ module itz_cacq_peak (
     end
   end
 
-  assign stage_wr_en = (state_reg == ST_WRITE);
+  assign stage_wr_en  = (state_reg == ST_WRITE);
   assign stage_wr_hyp = plane_hyp_reg;
-  assign stage_wr_data = {plane_exp_reg, second_reg, peak_bin_reg, peak_value_reg, detect_reg};
+  // Widen the peak bin to the code offset field
+  // verilator lint_off UNUSEDSIGNAL
+  wire [OFFSET_W+BIN_W-1:0] peak_offset_wide = {{OFFSET_W{1'b0}}, peak_bin_reg};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign stage_wr_data = {
+    plane_exp_reg, second_reg, peak_offset_wide[OFFSET_W-1:0], peak_value_reg, detect_reg
+  };
   assign post_release = (state_reg == ST_WRITE);
   assign busy = (state_reg != ST_STREAM) || t1_valid_reg || t2_valid_reg || plane_ready_reg;
 

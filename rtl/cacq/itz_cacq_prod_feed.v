@@ -1,31 +1,35 @@
 // Spectrum product feeder with bin rotation and mask
 
+`include "itz_defs.vh"
+`include "cacq/itz_cacq_defs.vh"
+
 module itz_cacq_prod_feed (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    input  wire         stop,
-    input  wire [  3:0] log2n,
-    input  wire [ 13:0] rotation,
-    input  wire [ 13:0] mask_lo,
-    input  wire [ 13:0] mask_hi,
-    input  wire         credit,
-    output wire         signal_rd_en,
-    output wire [ 11:0] signal_rd_addr,
-    input  wire [143:0] signal_rd_data,
-    output wire         code_rd_en,
-    output wire [ 11:0] code_rd_addr,
-    input  wire [143:0] code_rd_data,
-    output wire         beat_valid,
-    output wire [143:0] beat_data,
-    output wire         busy
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           start,
+    input  wire                           stop,
+    input  wire [                    3:0] log2n,
+    input  wire [    `ITZ_CACQ_BIN_W-1:0] rotation,
+    input  wire [     `ITZ_FFT_IDX_W-1:0] mask_lo,
+    input  wire [     `ITZ_FFT_IDX_W-1:0] mask_hi,
+    input  wire                           credit,
+    output wire                           signal_rd_en,
+    output wire [`ITZ_CACQ_QUARTER_W-1:0] signal_rd_addr,
+    input  wire [                  143:0] signal_rd_data,
+    output wire                           code_rd_en,
+    output wire [`ITZ_CACQ_QUARTER_W-1:0] code_rd_addr,
+    input  wire [                  143:0] code_rd_data,
+    output wire                           beat_valid,
+    output wire [                  143:0] beat_data,
+    output wire                           busy
 );
 
   localparam integer LANES = 4;
   localparam integer DATA_W = 18;
   localparam integer CPLX_W = 36;
-  localparam integer BIN_W = 14;
-  localparam integer BEAT_W = 12;
+  localparam integer BIN_W = `ITZ_CACQ_BIN_W;
+  localparam integer BEAT_W = `ITZ_CACQ_QUARTER_W;
+  localparam integer MASK_W = `ITZ_FFT_IDX_W;
   localparam integer STAGES = 4;
   localparam integer PRODUCT_SHIFT = 21;
   localparam signed [2*DATA_W:0] ROUND_HALF = 37'sd1 <<< (PRODUCT_SHIFT - 1);
@@ -80,7 +84,7 @@ module itz_cacq_prod_feed (
   // verilator lint_on UNUSEDSIGNAL
 
   assign signal_rd_en   = issue;
-  assign signal_rd_addr = rotated_row[11:0];
+  assign signal_rd_addr = rotated_row[BEAT_W-1:0];
   assign code_rd_en     = issue;
   assign code_rd_addr   = beat_reg;
 
@@ -118,7 +122,11 @@ module itz_cacq_prod_feed (
 
       wire [1:0] bank = read_quarter_reg + lane[1:0];
       wire [CPLX_W-1:0] signal_word = signal_rd_data[bank*CPLX_W+:CPLX_W];
-      wire [BIN_W-1:0] bin = {2'd0, read_beat_reg} | ({12'd0, lane[1:0]} << quarter_shift_reg);
+      wire [BIN_W-1:0] bin = {2'd0, read_beat_reg} | ({{BEAT_W{1'b0}}, lane[1:0]} << quarter_shift_reg);
+      // Compare at the width of the mask fields
+      // verilator lint_off UNUSEDSIGNAL
+      wire [MASK_W+BIN_W-1:0] bin_wide = {{MASK_W{1'b0}}, bin};
+      // verilator lint_on UNUSEDSIGNAL
       // Round the scaled product, because a floor leaves a bias that the
       // inverse transform gathers into a false peak at code offset zero
       wire signed [2*DATA_W:0] sum_i = {prod_ii_reg[2*DATA_W-1], prod_ii_reg} +
@@ -132,7 +140,7 @@ module itz_cacq_prod_feed (
         signal_q_reg <= signal_word[0+:DATA_W];
         code_i_reg <= code_rd_data[lane*CPLX_W+DATA_W+:DATA_W];
         code_q_reg <= code_rd_data[lane*CPLX_W+:DATA_W];
-        pass_reg <= (bin >= mask_lo) && (bin <= mask_hi);
+        pass_reg <= (bin_wide[MASK_W-1:0] >= mask_lo) && (bin_wide[MASK_W-1:0] <= mask_hi);
 
         // Multiply by the conjugate code spectrum
         prod_ii_reg <= signal_i_reg * code_i_reg;

@@ -43,7 +43,7 @@ module itz_cacq_seq (
     output wire [                15:0] snap_sub_bin,
     input  wire                        snap_busy_feed,
     output wire                        prod_start,
-    output wire [                13:0] prod_rotation,
+    output wire [ `ITZ_CACQ_BIN_W-1:0] prod_rotation,
     output wire [                13:0] prod_mask_lo,
     output wire [                13:0] prod_mask_hi,
     input  wire                        prod_busy,
@@ -55,7 +55,14 @@ module itz_cacq_seq (
 
   localparam integer HYP_W = `ITZ_HYP_W;
   localparam integer MAX_HYP = `ITZ_MAX_HYP;
-  localparam integer BIN_W = 14;
+  localparam integer BIN_W = `ITZ_CACQ_BIN_W;
+  localparam [3:0] MIN_LOG2N = 4'd6;
+  localparam [3:0] MAX_LOG2N = `ITZ_FFT_LOG2N_MAX;
+  localparam integer ROT_SHIFT = 16;
+
+  // The accumulator holds this many planes of the smallest transform
+  localparam [8:0] MIN_N_PLANES = 1 << (`ITZ_FFT_LOG2N_MAX - MIN_LOG2N);
+  localparam [8:0] GROUP_MAX = MAX_HYP[8:0];
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_CODE = 4'd1;
@@ -77,7 +84,7 @@ module itz_cacq_seq (
   // Command fields held for the search
   reg [5:0] blocks_reg;
   reg [1:0] sideband_reg;
-  reg [13:0] sb_rot_reg;
+  reg [BIN_W-1:0] sb_rot_reg;
   reg [2:0] mask_count_reg;
   reg [4*14-1:0] mask_lo_reg;
   reg [4*14-1:0] mask_hi_reg;
@@ -111,7 +118,7 @@ module itz_cacq_seq (
   reg [1:0] mask_reg;
   reg side_reg;
 
-  wire config_ok = (cmd_log2n >= 4'd6) && (cmd_log2n <= 4'd14) && (cmd_blocks != 6'd0) &&
+  wire config_ok = (cmd_log2n >= MIN_LOG2N) && (cmd_log2n <= MAX_LOG2N) && (cmd_blocks != 6'd0) &&
       (cmd_dop_count != 8'd0) && (cmd_dop_count <= 8'd128) && (cmd_mask_count != 3'd0) &&
       (cmd_mask_count <= 3'd4);
   wire idle = (state_reg == ST_IDLE);
@@ -204,7 +211,7 @@ module itz_cacq_seq (
     if (accept) begin
       blocks_reg     <= cmd_blocks;
       sideband_reg   <= cmd_sideband;
-      sb_rot_reg     <= cmd_sb_rot;
+      sb_rot_reg     <= cmd_sb_rot[BIN_W-1:0];
       mask_count_reg <= cmd_mask_count;
       mask_lo_reg    <= cmd_mask_lo;
       mask_hi_reg    <= cmd_mask_hi;
@@ -215,17 +222,19 @@ module itz_cacq_seq (
   end
 
   // Form the next group of one sub-bin class
+  wire [8:0] group_planes = MIN_N_PLANES >> (cmd_log2n - MIN_LOG2N);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       taken_reg <= {MAX_HYP{1'b0}};
     end else if (accept) begin
       taken_reg       <= {MAX_HYP{1'b0}};
-      group_limit_reg <= (cmd_log2n <= 4'd7) ? 9'd128 : (9'd256 >> (cmd_log2n - 4'd6));
+      group_limit_reg <= (group_planes > GROUP_MAX) ? GROUP_MAX : group_planes;
     end else if (state_reg == ST_GROUP) begin
       if (scan_join) begin
         taken_reg[scan_hyp_reg[HYP_W-1:0]]     <= 1'b1;
         member_hyp_reg[members_reg[HYP_W-1:0]] <= scan_hyp_reg[HYP_W-1:0];
-        member_rot_reg[members_reg[HYP_W-1:0]] <= scan_doppler_reg[29:16];
+        member_rot_reg[members_reg[HYP_W-1:0]] <= scan_doppler_reg[ROT_SHIFT+:BIN_W];
       end
     end
   end
@@ -296,13 +305,13 @@ module itz_cacq_seq (
   end
 
   // Select the job parameters
-  reg [13:0] side_offset;
+  reg [BIN_W-1:0] side_offset;
   always @(*) begin
     case (sideband_reg)
       2'd1:    side_offset = sb_rot_reg;
-      2'd2:    side_offset = 14'd0 - sb_rot_reg;
-      2'd3:    side_offset = side_reg ? 14'd0 - sb_rot_reg : sb_rot_reg;
-      default: side_offset = 14'd0;
+      2'd2:    side_offset = {BIN_W{1'b0}} - sb_rot_reg;
+      2'd3:    side_offset = side_reg ? {BIN_W{1'b0}} - sb_rot_reg : sb_rot_reg;
+      default: side_offset = {BIN_W{1'b0}};
     endcase
   end
 

@@ -1,34 +1,37 @@
 // Spectrum store, four bin banks
 
+`include "itz_defs.vh"
+`include "cacq/itz_cacq_defs.vh"
+
 module itz_cacq_spectrum (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  3:0] log2n,
-    input  wire         wr_valid,
-    input  wire [143:0] wr_data,
-    input  wire [ 55:0] wr_bins,
-    input  wire         rd_en,
-    input  wire [ 11:0] rd_addr,
-    output wire [143:0] rd_data,
-    output wire         collision
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [                    3:0] log2n,
+    input  wire                           wr_valid,
+    input  wire [                  143:0] wr_data,
+    input  wire [  4*`ITZ_CACQ_BIN_W-1:0] wr_bins,
+    input  wire                           rd_en,
+    input  wire [`ITZ_CACQ_QUARTER_W-1:0] rd_addr,
+    output wire [                  143:0] rd_data,
+    output wire                           collision
 );
 
   localparam integer LANES = 4;
   localparam integer CPLX_W = 36;
-  localparam integer BIN_W = 14;
-  localparam integer ADDR_W = 12;
-  localparam integer DEPTH = 4096;
+  localparam integer BIN_W = `ITZ_CACQ_BIN_W;
+  localparam integer ADDR_W = `ITZ_CACQ_QUARTER_W;
+  localparam integer DEPTH = 1 << ADDR_W;
 
-  reg                        wr_valid_reg;
-  reg     [LANES*CPLX_W-1:0] wr_data_reg;
-  reg     [     LANES*2-1:0] wr_bank_reg;
-  reg     [LANES*ADDR_W-1:0] wr_addr_reg;
+  reg wr_valid_reg;
+  reg [LANES*CPLX_W-1:0] wr_data_reg;
+  reg [LANES*2-1:0] wr_bank_reg;
+  reg [LANES*ADDR_W-1:0] wr_addr_reg;
 
-  wire    [      ADDR_W-1:0] quarter_mask = (12'd1 << (log2n - 4'd2)) - 12'd1;
-  wire    [             3:0] bank_shift = log2n - 4'd2;
-  reg     [       BIN_W-1:0] lane_quarter                                     [0:LANES-1];
+  wire [ADDR_W-1:0] quarter_mask = ({{(ADDR_W - 1) {1'b0}}, 1'b1} << (log2n - 4'd2)) - 1'b1;
+  wire [3:0] bank_shift = log2n - 4'd2;
+  reg [BIN_W-1:0] lane_quarter[0:LANES-1];
 
-  integer                    lane;
+  integer lane;
 
   // Split bins into bank and row
   always @(posedge clk) begin
