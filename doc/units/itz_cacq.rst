@@ -308,8 +308,10 @@ defined ahead of that file). For a largest transform of ``2^Lmax`` points,
 each spectrum bank holds ``2^(Lmax-2)`` words and each accumulator bank
 ``2^(Lmax-3)`` cells, bins and bin rotations are ``Lmax`` bits wide, and the
 code feeder reduces an ``Lmax``-bit chip index in ``Lmax`` steps. A group
-holds ``min(2^Lmax/N, 128)`` hypotheses, and a go with log2 N above ``Lmax``
-is refused like any other field out of range. The ports keep their full
+holds ``min(2^Lmax/N, 128)`` hypotheses, so the plane exponents of the
+accumulator and the member rotations and hypotheses of the sequencer have
+``min(2^(Lmax-6), 128)`` entries. A go with log2 N above ``Lmax`` is refused
+like any other field out of range. The ports keep their full
 widths. The bins are the low ``Lmax`` bits of each ``fft_out_index`` lane,
 the sideband rotation is the low ``Lmax`` bits of ``cmd_sb_rot``, and the
 masks are compared at their full 14 bits. The code offset keeps its 14-bit
@@ -333,9 +335,9 @@ field in the staging table and in the candidate record.
    * - Accumulator bank
      - 2,048 x 32
      - 32 x 32
-   * - Largest group
-     - 128 hypotheses
-     - 4 hypotheses (N = 64)
+   * - Largest group, accumulator planes
+     - 128
+     - 4 (N = 64)
 
 The layout size is set by ``REDUCED_itz_cacq`` in ``syn/config.mk`` and used
 only by the layout of the unit on its own. It is never a product build,

@@ -48,7 +48,7 @@ module itz_cacq_accum (
   localparam integer POWER_W = 26;
   localparam integer POWER_SHIFT = 10;
   localparam integer EXP_W = 8;
-  localparam integer SLOTS = 128;
+  localparam integer SLOTS = `ITZ_CACQ_PLANES;
   localparam integer TAG_W = 20;
 
   reg [TAG_W-1:0] a_tag_reg, b_tag_reg, c_tag_reg, d_tag_reg, e_tag_reg;

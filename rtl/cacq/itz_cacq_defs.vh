@@ -29,6 +29,12 @@
 `define ITZ_CACQ_QUARTER_W (`ITZ_FFT_LOG2N_MAX - 2)
 `define ITZ_CACQ_ROW_W (`ITZ_FFT_LOG2N_MAX - 3)
 
+// Accumulator planes, one per hypothesis of the largest group
+`define ITZ_CACQ_MIN_LOG2N 6
+`define ITZ_CACQ_MIN_N_PLANES (1 << (`ITZ_FFT_LOG2N_MAX - `ITZ_CACQ_MIN_LOG2N))
+`define ITZ_CACQ_PLANES \
+  ((`ITZ_CACQ_MIN_N_PLANES < `ITZ_MAX_HYP) ? `ITZ_CACQ_MIN_N_PLANES : `ITZ_MAX_HYP)
+
 // Feeder pipeline allowance in the input FIFO
 `define ITZ_CACQ_IN_DEPTH_LOG2 4
 `define ITZ_CACQ_IN_SLACK 8

@@ -56,13 +56,15 @@ module itz_cacq_seq (
   localparam integer HYP_W = `ITZ_HYP_W;
   localparam integer MAX_HYP = `ITZ_MAX_HYP;
   localparam integer BIN_W = `ITZ_CACQ_BIN_W;
-  localparam [3:0] MIN_LOG2N = 4'd6;
+  localparam [3:0] MIN_LOG2N = `ITZ_CACQ_MIN_LOG2N;
   localparam [3:0] MAX_LOG2N = `ITZ_FFT_LOG2N_MAX;
   localparam integer ROT_SHIFT = 16;
 
+  localparam integer PLANES = `ITZ_CACQ_PLANES;
+
   // The accumulator holds this many planes of the smallest transform
-  localparam [8:0] MIN_N_PLANES = 1 << (`ITZ_FFT_LOG2N_MAX - MIN_LOG2N);
-  localparam [8:0] GROUP_MAX = MAX_HYP[8:0];
+  localparam [8:0] MIN_N_PLANES = `ITZ_CACQ_MIN_N_PLANES;
+  localparam [8:0] GROUP_MAX = PLANES[8:0];
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_CODE = 4'd1;
@@ -109,8 +111,8 @@ module itz_cacq_seq (
   reg [15:0] class_reg;
   reg [7:0] members_reg;
   reg [8:0] group_limit_reg;
-  reg [HYP_W-1:0] member_hyp_reg[0:MAX_HYP-1];
-  reg [BIN_W-1:0] member_rot_reg[0:MAX_HYP-1];
+  reg [HYP_W-1:0] member_hyp_reg[0:PLANES-1];
+  reg [BIN_W-1:0] member_rot_reg[0:PLANES-1];
 
   // Job loop state
   reg [5:0] block_reg;
