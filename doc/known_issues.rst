@@ -85,11 +85,27 @@ Targets and tests not met
   13,114 MB) have not been run again, because one layout runs at a time.
 - The units past 40,000 cells have not been laid out. ``make pnr`` lays
   out ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the
-  reduced sizes of ``syn/config.mk``, but none of those runs was made, and
-  the reduced RTL has not been synthesized or simulated, only built with
-  slang. ``itz_fft`` and ``itz_cacq`` cannot be reduced from the flow,
-  because their memory and spectrum address widths are local parameters
-  fixed for 16,384 points, so they are not in ``make pnr``.
+  reduced sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr
+  U=cacq`` lay out ``itz_fft`` and ``itz_cacq`` with a largest transform of
+  256 points, but none of those runs was made. The reduced RTL has not been
+  simulated. The reduced ``itz_host``, ``itz_loop``, ``itz_facq`` and
+  ``itz_trk`` have only been built with slang, and the reduced ``itz_fft``
+  and ``itz_cacq`` have been synthesized (``REDUCED=1 scripts/synth.sh``).
+- ``itz_fft`` and ``itz_cacq`` stay above 40,000 cells at their reduced
+  size. ``itz_fft`` has 50,322 cells with a largest transform of 256 points
+  (``REDUCED=1 scripts/synth.sh itz_fft rtl/fft/fft.f "" red_fft8``) and
+  68,324 with 1,024 points. ``itz_cacq`` has 107,444 cells at 256 points
+  (``REDUCED=1 scripts/synth.sh itz_cacq rtl/cacq/cacq.f "" red_cacq8b``).
+  Most of their cells are multipliers and buffers that the size of the
+  transform does not reach. Their layouts may need more memory than one run
+  can be given, because a unit of about 60,000 cells takes some 18 GB in
+  the flow.
+- A reduced ``itz_fft`` or ``itz_cacq`` is a layout-only build and never a
+  product. ``itz_fft`` does not check a job of more than
+  ``2^ITZ_FFT_LOG2N_MAX`` points, and ``itz_cacq`` refuses a go with log2 N
+  above that size, while the host registers and ``itz_facq`` keep the
+  range of the interface specification (log2 N from 6 to 14, fine transforms
+  up to 1,024 points).
 - The port delays of ``syn/constraint.sdc`` refer to the clock pin of one
   flip-flop of the unit (the first in name order), which stands for the
   flip-flops of the neighbouring units. The skew between that flip-flop

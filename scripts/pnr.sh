@@ -16,7 +16,7 @@ check_unit() {
   # Units past 40,000 cells are laid out at the reduced sizes of syn/config.mk
   local reduced=0
   case $unit in
-    trk | loop | host | facq) reduced=1 ;;
+    trk | loop | host | facq | fft | cacq) reduced=1 ;;
   esac
   local flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(pwd)/syn/config.mk"
               DESIGN_NAME="$design" DESIGN_NICKNAME="$design" SYN_FILELIST="rtl/$unit/$unit.f"

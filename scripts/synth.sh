@@ -18,9 +18,11 @@ units=(trk facq cacq fft loop host sync code fe rsmp meas)
 build_units=" host facq trk loop "
 
 # Set the flow command for one design (folder, nickname, design, file list, top parameters)
+# REDUCED=1 in the environment builds the layout size of syn/config.mk.
 flow_command() {
   flow=(make -C "$1" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(pwd)/syn/config.mk"
-        DESIGN_NAME="$3" DESIGN_NICKNAME="$2" SYN_FILELIST="$4" VERILOG_TOP_PARAMS="$5" WORK_HOME="$1")
+        DESIGN_NAME="$3" DESIGN_NICKNAME="$2" SYN_FILELIST="$4" VERILOG_TOP_PARAMS="$5" WORK_HOME="$1"
+        REDUCED="${REDUCED:-0}")
 }
 
 # Synthesize one design (folder, nickname, design, file list, top parameters, extra flow variables)
@@ -81,7 +83,7 @@ total_macros=0
 start=$(date +%s)
 if [ "$design" != itz_gnss ]; then
   # Synthesize one unit flat
-  echo "== synth: $design from $filelist ($params)"
+  echo "== synth: $design from $filelist ($params)$([ "${REDUCED:-0}" = 1 ] && echo ", reduced size")"
   synthesize "$work" "$nickname" "$design" "$filelist" "$params" || exit 1
   report_stat "$work" "$nickname" || fail=1
   netlist=$work/results/asap7/$nickname/base/1_2_yosys.v

@@ -693,8 +693,9 @@ out one unit with::
 
 and every unit except ``itz_fft`` and ``itz_cacq`` with ``make pnr``
 (``meas``, ``rsmp``, ``fe``, ``code``, ``sync``, then ``host``, ``loop``,
-``facq`` and ``trk`` at reduced size). The script ``scripts/pnr.sh`` runs
-synthesis, floorplan, placement, clock tree synthesis and detailed routing in
+``facq`` and ``trk`` at reduced size). ``make pnr U=fft`` and ``make pnr
+U=cacq`` lay out those two at their reduced sizes. The script
+``scripts/pnr.sh`` runs synthesis, floorplan, placement, clock tree synthesis and detailed routing in
 ``build/pnr/itz_<unit>/``. It then loads the routed database in OpenROAD
 (``syn/pnr_check.tcl``), counts the signal nets that have no wire, checks that
 every data port carries a minimum and a maximum delay, extracts parasitics
@@ -723,8 +724,8 @@ A unit of about 60,000 cells takes some 18 GB in the flow, more than the
 build machine can give one run, so the units past 40,000 cells are laid out
 at reduced sizes. ``scripts/pnr.sh`` passes ``REDUCED=1`` for them, and
 ``syn/config.mk`` then defines smaller counts ahead of ``rtl/itz_defs.vh``,
-whose size macros are guarded with ``ifndef``. The RTL itself is unchanged,
-and every other target builds the full size.
+whose size macros are guarded with ``ifndef``. Both sizes build from the
+same RTL, and every other target builds the full size.
 
 .. list-table::
    :header-rows: 1
@@ -747,15 +748,72 @@ and every other target builds the full size.
      - 8 fine slots
      - 2 fine slots (``ITZ_FA_SLOTS=2``)
    * - ``itz_fft``, ``itz_cacq``
-     - 16,384 points, four samples a beat
-     - not reduced
+     - largest transform of 16,384 points
+     - 256 points (``ITZ_FFT_LOG2N_MAX=8``)
 
-The address widths of the ``itz_fft`` memory and of the ``itz_cacq``
-spectra are local parameters fixed for 16,384 points, so their largest
-transform cannot be set from the flow without an RTL change, and the two
-units are not in ``make pnr``. The RTL has not been simulated at the
-reduced sizes, so a reduced layout shows only that the structure places and
-routes at the clock.
+The largest transform sets the bank depths, bin and address widths of
+``itz_fft`` and ``itz_cacq`` (see the "Reduced size" sections of their unit
+documents). A reduced size is a layout-only build and never a product. The
+RTL has not been simulated at the reduced sizes, so a reduced layout shows
+only that the structure places and routes at the clock.
+
+You synthesize a unit at its reduced size by setting ``REDUCED=1`` for
+``scripts/synth.sh``, for example::
+
+   REDUCED=1 scripts/synth.sh itz_fft rtl/fft/fft.f "" red_fft
+
+The two units were synthesized at reduced size with that command, one run at
+a time beside other jobs (nicknames ``red_fft``, ``red_fft8`` and
+``red_cacq8b``). The full-size rows repeat the per-unit timing table above,
+with the macros of the ``make synth`` table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``ITZ_FFT_LOG2N_MAX``
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup slack (ps)
+   * - ``itz_fft``
+     - 14
+     - 72,161
+     - 62,768
+     - 16 x ``fakeram7_2048x39``
+     - 639
+   * - ``itz_fft``
+     - 10
+     - 68,324
+     - 30,714
+     - 8 x ``fakeram7_256x256``
+     - 561
+   * - ``itz_fft``
+     - 8
+     - 50,322
+     - 18,628
+     - 8 x ``fakeram7_64x256``
+     - 712
+   * - ``itz_cacq``
+     - 14
+     - 131,234
+     - 99,012
+     - 24 x ``fakeram7_2048x39``, 11 register files
+     - 570
+   * - ``itz_cacq``
+     - 8
+     - 107,444
+     - 39,607
+     - 16 x ``fakeram7_64x256``, 11 register files
+     - 667
+
+Neither unit comes below 40,000 cells, because most of their logic does not
+depend on the size of the transform: the butterfly multipliers and the
+16 x 144 output buffer of ``itz_fft``, and the multipliers of the product
+feeder, the accumulator and the threshold, the input buffer and the code and
+snapshot windows of ``itz_cacq``. At 256 points the fine twiddle index of
+``itz_fft`` is constant, so synthesis also removes its twiddle multipliers.
+A value below 8 has not been synthesized.
 
 The layout settings in ``syn/config.mk`` are these.
 
