@@ -102,11 +102,17 @@ from the same generators and models as the long case (``gen_e2e.py``,
        secondary code at +450 or -450 Hz/s, search, a fine record of T = 20
        ms on quarter-period dumps, candidates and handover records bit for
        bit against the model and the signal's record against the truth, and
-       the switch to track mode, without PLL lock or an epoch. BOC tracking
+       the switch to track mode, without PLL lock or an epoch. The positive
+       case searches three hypotheses a quarter bin apart and starts its
+       fine collection 25,000 samples after the snapshot. The negative case
+       keeps the seven hypotheses and the fine start of the long cases,
+       because its noise candidate gives the only fail record of a 4,092-chip
+       code that CI compares at the top level. BOC tracking
        with PLL lock and records against the truth stays in CI in
        ``top:track_boc_lock`` (host start). ``top_terr:boc_rate_neg`` runs in
        ``make test-long``
-     - about 4.2 million cycles each, against 15 to 27 million
+     - 3.84 (positive, both builds) and 4.23 (negative) million cycles,
+       against 15 to 27 million
    * - ``top:boc_ca_r8``
      - ``top:e2e_ca_short`` and ``top:boc_ca_r32_short``
      - C/A through search, fine acquisition, handover, PLL lock and an
@@ -123,13 +129,14 @@ from the same generators and models as the long case (``gen_e2e.py``,
        block (N_B = 1, the shortest record), the handover records of all
        eight candidates bit for bit against the model and the signal's
        against the truth, and track mode 6 ms after the collection, in the
-       high-dynamic build. The search margin is kept at 60,000 samples
-       instead of scaled with the rate, because the search takes the same
-       cycles at every rate. Lock and epochs at 32.736 Msps stay in the long
+       high-dynamic build. The fine collection starts 12,000 samples after
+       the snapshot, because the one-block search takes about 38,000 cycles
+       (3,200 samples). Lock and epochs at 32.736 Msps stay in the long
        cases. Host-started tracking at that rate stays in CI in
        ``top:track_lock_r32`` and ``top:load``, and the search in
        ``top:acq_r32``
-     - about 12.9 against 60 to 79 million cycles
+     - 9.44 million cycles (786,602 input samples, the run ends in track
+       mode) against 60 to 79 million
    * - ``top:obs_irq_drop``
      - ``top:obs_irq_drop_short``
      - The same overflow of the channel FIFOs behind the navigation ring
@@ -288,7 +295,9 @@ top-level case drives the same logic without isolating the failing case.
      - ``dma_err``
      - ``host`` unit test
    * - 10
-     - ``boc_rate_pos``, ``boc_rate_neg`` (rate against the truth in the high-dynamic build)
+     - ``boc_rate_pos``, ``boc_rate_neg`` (rate bin of the record bit for bit
+       against the model in the high-dynamic build, against the truth in
+       ``boc_rate_pos_long`` and ``boc_rate_neg_long`` of ``make test-long``)
      - ``facq`` unit test, with ``+trials=200`` in ``make test-long``
    * - 11
      - ``e2e_search_fine``
@@ -306,7 +315,8 @@ top-level case drives the same logic without isolating the failing case.
      - ``cancel``
      - ``loop`` unit test
    * - R4
-     - ``boc_rate_pos`` (high-dynamic rate against the truth)
+     - ``boc_rate_pos`` (record in the +500 Hz/s rate bin bit for bit against
+       the model, high-dynamic build)
      - ``facq`` unit test
    * - C1
      - ``obs_fine_abort`` (reuse of a revoked channel)
@@ -844,13 +854,18 @@ free channel a claim is granted.
        builds
      - BOC(1,1) fine acquisition and handover at +-450 Hz/s, the switch
        from quarter-period fine dumps to 4 ms track dumps
-     - pass in both builds (about 4.23 million cycles and 250 CPU seconds
-       each): candidates and both handover records equal to the model,
-       symbol edge 0 and 2 as the truth, Doppler at the window centre
-       1,691.41 Hz against 1,687.72 Hz and 964.84 Hz against 963.91 Hz
-       (half bin 7.81 Hz), track mode 4.0 and 2.0 ms after the collection.
-       The record rate is +500.0 and -156.2 Hz/s in the high-dynamic build
-       and 0 in the terrestrial build (not compared)
+     - pass (``COVERAGE=1 scripts/run_tests.sh top:boc_rate_pos
+       top_terr:boc_rate_pos``, 3.84 million cycles, 379 and 367 CPU
+       seconds, and ``top:boc_rate_neg`` in the last CI, 4.23 million
+       cycles, 425 CPU seconds): candidates and handover records equal to
+       the model, symbol edge 0 and 2 as the truth, Doppler at the window
+       centre 1,683.59 Hz against 1,685.92 Hz and 964.84 Hz against 963.91
+       Hz (half bin 7.81 Hz), track mode 4.0 and 2.0 ms after the
+       collection. The record rate is +500.0 and -156.2 Hz/s in the
+       high-dynamic build and 0 in the terrestrial build (not compared).
+       The positive case searches three hypotheses and has one candidate,
+       the negative case seven hypotheses and a second candidate from
+       noise, which fails
    * - ``boc_rate_pos_long``, ``boc_rate_neg_long``
      - the same signals with T = 100 ms (NB0 = 8, Nf = 128) in the
        high-dynamic build, which resolves the 125 Hz/s rate bins, and the
@@ -928,7 +943,7 @@ free channel a claim is granted.
      - BOC(1,1) signal on a 4,092-chip memory code with a 25-chip secondary
        code, Doppler, Doppler rate, code Doppler, data, noise and a second
        C/A satellite, 8.184 Msps input resampled to 4.096 Msps, search of
-       N = 16,384, K = 2, five hypotheses half a bin apart, four pieces of
+       N = 16,384, K = 2, two hypotheses half a bin apart, four pieces of
        equal width (two per main lobe). Every candidate that leaves the
        queue (all 320 bits) and every coarse-only record against the model
      - BOC filter-bank search, equal width
@@ -956,7 +971,8 @@ free channel a claim is granted.
    * - ``obs_ca_r32``, ``obs_boc_r8``, ``obs_boc_r32``
      - C/A (code from ``CODE_GEN``, 3-bit input) at 32.736 Msps, and
        BOC(1,1) on a 1,023-chip memory code at 8.184 and 32.736 Msps
-       resampled to 4.096 Msps (N = 4,096, K = 4)
+       resampled to 4.096 Msps (N = 4,096, K = 4 at 8.184 Msps and K = 1 at
+       32.736 Msps)
      - input-rate extremes
      - passes, with the known reads of the RAM checker
    * - ``obs_reset``
@@ -1166,10 +1182,10 @@ Measured figures
      - no overrun (occupancy is for information)
      - 45.8 %, no overrun
      - ``scripts/run_tests.sh top:load``
-   * - ``search_cycles``, BOC(1,1), N = 16,384, K = 2, five hypotheses,
+   * - ``search_cycles``, BOC(1,1), N = 16,384, K = 2, two hypotheses,
        four pieces (``obs_boc16k_width``, ``obs_boc16k_power``)
      - none
-     - 1,468,436 and 1,468,430
+     - 606,086 and 606,092
      - ``scripts/run_tests.sh top:obs_boc16k_width top:obs_boc16k_power``
    * - CPU time of ``acq_r8`` with the read-before-write checker and the
        ``obs_`` tests built in, against the testbench without them

@@ -52,15 +52,18 @@ CASES = {
 }
 
 # Memory code at a fixed rate of +-450 Hz/s. The short cases collect T = 20 ms and stop a few ms after the switch
-# to track mode. The long ones collect T = 100 ms, which resolves the 125 Hz/s rate bins, and run to lock and two
-# epochs (make test-long). The terrestrial build takes the rate as zero, and its record is good only while the
+# to track mode. The positive case searches three quarter-bin hypotheses around the truth (about 204,000 cycles)
+# and starts the fine stage 25,000 samples after the snapshot. The negative case keeps the seven hypotheses and the
+# fine start of the long cases, because its noise candidate gives the only fail record of a 4,092-chip code that CI
+# compares at the top level. The long ones collect T = 100 ms, which resolves the 125 Hz/s rate bins, and run to
+# lock and two epochs (make test-long). The terrestrial build takes the rate as zero, and its record is good only while the
 # Doppler moves well below the 4 ms symbol over T, so it collects T = 20 ms and gets later epochs. The negative
 # cases start 2.3 ms later, which puts R(0) in another quarter of the code period.
 FINE_SHORT = {"t": 20, "nb": 20, "nb0": 8, "log2_nf": 6}
 FINE_LONG = {"t": 100, "nb": 20, "nb0": 8, "log2_nf": 7}
 CASES.update({
     "boc_rate_pos": dict(rate=8.184e6, code="boc", seed=45, cn0=48.0, rate_hz_s=450.0, fine=FINE_SHORT,
-                         epochs_ms=(12.0,), handover_only=True),
+                         epochs_ms=(12.0,), handover_only=True, hypotheses=3, margin=25_000),
     "boc_rate_neg": dict(rate=8.184e6, code="boc", seed=46, cn0=48.0, rate_hz_s=-450.0, fine=FINE_SHORT,
                          epochs_ms=(12.0,), handover_only=True, fine_shift_ms=2.3),
     "boc_rate_pos_long": dict(rate=8.184e6, code="boc", seed=45, cn0=48.0, rate_hz_s=450.0, fine=FINE_LONG,
@@ -69,10 +72,10 @@ CASES.update({
                               epochs_ms=(64.0, 68.0), terr_fine=FINE_SHORT, terr_epochs_ms=(160.0, 164.0),
                               fine_shift_ms=2.3),
     # CI twin of the 32.736 Msps cases: C/A through a one-block search, the shortest record (T = 20 ms, one block)
-    # and the handover, up to track mode. The search margin stays at 60,000 samples, because the search takes the
-    # same cycles at every input rate.
+    # and the handover, up to track mode. The one-block search takes about 38,000 cycles (3,200 samples), so the
+    # fine stage starts 12,000 samples after the snapshot.
     "boc_ca_r32_short": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(6.0,), handover_only=True,
-                             fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, margin=60_000, blocks=1),
+                             fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, margin=12_000, blocks=1),
 })
 LOCK_MARGIN_MS = 8.0
 
@@ -255,7 +258,8 @@ def make_signal(case, rng):
 def build(out_dir, name, case, target):
     rate = case["rate"]
     kind = case["code"]
-    search = dict(SEARCH[kind], blocks=case.get("blocks", SEARCH[kind]["blocks"]))
+    search = dict(SEARCH[kind], blocks=case.get("blocks", SEARCH[kind]["blocks"]),
+                  hypotheses=case.get("hypotheses", SEARCH[kind]["hypotheses"]))
     loops = LOOPS[kind]
     fine_settings = case.get(f"{target}_fine", case.get("fine", FINES[kind]))
     rng = np.random.default_rng(case["seed"])

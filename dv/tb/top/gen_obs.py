@@ -78,11 +78,17 @@ def satellite(rng, code, boc, secondary=None, cn0=48.0):
                          bit_offset_periods=int(rng.integers(0, 20)), secondary=secondary)
 
 
-# Search variants: input rate, output rate, log2 N, blocks, code, pieces, sideband settings
+# Search variants: input rate, output rate, log2 N, blocks, code, pieces, sideband settings and Doppler
+# hypotheses (five when not given). The 16,384-point searches take two hypotheses, because each one costs
+# about 290,000 cycles there and the masks, not the Doppler grid, are checked. One block at 32.736 Msps
+# keeps the 8:1 resampling of obs_boc_r32 and drops three quarters of its snapshot.
 SEARCHES = {
-    "obs_boc16k_width": dict(rate=8.184e6, output=4.096e6, log2n=14, blocks=2, code="boc_long", pieces="width4"),
-    "obs_boc16k_power": dict(rate=8.184e6, output=4.096e6, log2n=14, blocks=2, code="boc_long", pieces="power4"),
-    "obs_boc_two": dict(rate=8.184e6, output=4.096e6, log2n=14, blocks=1, code="boc_long", pieces="power2"),
+    "obs_boc16k_width": dict(rate=8.184e6, output=4.096e6, log2n=14, blocks=2, code="boc_long", pieces="width4",
+                             hypotheses=2),
+    "obs_boc16k_power": dict(rate=8.184e6, output=4.096e6, log2n=14, blocks=2, code="boc_long", pieces="power4",
+                             hypotheses=2),
+    "obs_boc_two": dict(rate=8.184e6, output=4.096e6, log2n=14, blocks=1, code="boc_long", pieces="power2",
+                        hypotheses=2),
     "obs_boc_ssb_hi": dict(rate=8.184e6, output=2.048e6, log2n=11, blocks=4, code="boc_short", sideband=1,
                            rs_sb_hz=CHIP_RATE, sb_rot=0, pieces="baseband"),
     "obs_boc_ssb_lo": dict(rate=8.184e6, output=2.048e6, log2n=11, blocks=4, code="boc_short", sideband=2,
@@ -92,7 +98,7 @@ SEARCHES = {
     "obs_ca_r32": dict(rate=32.736e6, output=2.048e6, log2n=11, blocks=4, code="ca", pieces="full", bits=3,
                        code_gen=True),
     "obs_boc_r8": dict(rate=8.184e6, output=4.096e6, log2n=12, blocks=4, code="boc_short", pieces="full"),
-    "obs_boc_r32": dict(rate=32.736e6, output=4.096e6, log2n=12, blocks=4, code="boc_short", pieces="full"),
+    "obs_boc_r32": dict(rate=32.736e6, output=4.096e6, log2n=12, blocks=1, code="boc_short", pieces="full"),
     "obs_fine_boc_r2": dict(rate=8.184e6, output=2.048e6, log2n=11, blocks=2, code="boc_short", pieces="full",
                             fine=True),
 }
@@ -148,12 +154,12 @@ def search_vectors(out_dir, name):
         masks = [(0, n - 1)]
     print(f"gen_obs: {name}, {n} points, {spec['blocks']} blocks, masks {masks}")
 
-    # five hypotheses a half bin apart around the true Doppler
+    # hypotheses a half bin apart around the true Doppler
     bin_hz = output / n
     scenario = dict(signals=[searched, other], prns=[prn, prn % 32 + 1], code=code, boc=boc, output_rate=output,
                     log2n=spec["log2n"], blocks=spec["blocks"], masks=masks, sideband=spec.get("sideband", 0),
                     sb_rot=spec.get("sb_rot", 0), rs_sb_hz=spec.get("rs_sb_hz", 0.0),
-                    grid=grid(n, output, searched.doppler_hz, bin_hz / 2, 5), threshold=4 * 256, dedup=3)
+                    grid=grid(n, output, searched.doppler_hz, bin_hz / 2, spec.get("hypotheses", 5)), threshold=4 * 256, dedup=3)
     if secondary is not None:
         scenario["secondary"] = secondary
     gen_top_acq.SEARCH_ID = 1
