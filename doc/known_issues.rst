@@ -51,6 +51,17 @@ Targets and tests not met
 - ``top:boc_mem_r8`` and ``top_terr:boc_mem_r8`` have not been run on the
   quarter-period fine dumps. Their generators pass, including the
   loop-model prediction of lock and of the errors at the epochs.
+- The CI cases that reach a fine handover cannot be made much shorter,
+  because a fine record takes at least T + 2 N_B - 1 dumps of 1 ms (T of
+  20 ms or more) and the testbench strobes a sample every 12 cycles.
+  ``top:boc_ca_r32_short`` collects 21 dumps at 32.736 Msps, which alone is
+  8.25 million cycles of its 9.44 million (917 CPU seconds with coverage).
+  The memory-code cases ``top:boc_rate_pos``, ``top_terr:boc_rate_pos``
+  and ``top:boc_rate_neg`` collect 27 dumps at 8.184 Msps after a 4 ms
+  snapshot (3.84 to 4.23 million cycles, 367 to 428 CPU seconds). Each of
+  them runs longer than the 5 minutes per case that CI aims at
+  (``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r32_short top:boc_rate_pos
+  top_terr:boc_rate_pos top:boc_rate_neg``).
 - The per-unit table of ``doc/units/timing.rst`` is from the full-size run
   on the RTL of ``0ebfd74``. The run on the final RTL gave the totals and
   the worst paths of the README (high-dynamic 848,835 cells, WC setup 417

@@ -855,9 +855,9 @@ free channel a claim is granted.
      - BOC(1,1) fine acquisition and handover at +-450 Hz/s, the switch
        from quarter-period fine dumps to 4 ms track dumps
      - pass (``COVERAGE=1 scripts/run_tests.sh top:boc_rate_pos
-       top_terr:boc_rate_pos``, 3.84 million cycles, 379 and 367 CPU
-       seconds, and ``top:boc_rate_neg`` in the last CI, 4.23 million
-       cycles, 425 CPU seconds): candidates and handover records equal to
+       top_terr:boc_rate_pos top:boc_rate_neg``, 3.84, 3.84 and 4.23
+       million cycles, 379, 367 and 428 CPU seconds): candidates and
+       handover records equal to
        the model, symbol edge 0 and 2 as the truth, Doppler at the window
        centre 1,683.59 Hz against 1,685.92 Hz and 964.84 Hz against 963.91
        Hz (half bin 7.81 Hz), track mode 4.0 and 2.0 ms after the
