@@ -20,4 +20,10 @@ endif
 # about 14 % faster than at -Os and still compiles in a few minutes.
 ifeq ($(VM_PREFIX),Vtb_itz_gnss)
 OPT_FAST := -O2
+
+# Compile the run-time library at -O2 too, and link a position-dependent binary, because the
+# scheduler and assertion control calls of the library run several times a cycle
+OPT_GLOBAL := -O2
+CPPFLAGS += -fno-pie
+LDFLAGS += -no-pie
 endif
