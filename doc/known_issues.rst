@@ -181,6 +181,18 @@ Targets and tests not met
   1,100 CPU seconds with coverage), and 20 other cases take 200 to 460 s.
   Reaching the aim needs a faster top-level simulation or fewer cycles per
   case.
+- The top-level testbench simulates about 10,000 cycles per CPU second with
+  coverage and about 15,400 without (``top:acq_r8``, section Simulation
+  speed of ``doc/verification.rst``). The build options gain about 5 %,
+  far from the factor of 1.5 to 2 that the CI budget needs. Coverage
+  counting takes about a third of the time, and the design evaluation most
+  of the rest. A profile of ``top:acq_r8`` without coverage (``perf
+  record``, shares estimated from the statements of each sampled function)
+  puts about 13 % in ``itz_trk_sched``, 10 % in the eight tracking lanes,
+  7 % in ``itz_host_own`` and 4 % in ``itz_host_chan``. ``itz_trk_sched``
+  and ``itz_host_own`` evaluate every one of their 48 channels in every
+  cycle, with 48-step loops for the priority picks, although one or two
+  channels change in a cycle.
 - ``make models-full`` has not been run on the final tree. Its figures in
   the README come from the run on ``0ebfd74``, before the double-precision
   fine model took the quarter-period path and the record code phase of row

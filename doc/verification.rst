@@ -244,6 +244,57 @@ The Covers column of the test tables below names the feature of each case.
 The features of the cases that left CI are kept by their twins above, and
 every other case stays in CI.
 
+Simulation speed
+^^^^^^^^^^^^^^^^
+
+The top-level testbench is built by ``scripts/run_tests.sh`` with
+``--output-groups 0 --output-split 5000 --output-split-cfuncs 2000`` and
+``--x-assign unique --x-initial unique``. ``scripts/verilator_tb.mk``
+compiles the design files at ``-O2``, the files that hold only the test
+sequence at ``-O0``, and the Verilator runtime at ``-O2``, and links a
+position-dependent binary. ``dv/coverage.vlt`` counts lines and branches
+in the RTL only. The cover points of ``dv/sva/itz_cover.sv`` stay in the
+coverage data without the line counters of that file.
+
+A profile of ``top:acq_r8`` (``perf record`` on the coverage build) puts
+about 84 % of the time in the design evaluation, the bound checkers and the
+coverage counters that Verilator inlines into it, 6 % in the runtime's
+trigger and coroutine scheduler, 3 % in the scheduling code of the model
+and 3 % in the runtime's assertion control calls. The testbench processes
+take under 1 %. The sample source reads its file once before the run, so
+it costs nothing per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cycles per CPU second
+     - Command
+   * - coverage, before this change (``a6ad337``) and after, two pairs run
+       side by side
+     - 9,498 and 10,004, then 10,506 and 10,692 (2 to 5 % more)
+     - cycles 500,000 to 1,000,000 of ``top:acq_r8``, CPU time of the
+       simulator read from ``/proc`` at its progress lines
+   * - no coverage, before this change
+     - 15,422 (same cycles, run alone)
+     - as above, built with ``scripts/run_tests.sh top``
+   * - coverage, design files at ``-O2`` (this build) and ``-O3``, side
+       by side
+     - 10,311 and 10,119, so ``-O3`` is not used
+     - as the first row, with ``OPT_FAST := -O3`` in a copy of
+       ``scripts/verilator_tb.mk``
+   * - whole cases with coverage, before and after
+     - ``acq_r8`` 229 and 217 CPU seconds, ``track_code_step`` 113 and 105,
+       ``obs_boc_r8`` 59 and 61, in runs at different machine loads
+     - ``COVERAGE=1 scripts/run_tests.sh top:acq_r8 top:track_code_step
+       top:obs_boc_r8``
+
+Coverage counting takes about a third of the CPU time of a top-level case
+(the two builds before this change). The ``top`` build took 398 CPU
+seconds before and 438 after, and the ``top_terr`` build 443 and 410, each
+at two compile jobs beside other jobs, so the change of the build time is
+within the spread of the machine load.
+
 Design-review rows in CI
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1199,7 +1250,8 @@ Measured figures
      - at most 0.0032 cycle, 0.0165 chip and 2.8 Hz
      - ``scripts/run_tests.sh top:track_lock_r8``
 
-A top-level test simulates about 17,000 cycles per CPU second. The
+A top-level test simulates about 10,000 cycles per CPU second with coverage
+and 15,400 without (Simulation speed above). The
 tracking tests took 99 to 276 s of CPU time each (``track_lock_r8`` 276 s,
 ``track_code_wrap`` 246 s), and 490 to 1,070 s of wall time with the
 machine fully loaded.
