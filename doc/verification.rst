@@ -264,6 +264,11 @@ and 3 % in the runtime's assertion control calls. The testbench processes
 take under 1 %. The sample source reads its file once before the run, so
 it costs nothing per cycle.
 
+``scripts/sim_rate.sh <build> <case>`` runs a top-level case that has
+run once in ``<build>`` and prints ``MEASURE sim_cycles_per_cpu_s``, the
+simulated cycles per CPU second of the simulator between two progress
+lines of the testbench (cycles 500,000 to 1,000,000 unless given).
+
 .. list-table::
    :header-rows: 1
 
@@ -273,11 +278,11 @@ it costs nothing per cycle.
    * - coverage, before this change (``a6ad337``) and after, two pairs run
        side by side
      - 9,498 and 10,004, then 10,506 and 10,692 (2 to 5 % more)
-     - cycles 500,000 to 1,000,000 of ``top:acq_r8``, CPU time of the
-       simulator read from ``/proc`` at its progress lines
+     - ``scripts/sim_rate.sh build acq_r8`` after ``COVERAGE=1
+       scripts/run_tests.sh top:acq_r8`` (cycles 500,000 to 1,000,000)
    * - no coverage, before this change
      - 15,422 (same cycles, run alone)
-     - as above, built with ``scripts/run_tests.sh top``
+     - as above, without ``COVERAGE=1``
    * - coverage, design files at ``-O2`` (this build) and ``-O3``, side
        by side
      - 10,311 and 10,119, so ``-O3`` is not used
