@@ -76,6 +76,10 @@ CASES.update({
     # fine stage starts 12,000 samples after the snapshot.
     "boc_ca_r32_short": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(6.0,), handover_only=True,
                              fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, margin=12_000, blocks=1),
+    # The same chain at 8.184 Msps on the signal of boc_ca_r8, whose early fine tap wins (design-review row C21),
+    # at a quarter of the cycles per dump
+    "boc_ca_r8_short": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(6.0,), handover_only=True,
+                            fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, margin=12_000, blocks=1),
 })
 LOCK_MARGIN_MS = 8.0
 

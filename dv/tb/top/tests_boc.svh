@@ -355,7 +355,7 @@
 
   task automatic run_boc_test(input string name, output bit handled);
     handled = 1'b0;
-    if (name == "boc_rate_pos" || name == "boc_rate_neg" || name == "boc_ca_r32_short") begin
+    if (name == "boc_rate_pos" || name == "boc_rate_neg" || name == "boc_ca_r32_short" || name == "boc_ca_r8_short") begin
       handled = 1'b1;
       test_boc_handover();
     end else if (name.len() > 4 && name.substr(0, 3) == "boc_") begin
