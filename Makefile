@@ -9,7 +9,7 @@ UNITS := trk facq fe rsmp code fft cacq loop sync meas host
 # Top-level cases of CI, longest first by CPU time with coverage, so that the side-by-side run ends
 # with short ones. The *_short and boc_rate_* cases are the CI twins of the long cases of make test-long
 # (scripts/test_long.sh, doc/verification.rst).
-TOP_TESTS := top:boc_ca_r32_short top:e2e_ca_short top_terr:e2e_ca_short \
+TOP_TESTS := top:boc_ca_r8_short top:e2e_ca_short top_terr:e2e_ca_short \
              top:track_boc_lock_short top:e2e_noise top:repeat top:track_lock_r32 \
              top:boc_rate_pos top:boc_rate_neg top_terr:boc_rate_pos
 TOP_TESTS += top:track_commit_len_short top:track_lock_r8_short top:e2e_ho_before top:e2e_search_fine top:track_code_wrap_short \

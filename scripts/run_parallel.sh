@@ -19,19 +19,19 @@ done
 # Build the top level first, its builds and longest cases make the critical path
 build_order=()
 for unit in "${units[@]}"; do
-  case "$unit" in top | top_*) build_order+=("$unit") ;; esac
+  case "$unit" in top | top_* | top+*) build_order+=("$unit") ;; esac
 done
 for unit in "${units[@]}"; do
-  case "$unit" in top | top_*) ;; *) build_order+=("$unit") ;; esac
+  case "$unit" in top | top_* | top+*) ;; *) build_order+=("$unit") ;; esac
 done
 
 # Run the unit tests as soon as they are built, then the top-level cases longest first
 run_order=()
 for test in "$@"; do
-  case "${test%%:*}" in top | top_*) ;; *) run_order+=("$test") ;; esac
+  case "${test%%:*}" in top | top_* | top+*) ;; *) run_order+=("$test") ;; esac
 done
 for test in "$@"; do
-  case "${test%%:*}" in top | top_*) run_order+=("$test") ;; esac
+  case "${test%%:*}" in top | top_* | top+*) run_order+=("$test") ;; esac
 done
 echo "== run_parallel: ${#build_order[@]} builds, $build_jobs at a time with $VERILATOR_JOBS compile jobs each," \
   "${#run_order[@]} tests, $jobs at a time"

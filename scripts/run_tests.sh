@@ -12,6 +12,13 @@ for test in "$@"; do
   unit=${test%%:*}
   case_name=""
   [ "$unit" != "$test" ] && case_name=${test#*:}
+
+  # A unit written as <unit>+points builds into its own folder and, with COVERAGE=1, counts the cover
+  # points only. The line counters take about a third of a top-level run.
+  variant=""
+  case "$unit" in
+    *+points) variant=points; unit=${unit%+points} ;;
+  esac
   dir=dv/tb/$unit
   label=$test
   if [ ! -f "$dir/tb.f" ]; then
@@ -19,13 +26,13 @@ for test in "$@"; do
     fail=1
     continue
   fi
-  out=$build/$unit
+  out=$build/$unit${variant:++$variant}
   run_dir=$out${case_name:+/$case_name}
   mkdir -p "$run_dir"
   top=$(sed -n 's/^\/\/ *top: *//p' "$dir/tb.f" | head -1)
   top=${top:-tb_itz_$unit}
-  if [ -z "${built[$unit]:-}" ] && [ "${SKIP_BUILD:-0}" != 1 ]; then
-    echo "== $unit: build"
+  if [ -z "${built[$unit$variant]:-}" ] && [ "${SKIP_BUILD:-0}" != 1 ]; then
+    echo "== $unit${variant:++$variant}: build"
     gen_dir=$out/gen
     mkdir -p "$gen_dir"
     if grep -q "itz_ram_rbw_sva.sv" "$dir/tb.f" &&
@@ -36,7 +43,10 @@ for test in "$@"; do
       continue
     fi
     cov_flags=""
-    [ "${COVERAGE:-0}" = 1 ] && cov_flags="--coverage-line --coverage-user dv/coverage.vlt"
+    if [ "${COVERAGE:-0}" = 1 ]; then
+      cov_flags="--coverage-line --coverage-user dv/coverage.vlt"
+      [ "$variant" = points ] && cov_flags="--coverage-user dv/coverage.vlt"
+    fi
     # Split the top-level model into small files and functions so that they compile side by side.
     # One grouped file held a 12,000-line function that took over 20 minutes at -Os.
     split_flags=""
@@ -56,7 +66,7 @@ for test in "$@"; do
       continue
     fi
     echo "MEASURE build_cpu_s $(awk '{printf "%.0f", $1 + $2}' "$out/build_cpu.txt")"
-    built[$unit]=1
+    built[$unit$variant]=1
   fi
   if [ "${BUILD_ONLY:-0}" = 1 ]; then
     echo "PASS $label: built"

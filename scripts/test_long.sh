@@ -18,6 +18,7 @@ top_terr:e2e_ca|
 top:boc_mem_r8|
 top_terr:boc_mem_r8|
 top:boc_ca_r8|
+top:boc_ca_r32_short|
 top:obs_irq_drop|
 facq:target_200|+trials=200
 facq:boc_4092|+boc_trials=100
