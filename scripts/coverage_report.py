@@ -26,15 +26,19 @@ for name, (h, t) in sorted(files.items()):
     print(f"{100.0 * h / max(t, 1):6.1f}%  {h:5d}/{t:<5d} {name}")
 line_pct = 100.0 * hit / max(total, 1)
 print(f"MEASURE rtl_line_coverage {line_pct:.1f}")
+coverage_fail = 0
 if line_pct < 90.0:
-    print("KNOWN coverage: RTL line coverage is below the 90% target")
+    print("FAIL coverage: RTL line coverage is below the 90% target")
+    coverage_fail = 1
 if branch_total:
     branch_pct = 100.0 * branch_hit / branch_total
     print(f"MEASURE rtl_branch_coverage {branch_pct:.1f}")
     if branch_pct < 90.0:
-        print("KNOWN coverage: RTL branch coverage is below the 90% target")
+        print("FAIL coverage: RTL branch coverage is below the 90% target")
+        coverage_fail = 1
 else:
-    print("MEASURE rtl_branch_coverage not reported by the tool")
+    print("FAIL coverage: no branch coverage in the data")
+    coverage_fail = 1
 
 # Sum the test plan cover points over every test's coverage data
 known = {}
@@ -68,4 +72,4 @@ for name, count in sorted(points.items()):
             cover_fail = 1
 missed = sum(1 for count in points.values() if count == 0)
 print(f"MEASURE cover_points_reached {len(points) - missed}/{len(points)}")
-sys.exit(cover_fail)
+sys.exit(cover_fail or coverage_fail)
