@@ -50,9 +50,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # Pins on the horizontal and vertical pin layers of the platform, two tracks apart
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 
-# Hold repair at both corners with 5 ps of margin, because repair works on estimated parasitics
-# and the routed wires of itz_meas took 0.2 ps more than it left with none. A 20 ps margin stops
-# clock tree synthesis at its buffer limit.
-export HOLD_SLACK_MARGIN ?= 5
+# Hold repair at both corners with 20 ps of margin, because repair works on estimated parasitics.
+# With 5 ps the routed wires of itz_rsmp took 12 ps more at BC, on the data inputs of its RAM macros.
+export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT ?= 100
