@@ -831,7 +831,9 @@ The layout settings in ``syn/config.mk`` are these.
    * - Pins
      - M4 and M5, at least two tracks apart
    * - Hold repair
-     - both corners, 5 ps margin beyond the clock uncertainty
+     - both corners, 20 ps margin beyond the clock uncertainty (5 ps in
+       the runs of ``itz_meas``, ``itz_fe`` and the first run of
+       ``itz_rsmp``)
 
 The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
 delays against the ideal clock at the ``clk`` port, before the reference pin
@@ -871,13 +873,13 @@ average of about 25.
      - 56 min, 7,228 MB
      - ``make pnr U=meas``
    * - ``itz_rsmp``
-     - stopped in detailed routing
+     - 6,753 and 8 macros
      - 69,357
-     - no
-     -
-     -
-     -
-     - 28 min, 9,558 MB
+     - yes, 0 unrouted nets of 7,166
+     - 0
+     - 367.9 / 78.4
+     - 936.2 / 9.4
+     - 18 min from clock tree synthesis on, 13,868 MB
      - ``make pnr U=rsmp``
    * - ``itz_fe``
      - 11,130
@@ -906,6 +908,18 @@ average of about 25.
      -
      - 66 min, 13,114 MB
      - ``make pnr U=code``
+
+``itz_rsmp`` passes every check with the 20 ps hold margin. Its first run
+(5 ps margin, 51 minutes from synthesis at a load average near 25, 14,704
+MB) routed every net with no DRC violation and met setup at both corners
+(370.5 ps at WC, 942.4 ps at BC) and hold at WC (52.4 ps), but missed hold
+at BC by 7.2 ps on the write data of the snapshot RAM
+(``u_snapshot.g_row[1].g_col[0].g_m.u_macro/wd_in[16]``). The macro asks
+for 50 ps of hold on top of the 50 ps clock uncertainty, and the routed
+wires took about 12 ps of the margin that repair had left. The second run
+repeated clock tree synthesis and routing with a 20 ps margin on the placed
+design of the first (742 and 49 hold buffers in the two repair passes), and
+detailed routing ended with no violation after its fifth iteration.
 
 ``itz_meas`` passes every check. With no hold margin, a first run missed
 hold at the fast corner by 0.2 ps, from ``mark_settle_reg[1]`` through one
