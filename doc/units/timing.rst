@@ -919,7 +919,7 @@ for 50 ps of hold on top of the 50 ps clock uncertainty, and the routed
 wires took about 12 ps of the margin that repair had left. The second run
 repeated clock tree synthesis and routing with a 20 ps margin on the placed
 design of the first (742 and 49 hold buffers in the two repair passes), and
-detailed routing ended with no violation after its fifth iteration.
+detailed routing ended with no violation after its fourth iteration (1,465, 113, 80, 0).
 
 ``itz_meas`` passes every check. With no hold margin, a first run missed
 hold at the fast corner by 0.2 ps, from ``mark_settle_reg[1]`` through one
