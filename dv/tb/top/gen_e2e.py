@@ -354,7 +354,7 @@ def build_ho_before(out_dir, name, seed=13, searches=8):
     search = {"log2n": 11, "blocks": 4}
     n = 1 << search["log2n"]
     snapshot_inputs = int(search["blocks"] * n * RATE / OUTPUT_RATE)
-    fine_start = snapshot_inputs + 40_000
+    fine_start = snapshot_inputs + 25_000
     depth = FINE_TIMING["t"] + 2 * FINE_TIMING["nb"] - 1
     count = int(fine_start + (depth + 4 + 8) * PERIOD)
     fe_i, fe_q, _ = siggen.generate([signal], RATE, count, bits=4, if_hz=gen_top_acq.IF_HZ, seed=seed)

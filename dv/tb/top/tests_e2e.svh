@@ -557,7 +557,7 @@
 
   // The handover follows the last collected dump by a few thousand cycles, and the next dump comes at
   // least 98,000 cycles later, so holding the strobes cannot place a lone candidate's handover just
-  // before a dump. That case needs a candidate processed behind others and is not run.
+  // before a dump. e2e_ho_before places one there behind other candidates.
   task automatic test_e2e_ho_edge();
     e2e_ho_pass(1'b0);
     mem.aw_stall_pct = 0;
@@ -565,12 +565,14 @@
     mem.b_stall_pct = 0;
   endtask
 
-  // Measurement record of one channel from the epoch that starts at a ring index
-  task automatic e2e_epoch_channel(input longint tick, input int first, input int channel, output logic [255:0] record);
+  // Measurement records of two channels from the epoch that starts at a ring index
+  task automatic e2e_epoch_channel(input longint tick, input int first, input int channel, input int other,
+                                   output logic [255:0] record, output logic [255:0] other_record);
     logic [31:0] index;
     logic [255:0] epoch_record;
     int active = 0;
     record = '0;
+    other_record = '0;
     while (longint'(samples_sent) < tick) @(posedge clk);
     repeat (5) @(posedge clk);
     pulse_epoch_tick();
@@ -585,12 +587,16 @@
     for (int k = first + 1; k <= first + active; k++) begin
       logic [255:0] candidate_record = ring_record(E2eMeasBase, k);
       if (candidate_record[7:0] == 8'h02 && int'(candidate_record[13:8]) == channel) record = candidate_record;
+      if (candidate_record[7:0] == 8'h02 && int'(candidate_record[13:8]) == other) other_record = candidate_record;
     end
     if (record == '0) fail($sformatf("no measurement record of channel %0d among %0d after S_e %0d", channel, active, tick));
+    if (other_record == '0)
+      fail($sformatf("no measurement record of channel %0d among %0d after S_e %0d", other, active, tick));
   endtask
 
-  // Identical candidates from repeated searches queue for the fine engine. The strobes stop one sample
-  // before the block that ends the dump after the collection, so a later handover lands just before that dump.
+  // Identical candidates from repeated searches queue for the fine engine. The first handover follows the
+  // last collected dump. The strobes stop one sample before the block that ends the next dump, so a later
+  // handover lands just before that dump. Both channels are checked on both sides of the switch.
   task automatic test_e2e_ho_before();
     logic [31:0] data;
     logic [31:0] index;
@@ -599,8 +605,12 @@
     int held_handovers = -1;
     int channel = -1;
     int first = 0;
+    int handovers_before;
+    int early_channel = -1;
+    longint early_sample = -1;
     bit done = 1'b0;
     bit landed = 1'b0;
+    longint collect_end;
     longint next_dump;
     longint switch_sample;
     longint hold;
@@ -610,6 +620,8 @@
     ring_setup(0, E2eMeasBase, 6);
     mem.clear_region(E2eMeasBase, 32 * 64);
     candidates = int'(e2e("candidates"));
+    handovers_before = e2e_probe_pkg::handovers;
+    collect_end = e2e({"collect_end_", build});
     next_dump = e2e({"next_dump_", build});
     switch_sample = e2e({"switch_", build});
     hold = 512 * ((next_dump - 1) / 512 + 1) - 1;
@@ -633,6 +645,14 @@
           end else fail("no handover within 3,000,000 cycles of the hold");
         end
         drive_samples(sample_i.size());
+      end
+      begin
+        while (e2e_probe_pkg::handovers == handovers_before) @(posedge clk);
+        early_sample = longint'(samples_sent);
+        early_channel = e2e_probe_pkg::last_ho_ch;
+        $display("[%0t] first handover on channel %0d at sample %0d, %0d samples after the block that ends the dump at %0d",
+                 $time, early_channel, early_sample, early_sample - 512 * ((collect_end + 511) / 512), collect_end);
+        $display("MEASURE ho_first_after_block_samples %0d", early_sample - 512 * ((collect_end + 511) / 512));
       end
       begin
         apb_script({vec_dir, "/capture.apb"});
@@ -667,22 +687,32 @@
             fail($sformatf("first dump after the handover ends at %0d, expected %0d", e2e_probe_pkg::dump_sample[channel],
                            next_dump));
 
-          // Fine frequency before the switch, handover frequency with its rate after it
+          // The first handover must come after the last collected dump and before the next one
+          if (early_channel < 0 || early_channel == channel || early_sample > hold || early_sample < collect_end)
+            fail($sformatf("first handover on channel %0d at sample %0d, not between the dumps at %0d and %0d, the case is void",
+                           early_channel, early_sample, collect_end, hold));
+
+          // Fine frequency before the switch, handover frequency with its rate after it, on both channels
           for (int tick = 0; tick < 2; tick++) begin
-            logic [255:0] record;
+            logic [255:0] records[2];
             logic [63:0] want;
             longint tick_sample = switch_sample + (tick == 0 ? -1200 : 300);
             ring_read(0, RING_WR, index);
             first = int'(index[16:0]);
-            e2e_epoch_channel(tick_sample, first, channel, record);
+            e2e_epoch_channel(tick_sample, first, channel, early_channel, records[0], records[1]);
             if (tick == 0) want = 64'(e2e({"fine_freq_", build}));
             else want = 64'(e2e({"ho_freq_", build})) + 64'(tick_sample - e2e({"reference_", build})) *
                         64'(e2e({"ho_rate_", build}));
-            $display("[%0t] epoch at sample %0d: mode %0d, carrier frequency %h, expected mode %0d and %h", $time,
-                     tick_sample, record[21:20], record[255:192], tick == 0 ? 1 : 2, want);
-            if (record[21:20] != (tick == 0 ? 2'd1 : 2'd2) || record[255:192] !== want)
-              fail($sformatf("%s the switch: mode %0d and frequency %h, expected mode %0d and %h",
-                             tick == 0 ? "before" : "after", record[21:20], record[255:192], tick == 0 ? 1 : 2, want));
+            for (int side = 0; side < 2; side++) begin
+              logic [255:0] record = records[side];
+              $display("[%0t] epoch at sample %0d, handover %s the dump: channel %0d mode %0d, carrier frequency %h, expected mode %0d and %h",
+                       $time, tick_sample, side == 0 ? "before" : "after", record[13:8], record[21:20], record[255:192],
+                       tick == 0 ? 1 : 2, want);
+              if (!record[16]) fail($sformatf("measurement record %h is not valid", record));
+              if (record[21:20] != (tick == 0 ? 2'd1 : 2'd2) || record[255:192] !== want)
+                fail($sformatf("%s the switch: mode %0d and frequency %h, expected mode %0d and %h",
+                               tick == 0 ? "before" : "after", record[21:20], record[255:192], tick == 0 ? 1 : 2, want));
+            end
           end
         end
 
