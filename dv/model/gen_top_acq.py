@@ -20,6 +20,7 @@ IF_HZ = 123.5e3
 CN0_DBHZ = 45.0
 THRESHOLD = 6 * 256
 DEDUP = 2
+DOP_COUNT = 41
 SEARCH_ID = 0x5A01
 ACQ_RING_BASE = 0x10_0000
 ACQ_RING_LOG2 = 4
@@ -81,11 +82,16 @@ def default_signals(rng, prns):
     return chosen, signals
 
 
-def default_grid(n, output_rate):
-    """Doppler grid of the C/A target: -10 kHz to +10 kHz in 500 Hz steps."""
+def default_grid(n, output_rate, count=41, centre_hz=0.0):
+    """Doppler grid in 500 Hz steps: the C/A target from -10 kHz to +10 kHz, or count hypotheses of it
+    around centre_hz."""
     bin_hz = output_rate / n
-    return dict(dop_start=round(-10e3 / bin_hz * 65536), dop_step=round(500.0 / bin_hz * 65536), dop_count=41,
-                dop_start_hz=round(-10e3 * 256), dop_step_hz=round(500.0 * 256))
+    start_hz = -10e3
+    if count < 41:
+        start_hz = 500.0 * round(centre_hz / 500.0) - 500.0 * (count // 2)
+        start_hz = min(max(start_hz, -10e3), 10e3 - 500.0 * (count - 1))
+    return dict(dop_start=round(start_hz / bin_hz * 65536), dop_step=round(500.0 / bin_hz * 65536), dop_count=count,
+                dop_start_hz=round(start_hz * 256), dop_step_hz=round(500.0 * 256))
 
 
 def make_vectors(out_dir, rate=8.184e6, seed=1, prns=2, bits=4, go_sample=1, code_gen=False, scenario=None):
@@ -133,10 +139,12 @@ def make_vectors(out_dir, rate=8.184e6, seed=1, prns=2, bits=4, go_sample=1, cod
     masks = scenario.get("masks", [(0, n - 1)])
     cfg = dict(slot=SLOT, log2n=log2n, blocks=blocks, sideband=scenario.get("sideband", 0),
                sb_rot=scenario.get("sb_rot", 0), mask_count=len(masks), masks=masks)
-    cfg.update(scenario.get("grid", None) or default_grid(n, output_rate))
+    cfg.update(scenario.get("grid", None) or default_grid(n, output_rate, DOP_COUNT, signals[0].doppler_hz))
     cfg.update(threshold=scenario.get("threshold", THRESHOLD),
                code_inc=round(siggen.CHIP_RATE / output_rate * 2 ** 32), dedup=scenario.get("dedup", DEDUP),
                fine_start=count, tag_sample=snap["tag_sample"], tag_phase=snap["tag_phase"], search_id=SEARCH_ID)
+    print(f"gen_top_acq: {cfg['dop_count']} Doppler hypotheses from {cfg['dop_start_hz'] / 256.0:.0f} Hz, "
+          f"{blocks} blocks of {n} points")
     result = cacq.coarse_search(snap["samples"], code, len(code), boc, cfg)
     for candidate in result["candidates"]:
         print(f"gen_top_acq: candidate h={candidate['hypothesis']} n1={candidate['code_offset']} "

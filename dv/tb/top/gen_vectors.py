@@ -15,7 +15,7 @@ from itz_model import cacq, facq  # noqa: E402
 # Scenario of each test that reads vectors: rate, seed, PRNs in the signal, search settings
 SCENARIOS = {
     "acq": (8.184e6, 1, 2, "short"),
-    "acq_r8": (8.184e6, 1, 2, "short"),
+    "acq_r8": (8.184e6, 1, 2, "narrow"),
     "acq_r32": (32.736e6, 4, 2, "short"),
     "search_time": (8.184e6, 3, 1, "target"),
     "dma_err": (8.184e6, 5, 1, "many"),
@@ -33,10 +33,12 @@ FA_CFG = 0x0B0
 FA_RATE_THR = 0x0B4
 FA_RES_THR = 0x0B8
 
-# Changes to the target search (N = 2,048, K = 10, 41 hypotheses, one mask)
+# Changes to the target search (N = 2,048, K = 10, 41 hypotheses, one mask). A narrow search takes five
+# hypotheses around the searched signal.
 SETTINGS = {
     "target": {},
     "short": {"BLOCKS": 4},
+    "narrow": {"BLOCKS": 2, "DOP_COUNT": 5},
     "many": {"LOG2N": 6, "BLOCKS": 8, "THRESHOLD": 0, "DEDUP": 0, "ACQ_RING_LOG2": 6},
 }
 
