@@ -213,6 +213,29 @@ Targets and tests not met
   (``itz_trk_sched``, a reset value that is overwritten before it is read)
   is waived on an argument from the code, because its eqy run does not close.
 
+- ``top:e2e_ca_noise`` and ``top:e2e_ca_edge`` (``make test-long``) fail
+  PLL lock at their epoch 40.4 ms after the collection in the high-dynamic
+  build. ``e2e_ca_noise`` is ``e2e_ca_short`` searched over five hypotheses
+  at the lowered threshold of ``e2e_noise`` with an earlier fine start, and
+  ``e2e_ca_edge`` also moves the data bit edges one period after the switch.
+  Every handover record matches the model (two noise candidates fail, the
+  signal passes), and the code error (0.022 and 0.025 chip), the Doppler
+  error (-2.00 and 2.31 Hz) and the two navigation symbols are inside their
+  checks, but 2,000 samples before the epoch the channel is in track mode
+  with code lock and without PLL lock (``CH_STATUS`` 0x002d0aa1 and
+  0x002b0aa1). The signal's fine record takes a rate bin at +-500 Hz/s
+  against a true 105.7 Hz/s, as in ``e2e_ca_short``, whose recorded run
+  locked 21.1 ms after the collection. The loop model of ``gen_boc.py`` keeps the errors
+  inside the bounds, and its lock indicator is still clear at the last
+  modelled dump in at least one noise seed (it prints lock held from 40.0
+  ms, the end of its horizon). The generator prints that indicator and does
+  not check it, so the 40 ms epoch of these cases, and of ``e2e_ca_short``,
+  is not backed by the model's lock. ``top_terr:e2e_ca_noise`` passes (PLL lock 13.1 ms after
+  the collection), ``top_terr:e2e_ca_edge`` was not completed. The cases
+  were run under the name ``e2e_ca_short`` with the same vectors
+  (``COVERAGE=1 scripts/run_tests.sh top:e2e_ca_short``, 11,673,330 and
+  11,084,082 cycles, 1,172 and 1,070 CPU seconds).
+
 Interface specification
 -----------------------
 

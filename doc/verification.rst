@@ -95,6 +95,25 @@ from the same generators and models as the long case (``gen_e2e.py``,
        chip at most over 12 seeds)
      - 1,027,528 against 1,690,432 input samples, about 12.3 against 20.3
        million cycles
+   * - ``top:e2e_ca_noise``, ``top_terr:e2e_ca_noise``
+     - ``top:e2e_ca_short``, ``top:e2e_noise``
+     - ``e2e_ca_noise`` is ``e2e_ca_short`` searched over five hypotheses
+       around the signal (500 to 2,500 Hz) at the lowered threshold of
+       ``e2e_noise`` (3.25, three candidates), with the fine start at sample
+       52,736 instead of 102,736. The generator fails unless the model fails
+       both noise candidates and passes the signal. In the high-dynamic build
+       PLL lock comes after the epoch (known issues). The earlier fine start moves the first bit
+       edge after the switch six periods later, so it releases at the same
+       sample as ``e2e_ca_short`` (972,685)
+     - 11,673,330 cycles in each build, 1,172 CPU seconds with coverage
+       (high-dynamic, fails) and 1,170 (terrestrial, passes, PLL lock 13.1
+       ms after the collection)
+   * - ``top:e2e_ca_edge``
+     - ``top:e2e_ca_short``, ``top:e2e_noise``
+     - ``e2e_ca_noise`` with the data bit edges moved one period after the
+       switch, so that it releases six periods sooner. In the high-dynamic
+       build PLL lock comes after the epoch (known issues)
+     - 11,084,082 cycles, 1,070 CPU seconds with coverage (high-dynamic)
    * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``,
        ``top:boc_rate_neg_long`` and their terrestrial runs
      - ``top:boc_rate_pos``, ``top:boc_rate_neg``, ``top_terr:boc_rate_pos``
@@ -159,11 +178,29 @@ from the same generators and models as the long case (``gen_e2e.py``,
        terrestrial build after a fine handover, and host-started tracking in
        the high-dynamic build
      -
-   * - ``top:e2e_repeat_slow``
-     - ``top:e2e_repeat_fast``
-     - Repeated searches and whole handover records against the model, with
-       the other host timing
-     -
+   * - ``top:late``, ``top:repeat``
+     - ``top:e2e_repeat_fast``, ``top:e2e_repeat_slow``
+     - ``e2e_repeat_fast`` runs the ``late`` scenario and every check of
+       ``late`` on the same vectors, and compares the eight processed
+       records with the model as well. ``e2e_repeat_slow`` does the same
+       with the second host timing of ``repeat``, so both host timings give
+       the model's records. The comparison of the two runs with each other
+       in one simulation stays in ``repeat``
+     - one run each (``e2e_repeat_fast`` took 288 CPU seconds with coverage
+       in the last CI run) against two in ``repeat`` (579)
+   * - ``top:e2e_ho_edge``
+     - ``top:e2e_ho_before``
+     - The first of the eight queued handovers follows the last collected
+       dump (3,569 samples after its block) as the lone handover of
+       ``e2e_ho_edge`` does (306 samples), and the epochs on
+       both sides of the switch check fine mode with the fine start
+       frequency and track mode with the handover frequency and rate on that
+       channel as well as on the one handed over just before the next dump.
+       The search over 41 hypotheses stays in CI in ``search_time``,
+       ``acq_r32`` and ``e2e_search_fine``, and a fine record against the
+       truth in ``e2e_ca_short`` (N_B = 20)
+     - 3,167,762 cycles (313 CPU seconds with coverage) against about 3.8
+       million for ``e2e_ho_edge`` (348)
    * - ``top_terr:acq_r8``
      - ``top_terr:e2e_ca_short``, ``top:acq_r8``
      - Snapshot, search and candidates against the model in the terrestrial
@@ -259,19 +296,22 @@ top-level case drives the same logic without isolating the failing case.
      - Top-level case in CI
      - Other checks in CI
    * - 1
-     - ``track_commit_len``, ``track_commit_race``, ``e2e_ho_edge``
+     - ``track_commit_len``, ``track_commit_race``, ``e2e_ho_before``
      - ``loop`` unit test
    * - 2
      - ``stop_restart``, ``track_stop``, ``track_reassign``
      - ``trk`` unit test (``control``), proof ``dv/formal/trk``
    * - 3
-     - ``e2e_ho_edge``, ``e2e_ho_before``
+     - ``e2e_ho_before`` (handovers just after a dump and just before the
+       next one, ``e2e_ho_edge`` in ``make test-long``)
      - ``loop`` unit test
    * - 4
-     - ``late``
+     - ``e2e_repeat_fast`` (the checks of ``late``, which runs in ``make
+       test-long``)
      - ``facq`` unit test
    * - 5
-     - ``repeat``, ``e2e_repeat_fast`` (``e2e_repeat_slow`` in ``make test-long``)
+     - ``e2e_repeat_fast`` and ``e2e_repeat_slow`` (``repeat`` in ``make
+       test-long``)
      -
    * - 6
      - ``obs_fine_abort`` (owner registers after claims, releases and
@@ -315,7 +355,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``e2e_noise`` (failed candidates return their channels)
      - ``facq`` unit test
    * - C3, C16, C20
-     - ``e2e_ho_edge``
+     - ``e2e_ho_before``
      - ``loop`` and ``meas`` unit tests
    * - C4
      - ``boc_rate_pos``, ``track_boc_lock``
@@ -330,7 +370,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``obs_irq_sync`` (moved edge, loss)
      - ``sync`` unit test
    * - C8
-     - ``boc_ca_r32_short``, ``e2e_ho_edge`` (N_B = 1)
+     - ``boc_ca_r32_short``, ``e2e_ho_before`` (N_B = 1)
      - ``facq`` unit test (``nb_1_alias``), ``make models``
    * - C9
      - every case
@@ -439,15 +479,17 @@ Tests
      - passes
    * - ``acq_r8``
      - C/A signal with two PRNs at 8.184 Msps strobed every 51.9 cycles on
-       average, front end, resampler, snapshot of 4 blocks, search of 41
-       hypotheses, AXI backpressure of 30 % on every channel. The snapshot
-       tag, ``SRCH_STATUS``, the candidate count, the search id, the
-       acquisition ring write index, the interrupt bits and every
-       coarse-only record bit for bit against the model
+       average, front end, resampler, snapshot of 2 blocks, search of five
+       hypotheses around the searched PRN, AXI backpressure of 30 % on every
+       channel. The snapshot tag, ``SRCH_STATUS``, the candidate count, the
+       search id, the acquisition ring write index, the interrupt bits and
+       every coarse-only record bit for bit against the model
      - acquisition results bit-identical to the model
-     - passes
+     - passes (one candidate, 47,465 search cycles, 99 CPU seconds with
+       coverage against 224 with 4 blocks and 41 hypotheses)
    * - ``acq_r32``
-     - as ``acq_r8`` at 32.736 Msps, strobes 12 or 13 cycles apart
+     - as ``acq_r8`` at 32.736 Msps, strobes 12 or 13 cycles apart, with
+       4 blocks and the full plane of 41 hypotheses (-10 to +10 kHz)
      - as above
      - passes
    * - ``search_time``
@@ -507,7 +549,8 @@ Tests
        eight as false alarms at the former working thresholds of 4.0
        (``gen_e2e.py`` of the old tree) and fails all eight at the new ones,
        so ``late`` and ``repeat`` no longer run the handover of a passing
-       record
+       record. In ``make test-long``, with ``e2e_repeat_fast`` as its CI
+       twin
    * - ``repeat``
      - ``late`` twice in one simulation, the second time with a different
        APB polling interval and 40 % AXI backpressure. All records of
@@ -515,7 +558,8 @@ Tests
      - design-review row 5 (timing independence only, the comparison with
        the model is in ``e2e_repeat_fast`` and ``e2e_repeat_slow``)
      - passes. Both runs continue the sample file with one shift-register
-       stream, and the 15 records are identical
+       stream, and the 15 records are identical. In ``make test-long``, with
+       ``e2e_repeat_fast`` and ``e2e_repeat_slow`` as its CI twins
    * - ``track_lock_r8``
      - four C/A signals (PRN 5, 12, 19 and 26) with Doppler from -3.1 to
        +2.5 kHz, Doppler rate from -25 to +60 Hz/s, data bits and C/N0 of 47
@@ -718,11 +762,16 @@ record also keeps the fine collection at 59 dumps, which is what a test can
 simulate in a few minutes.
 
 The samples are strobed every 12 cycles, the closest spacing the front end
-accepts, because the design sees only sample indices. Even so the cases run
-longer than the 5-minute aim: ``e2e_noise`` took 388 CPU seconds (27 minutes
-of wall time at a load average above 20), ``e2e_search_fine`` 242 s and each
-``e2e_repeat`` case about 160 s. ``e2e_ca`` drives about 20 million cycles
-(59 ms of fine collection and 130 ms of tracking at 8.184 Msps). Records reach memory
+accepts, because the design sees only sample indices. A millisecond of
+input at 8.184 Msps is then about 98,000 cycles, so the fine collection alone
+takes about 2.1 million cycles at N_B = 1 (21 dumps) and 5.8 million at N_B =
+20 (59 dumps). The cases with a fine record therefore stay longer than the
+5-minute aim, however narrow their search. In the last CI run with coverage
+``e2e_ca_short`` (59 dumps and 47 periods of tracking for two symbols) took
+about 1,100 CPU seconds in each build, ``e2e_noise`` 717 (59 dumps),
+``e2e_search_fine`` 411 (the target search of 1.75 million cycles follows a
+21-dump collection) and ``e2e_repeat_fast`` 288. ``e2e_ca`` drives about 20 million cycles (59 ms of fine collection and
+130 ms of tracking). Records reach memory
 through 20 % AXI backpressure on every channel. The channel field of a
 processed record is not compared, because the specification does not say which
 free channel a claim is granted.
@@ -901,21 +950,27 @@ free channel a claim is granted.
        handover frequency extrapolated with the handover rate, with fine and
        track mode in the records
      - design-review row 3, handover just after a dump
-     - passes
+     - passes. In ``make test-long``, with ``e2e_ho_before`` as its CI twin
    * - ``e2e_ho_before``
      - One search of one hypothesis run eight times on one snapshot, so the
-       eight equal candidates share a fine start and are processed one after
-       another. The strobes stop one sample before the block that ends the
-       next fine dump until the third handover arrives. The handover must
-       land at the held sample and the channel's first dump after it must be
-       the expected one. Epochs before and after the switch show fine mode
-       with the fine start frequency and track mode with the handover
-       frequency extrapolated with its rate. All eight handover records
-       against the model
-     - design-review row 3, handover just before a dump
-     - passes. The handover lands one sample before the held block, 349
-       samples after the dump boundary, and the loop engine takes the dump
-       317 cycles after the handover. About 3.4 million cycles
+       eight equal candidates share a fine start 25,000 samples after the
+       snapshot and are processed one after another. The first handover
+       must arrive after the last collected dump and before the next one.
+       The strobes stop one sample before the block that ends the next fine
+       dump until a later handover arrives. That handover must land at the
+       held sample and the channel's first dump after it must be the
+       expected one. Epochs before and after the switch show fine mode with
+       the fine start frequency and track mode with the handover frequency
+       extrapolated with its rate, on both channels. All eight handover
+       records against the model
+     - design-review row 3, handover just after a dump and just before the
+       next one
+     - passes. The first handover arrives 3,569 samples after the block that
+       ends the last collected dump (306 in ``e2e_ho_edge``), the held one
+       one sample before the held block, 333 samples after the dump
+       boundary, and the loop engine takes the dump 339 cycles after the
+       handover. 3,167,762 cycles, 313 CPU seconds with coverage
+       (``COVERAGE=1 scripts/run_tests.sh top:e2e_ho_before``)
    * - ``e2e_repeat_fast``, ``e2e_repeat_slow``
      - The ``repeat`` scenario, one run each from reset, with the first and
        the second host timing of ``repeat``. The eight processed records
@@ -1249,7 +1304,8 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
      - ``obs_time_mark``
    * - AXI stalls on AW and W, and B responses delayed
      - ``cov_axi_aw_stall``, ``cov_axi_w_stall``, ``cov_axi_b_wait``
-     - ``acq_r8``, ``acq_r32``, ``dma_err``
+     - ``acq_r32``, ``dma_err``, ``e2e_ho_before``, and ``acq_r8`` for W and
+       B
    * - error response, then records of another ring written
      - ``cov_axi_error``, ``cov_axi_write_other_ring_after_error``
      - ``dma_err``
@@ -1262,14 +1318,14 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
    * - handover records of status pass, fail, late, aborted and not handed
        over
      - ``cov_rec_handover_pass`` and the four others
-     - ``e2e_search_fine``, ``late``, ``obs_fine_abort``,
+     - ``e2e_search_fine``, ``e2e_repeat_fast``, ``obs_fine_abort``,
        ``obs_fine_boc_r2``
    * - candidate queue holding 15 candidates
      - ``cov_queue_15``
-     - ``dma_err``, ``late``
+     - ``dma_err``, ``e2e_repeat_fast``
    * - candidate retired late
      - ``cov_candidate_late``
-     - ``late``
+     - ``e2e_repeat_fast``
    * - channel command refused while a command is pending
      - ``cov_ch_ctrl_refused``
      - ``cancel``

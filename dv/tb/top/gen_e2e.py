@@ -44,6 +44,14 @@ SCENARIOS = {
     # one early epoch and the release after two symbols, so it drives about a third of the cycles
     "e2e_ca_short": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=None, noise_signals=1,
                          ticks_ms=(40,)),
+    # e2e_ca_short over five hypotheses at the lowered threshold of e2e_noise, so noise candidates fail beside
+    # the signal. In the high-dynamic build PLL lock comes after the epoch.
+    "e2e_ca_noise": dict(seed=11, cn0=45.0, threshold=None, blocks=4, log2n=11, track=None, noise_signals=1,
+                         ticks_ms=(40,), dop_count=5),
+    # e2e_ca_noise with the data bit edges moved one period after the switch, which releases six periods
+    # sooner. Its fine record takes the far rate bin (-500 Hz/s) and PLL lock comes after the epoch.
+    "e2e_ca_edge": dict(seed=11, cn0=45.0, threshold=None, blocks=4, log2n=11, track=None, noise_signals=1,
+                        ticks_ms=(40,), dop_count=5, edge_after_switch=1),
     "e2e_ho_edge": dict(seed=13, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=0, noise_signals=0,
                         fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, constant_data=True),
 }
@@ -153,15 +161,27 @@ def build(out_dir, name, settings):
     signal = signals[0]
 
     # sample span: snapshot, search, fine collection, tracking
+    dop_count = settings.get("dop_count", 41)
     snapshot_inputs = int(blocks * n * RATE / OUTPUT_RATE)
     search_samples = 50_000 if blocks <= 4 else 125_000
-    fine_start = snapshot_inputs + search_samples + 20_000
+    margin = 20_000
+    if dop_count < 41:
+        search_samples, margin = 12_000, 8_000
+    fine_start = snapshot_inputs + search_samples + margin
     depth = fine_settings["t"] + 2 * fine_settings["nb"] - 1
     count = None
     if settings["track"] is None:
         settings = dict(settings, track=0)
     else:
         count = int(fine_start + (depth + 5 + settings["track"]) * PERIOD)
+
+    # Move the data bit edges so that the first one follows the switch by the given periods, because the
+    # release waits for two symbols from that edge
+    if "edge_after_switch" in settings:
+        chips, _ = signal_truth(signal, fine_start + (depth + 4) * PERIOD)
+        period = int(math.floor(chips / siggen.CA_LEN))
+        signal.bit_offset_periods = (-settings["edge_after_switch"] - period) % siggen.BIT_PERIODS
+
     # Give the fine window changing product signs. With one block per edge hypothesis, data whose
     # products keep one sign hide the bit edge (a listed limit of the fine stage at T = 20 ms).
     first_bit = int((signal_truth(signal, fine_start)[0] / siggen.CA_LEN + signal.bit_offset_periods)
@@ -186,13 +206,12 @@ def build(out_dir, name, settings):
     snap = rsmp.capture(samples, rs_shift, 0, rs_rate, 1, blocks * n // fe.WORD_SAMPLES)
 
     # coarse search, the noise case lowers the threshold until noise candidates appear
-    bin_hz = OUTPUT_RATE / n
     cfg = dict(slot=SLOT, log2n=settings["log2n"], blocks=blocks, sideband=0, sb_rot=0, mask_count=1,
-               masks=[(0, n - 1)], dop_start=round(-10e3 / bin_hz * 65536), dop_step=round(500.0 / bin_hz * 65536),
-               dop_count=41, dop_start_hz=round(-10e3 * 256), dop_step_hz=round(500.0 * 256),
-               threshold=settings["threshold"] or 6 * 256, code_inc=round(siggen.CHIP_RATE / OUTPUT_RATE * 2 ** 32),
-               dedup=gen_top_acq.DEDUP, fine_start=fine_start, tag_sample=snap["tag_sample"],
-               tag_phase=snap["tag_phase"], search_id=1)
+               masks=[(0, n - 1)], threshold=settings["threshold"] or 6 * 256,
+               code_inc=round(siggen.CHIP_RATE / OUTPUT_RATE * 2 ** 32), dedup=gen_top_acq.DEDUP,
+               fine_start=fine_start, tag_sample=snap["tag_sample"], tag_phase=snap["tag_phase"], search_id=1)
+    cfg.update(gen_top_acq.default_grid(n, OUTPUT_RATE, dop_count, signal.doppler_hz))
+    print(f"gen_e2e: {cfg['dop_count']} Doppler hypotheses from {cfg['dop_start_hz'] / 256.0:.0f} Hz")
     code = siggen.ca_code(prns[0])
     result = cacq.coarse_search(snap["samples"], code, siggen.CA_LEN, False, cfg)
     if settings["threshold"] is None:
@@ -277,7 +296,7 @@ def build(out_dir, name, settings):
                     "collect_end": info["samples"][-1]}
             if not is_signal and fine["passed"]:
                 print(f"gen_e2e: noise candidate {candidate['sequence']} passes in the {suffix} build")
-                if name == "e2e_noise":
+                if settings["threshold"] is None:
                     status = 1
         if signal_sequence < 0:
             print(f"gen_e2e: no signal candidate passes in the {suffix} build")

@@ -782,7 +782,7 @@
     handled = 1'b1;
     case (name)
       // e2e_ca_short: the same chain with a short record and early epochs, the CI twin of e2e_ca
-      "e2e_ca", "e2e_ca_short": test_e2e_ca();
+      "e2e_ca", "e2e_ca_short", "e2e_ca_noise", "e2e_ca_edge": test_e2e_ca();
       "e2e_noise": test_e2e_noise();
       "e2e_search_fine": test_e2e_search_fine();
       "e2e_ho_edge": test_e2e_ho_edge();
