@@ -1322,7 +1322,8 @@ cover <name> <count>``. A point that no test reaches fails the run, unless
        ``obs_fine_boc_r2``
    * - candidate queue holding 15 candidates
      - ``cov_queue_15``
-     - ``dma_err``, ``e2e_repeat_fast``
+     - ``dma_err`` (``e2e_repeat_fast``, on the vectors of ``late``, does not
+       reach it)
    * - candidate retired late
      - ``cov_candidate_late``
      - ``e2e_repeat_fast``
