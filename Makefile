@@ -6,21 +6,23 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --x-assign unique --x-initial unique
 UNITS := trk facq fe rsmp code fft cacq loop sync meas host
-# Top-level cases of CI, longest first by CPU time with coverage, so that the side-by-side run ends
-# with short ones. The *_short and boc_rate_* cases are the CI twins of the long cases of make test-long
-# (scripts/test_long.sh, doc/verification.rst).
-TOP_TESTS := top:boc_ca_r8_short top:e2e_ca_short top_terr:e2e_ca_short \
-             top:track_boc_lock_short top:e2e_noise top:repeat top:track_lock_r32 \
-             top:boc_rate_pos top:boc_rate_neg top_terr:boc_rate_pos
-TOP_TESTS += top:track_commit_len_short top:track_lock_r8_short top:e2e_ho_before top:e2e_search_fine top:track_code_wrap_short \
-             top:e2e_ho_edge top:track_commit_race top:e2e_repeat_fast top:late top:search_time \
-             top:track_code_step_fwd top:track_lock_latch_short
-TOP_TESTS += top:acq_r32 top:acq_r8 top:obs_boc16k_width top:obs_fine_abort top:obs_boc16k_power \
-             top:track_reassign top:track_stop top:track_code_step top:obs_boc_r32 top:obs_boc_two \
-             top:obs_agc top:obs_irq_drop_short
-TOP_TESTS += top:obs_irq_sync top:obs_irq top:stop_restart top:load top:obs_boc_dsb top:obs_boc_ssb_hi \
-             top:obs_boc_ssb_lo top_terr:obs_boc_r8 top:obs_ring_nav top:cmd_wait top:cancel top:obs_boc_r8 \
-             top:obs_fine_boc_r2 top:ring_full \
+# Top-level cases of CI, longest first by CPU time, so that the side-by-side run ends with short ones.
+# The *_short and boc_rate_* cases are the CI twins of the long cases of make test-long
+# (scripts/test_long.sh, doc/verification.rst). The cases of top+points run on a build of the same
+# testbench that counts the cover points but no RTL lines, about 1.5 times faster. The line and branch
+# figures come from the unit tests and the cases of top and top_terr.
+TOP_TESTS := top_terr:e2e_ca_short top+points:e2e_ca_short top+points:e2e_noise top+points:boc_rate_neg \
+             top+points:e2e_search_fine top_terr:boc_rate_pos top+points:boc_rate_pos top+points:e2e_ho_before \
+             top+points:e2e_repeat_slow top+points:track_commit_race top+points:e2e_repeat_fast
+TOP_TESTS += top+points:search_time top+points:boc_ca_r8_short top+points:obs_fine_abort top+points:acq_r32 \
+             top+points:track_lock_r32 top+points:obs_boc16k_power top+points:obs_boc16k_width \
+             top+points:track_boc_lock_short top+points:track_lock_r8_short top+points:track_commit_len_short \
+             top+points:obs_agc top+points:track_code_step top+points:track_code_step_fwd \
+             top+points:track_code_wrap_short top+points:track_reassign top+points:acq_r8 top+points:obs_irq_sync \
+             top+points:track_stop top+points:track_lock_latch_short
+TOP_TESTS += top:stop_restart top:obs_boc_dsb top:load top_terr:obs_boc_r8 top:obs_boc_r8 top:obs_boc_two \
+             top:obs_irq_drop_short top:obs_boc_ssb_hi top:obs_boc_ssb_lo top:cmd_wait top:obs_ring_nav top:obs_irq \
+             top:obs_boc_r32 top:cancel top:obs_fine_boc_r2 top:ring_full \
              top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \
              top:regs top_terr:regs top:obs_time_mark
 TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul

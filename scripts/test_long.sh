@@ -34,7 +34,12 @@ top:track_commit_len|
 top:track_code_wrap|
 top:track_lock_latch|
 top_terr:track_lock_r8|
-top:e2e_repeat_slow|
+top:e2e_ho_edge|
+top:late|
+top:repeat|
+top:e2e_ca_noise|
+top_terr:e2e_ca_noise|
+top:e2e_ca_edge|
 top_terr:acq_r8|
 top:obs_ca_r32|
 top_terr:boc_rate_neg|
