@@ -101,7 +101,7 @@ it) or when the write itself is not valid.
      - Secondary chips ``32 k`` to ``32 k + 31`` from ``wr_data``, ``k`` =
        ``wr_index[1:0]``. For ``k = 3`` only ``wr_data[3:0]`` (chips 96 to
        99) is used. This is also a read-modify-write.
-     - At most 5 cycles. The merged row is registered before it is written, because a path from the read port straight to the write port of the register file needs more hold buffers than the layout can place.
+     - At most 4 cycles.
    * - 5 to 7
      - Refused.
      - Next cycle.

@@ -60,7 +60,6 @@ module itz_code #(
   localparam [2:0] WS_WRITE = 3'd4;
   localparam [2:0] WS_MASK_READ = 3'd5;
   localparam [2:0] WS_MASK_WRITE = 3'd6;
-  localparam [2:0] WS_MASK_MERGE = 3'd7;
 
   integer i;
 
@@ -295,7 +294,6 @@ module itz_code #(
   wire [SLOT_W-1:0] mask_rd_addr = (phase_reg == PH_READ0) ? g_slot_reg : wslot_reg;
   wire [SEC_W-1:0] mask_rd_data;
   reg [SEC_W-1:0] mask_merge;
-  reg [SEC_W-1:0] mask_merge_reg;
   wire mask_write = (wstate_reg == WS_MASK_WRITE);
   reg [SEC_W-1:0] b_mask_reg;
 
@@ -321,19 +319,11 @@ module itz_code #(
       .clk    (clk),
       .wr_en  (mask_write),
       .wr_addr(wslot_reg),
-      .wr_data(mask_merge_reg),
+      .wr_data(mask_merge),
       .rd_en  (mask_rd_en),
       .rd_addr(mask_rd_addr),
       .rd_data(mask_rd_data)
   );
-
-  // Register the merged row, because a path from the read port straight to the write port of the
-  // register file needs more hold buffers than the layout can place
-  always @(posedge clk) begin
-    if (wstate_reg == WS_MASK_MERGE) begin
-      mask_merge_reg <= mask_merge;
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -457,11 +447,8 @@ module itz_code #(
         end
         WS_MASK_READ: begin
           if (phase_reg != PH_READ0) begin
-            wstate_reg <= WS_MASK_MERGE;
+            wstate_reg <= WS_MASK_WRITE;
           end
-        end
-        WS_MASK_MERGE: begin
-          wstate_reg <= WS_MASK_WRITE;
         end
         WS_MASK_WRITE: begin
           wack_reg   <= 1'b1;
