@@ -831,9 +831,8 @@ The layout settings in ``syn/config.mk`` are these.
    * - Pins
      - M4 and M5, at least two tracks apart
    * - Hold repair
-     - both corners, 20 ps margin beyond the clock uncertainty (5 ps in
-       the runs of ``itz_meas``, ``itz_fe`` and the first run of
-       ``itz_rsmp``)
+     - both corners, 5 ps margin beyond the clock uncertainty, 20 ps for
+       ``itz_rsmp`` (``HOLD_SLACK_MARGIN_itz_rsmp``)
 
 The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
 delays against the ideal clock at the ``clk`` port, before the reference pin
@@ -980,3 +979,16 @@ minutes. It was stopped 37 minutes in, at 40 % of its second iteration
 with 4,563 violations and a peak of 13,114 MB, to free memory and CPU for
 the CI run on the same machine, and the unit has not been laid out to the
 end.
+
+Two later runs of ``itz_code`` with the port delays against a flip-flop
+clock pin and a 20 ps hold margin stopped in clock tree synthesis. Hold
+repair found 2,696 failing endpoints, led by the write data of the
+secondary mask register file (``u_mask_ram.g_row[0].g_col[1].g_m.u_macro``,
+-204.7 ps), added 4,384 buffers and stopped at its buffer limit (RSZ-0060)
+with -86.1 ps left. The write data of that register file comes from its own
+read port through the merge multiplexer. The second run registered the
+merged row in front of the write port, which did not help (4,410 buffers,
+-163.0 ps left), so that change was taken back. The earlier run above passed
+clock tree synthesis with the 5 ps margin, which is why the margin of 20 ps
+is kept for ``itz_rsmp`` alone. ``itz_code`` has not been laid out with the
+5 ps margin and the present SDC.
