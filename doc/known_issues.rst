@@ -91,9 +91,16 @@ Targets and tests not met
   router left 9,540 violations after the first iteration, at 13,088 MB,
   and 3,258 when the run ended, 90 % through the second, without a routed
   database. It has not been run again, so it has no routed result, and the
-  layout report reader has not read a routed unit. ``itz_rsmp`` (stopped by the out-of-memory killer in detailed
-  routing at 9,558 MB) and ``itz_code`` (stopped in detailed routing at
-  13,114 MB) have not been run again, because one layout runs at a time.
+  layout report reader has not read a routed unit of it. ``itz_rsmp``
+  passes with a 20 ps hold margin (``make pnr U=rsmp``: every net routed,
+  no DRC violation, WC setup and hold 367.9 and 78.4 ps, BC 936.2 and 9.4
+  ps). ``itz_code`` has not been laid out: the earlier run with the 5 ps
+  margin was stopped in detailed routing at 13,114 MB, and two runs with a
+  20 ps margin stopped in clock tree synthesis at the buffer limit of hold
+  repair, with at best -86.1 ps of hold slack left on the write data of the
+  secondary mask register file (``doc/units/timing.rst``, Layout results).
+  The unit now takes the 5 ps margin again and has not been run with it
+  and the present SDC.
 - The units past 40,000 cells have not been laid out. ``make pnr`` lays
   out ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the
   reduced sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr
