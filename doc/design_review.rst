@@ -30,7 +30,7 @@ open, and stands in the known issues of the README.
      - ``itz_loop`` is the only source of channel changes and merges stop,
        host commit, handover and loop output in that order into one update per
        dump. A handover loads the loop state. Commits carry a field mask.
-     - ``loop`` unit test (stop, commit, handover and dump on one channel, commit plus handover on one dump), ``top:track_commit_len`` in ``make test-long`` and its CI twin ``top:track_commit_len_short`` (a commit of the integration length alone on a locked channel keeps lock and takes effect at a code-period end, with 20 and 4 code periods) and ``top:track_commit_race``. Open: the top-level handover test checks the frequency after the switch (``top:e2e_ho_edge``) but not the first closed-loop values against the model.
+     - ``loop`` unit test (stop, commit, handover and dump on one channel, commit plus handover on one dump), ``top:track_commit_len`` in ``make test-long`` and its CI twin ``top:track_commit_len_short`` (a commit of the integration length alone on a locked channel keeps lock and takes effect at a code-period end, with 20 and 4 code periods) and ``top:track_commit_race``. Open: the top-level handover tests check the frequency after the switch (``top:e2e_ho_edge`` in ``make test-long`` and ``top:e2e_ho_before`` in CI) but not the first closed-loop values against the model.
    * - 2
      - A channel stopped or reassigned with a dump in flight never received
        the update that the dispatch interlock waits for, so it never ran again
@@ -45,20 +45,20 @@ open, and stands in the known issues of the README.
      - major
      - Every update applies at the boundary after the dump that produced it,
        and handover values are extrapolated to exactly that boundary.
-     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model, and ``switch``) ``top:e2e_ho_edge`` (a handover 306 samples after a dump, frequency exact after the switch) and ``top:e2e_ho_before`` (a handover taken one strobe before the block that ends the channel's next fine dump, 317 cycles before the loop engine takes that dump, frequency exact after the switch).
+     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model, and ``switch``), ``top:e2e_ho_edge`` in ``make test-long`` (a handover 306 samples after a dump, frequency exact after the switch) and its CI twin ``top:e2e_ho_before`` (a handover taken one strobe before the block that ends the channel's next fine dump, 317 cycles before the loop engine takes that dump, frequency exact after the switch).
    * - 4
      - Candidates queued behind eight busy fine slots started 0.5 s after the
        snapshot with the coarse Doppler, and the residual aliased by 1 kHz.
      - major
      - Each search carries a fine start sample. A candidate starts at the
        first code epoch at or after it, or is retired with a late record.
-     - ``facq`` unit test (11 candidates, late records, one record each) and ``top:late``
+     - ``facq`` unit test (11 candidates, late records, one record each), ``top:late`` in ``make test-long`` and its CI twin ``top:e2e_repeat_fast`` (the checks of ``top:late`` on the same vectors, and the eight processed records against the model)
    * - 5
      - Fine results depended on when a slot and a channel became free, so no
        model could match two runs of the same samples.
      - major
      - Start sample from the search command, carried in the record.
-     - ``top:repeat`` (records identical in both runs), ``top:e2e_repeat_fast`` and ``top:e2e_repeat_slow`` (all 8 processed records equal to the model under either host timing).
+     - ``top:repeat`` in ``make test-long`` (records identical in both runs), and its CI twins ``top:e2e_repeat_fast`` and ``top:e2e_repeat_slow`` (all 8 processed records equal to the model under either host timing).
    * - 6
      - The channel pool register had two writers, so a read-modify-write by
        firmware raced a claim or a return.
@@ -228,7 +228,7 @@ open, and stands in the known issues of the README.
      - The mode field of a measurement record was read when the record was built, not at S_e.
      - minor
      - The lane writes its mode into the epoch latch at S_e, and ``itz_meas`` takes it from there.
-     - ``meas`` unit test, which fails on the old design (mode 0, expected 2), and ``top:e2e_ho_edge`` (mode 1 before and 2 after the switch).
+     - ``meas`` unit test, which fails on the old design (mode 0, expected 2), ``top:e2e_ho_edge`` in ``make test-long`` and ``top:e2e_ho_before`` in CI (mode 1 before and 2 after the switch).
    * - C17
      - ``itz_trk_corr`` carried a lint-sink wire for unused chip-step bits.
      - minor
@@ -238,12 +238,12 @@ open, and stands in the known issues of the README.
      - ``OWN_RELEASE`` of a channel that fine acquisition had handed over freed the owner but left the channel running, because only host channels were stopped and the revoke found no fine slot. Its partial symbol group was never closed, and the host could not stop the channel.
      - major
      - A release stops every running host or fine channel, as ``OWN_RELEASE`` specifies.
-     - ``host`` unit test (release of a running fine channel), which fails on the old design (no stop command), and the navigation checks of ``top:e2e_ca``.
+     - ``host`` unit test (release of a running fine channel), which fails on the old design (no stop command), and the navigation checks of ``top:e2e_ca`` in ``make test-long`` and of its CI twin ``top:e2e_ca_short``.
    * - C19
      - The top-level closed-loop model started a track channel with ``CH_CODE_FREQ``, while the loop engine sends the carrier-aided code frequency, so a record could read 1 unit of 2^-32 chip off.
      - minor
      - The model takes a start's code terms from ``loop_model.start``, which keeps the host value in hold mode only, and ``itz_loop.rst`` states the rule.
-     - ``loop`` unit test (``start_code``), which fails on the old model, and ``top:track_lock_r8``, ``top:track_lock_r8_short`` and ``top:track_lock_r32`` with no code difference (the old model was 1 unit off at channel 30 at 30 ms in ``top:track_lock_r8`` and at channel 24 at 11.5 ms in the former 12 ms run of ``top:track_lock_r32``).
+     - ``loop`` unit test (``start_code``), which fails on the old model, and ``top:track_lock_r8`` (``make test-long``), ``top:track_lock_r8_short`` and ``top:track_lock_r32`` with no code difference (the old model was 1 unit off at channel 30 at 30 ms in ``top:track_lock_r8`` and at channel 24 at 11.5 ms in the former 12 ms run of ``top:track_lock_r32``).
    * - C20
      - After a mode change the boundary dump is answered null, so the second integration in the new mode runs without a loop correction.
      - minor
@@ -253,7 +253,7 @@ open, and stands in the known issues of the README.
      - A handover from the early fine tap stepped the code phase half a chip forward and one from the late tap half a chip back, although the lane reads the early tap half a chip before the prompt (``x - s1``). A C/A channel whose early tap won started 0.88 chip off instead of 0.12 and lost the code (``top:boc_ca_r8``).
      - major
      - ``ho_code_step`` is -1/2 chip for the early tap and +1/2 chip for the late tap, in the RTL, the model and the ``itz_facq`` document.
-     - ``facq`` unit test, which fails on the old design (``boc_4092_data`` candidate 2, late tap, step ``ff800000`` against ``00800000``), and ``top:boc_ca_r8``, which tracks after the fix (PLL lock 13.1 ms after the collection, code error -0.056 chip against 0.127).
+     - ``facq`` unit test, which fails on the old design (``boc_4092_data`` candidate 2, late tap, step ``ff800000`` against ``00800000``), and ``top:boc_ca_r8`` in ``make test-long``, which tracks after the fix (PLL lock 13.1 ms after the collection, code error -0.056 chip against 0.127). Its CI twin ``top:boc_ca_r8_short`` hands the same signal over from the early tap (tap 0) with every handover record equal to the model and reaches track mode 1.1 ms after the collection, without lock or an epoch (``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r8_short``).
    * - C22
      - At a 4 ms code period and 30 dB-Hz, fine acquisition was right in 71 of 100 trials, because each dump sign was decided from the product of two dumps and a wrong sign inverted the rest of the residual window.
      - major

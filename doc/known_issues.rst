@@ -30,8 +30,8 @@ Features not built
   16384 16896``, seeds 11 to 13) and the 200 BOC trials stay at 195
   (``--thresholds 16384 16896``). No threshold has been derived for other
   settings, and the top-level BOC cases keep the chi-square values (T = 20
-  ms in CI, T = 100 ms with NB0 = 8 in the long cases and ``boc_mem_r8``,
-  which no noise run covers).
+  ms in CI, T = 100 ms with NB0 = 8 in the long cases of ``make test-long``
+  and ``boc_mem_r8``, which no noise run covers).
 
 Targets and tests not met
 -------------------------
@@ -53,15 +53,20 @@ Targets and tests not met
   loop-model prediction of lock and of the errors at the epochs.
 - The CI cases that reach a fine handover cannot be made much shorter,
   because a fine record takes at least T + 2 N_B - 1 dumps of 1 ms (T of
-  20 ms or more) and the testbench strobes a sample every 12 cycles.
-  ``top:boc_ca_r32_short`` collects 21 dumps at 32.736 Msps, which alone is
-  8.25 million cycles of its 9.44 million (917 CPU seconds with coverage).
-  The memory-code cases ``top:boc_rate_pos``, ``top_terr:boc_rate_pos``
-  and ``top:boc_rate_neg`` collect 27 dumps at 8.184 Msps after a 4 ms
-  snapshot (3.84 to 4.23 million cycles, 367 to 428 CPU seconds). Each of
-  them runs longer than the 5 minutes per case that CI aims at
-  (``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r32_short top:boc_rate_pos
-  top_terr:boc_rate_pos top:boc_rate_neg``).
+  20 ms or more) and the testbench strobes a sample every 12 cycles. The
+  memory-code cases ``top:boc_rate_pos``, ``top_terr:boc_rate_pos`` and
+  ``top:boc_rate_neg`` collect 27 dumps at 8.184 Msps after a 4 ms snapshot
+  (3.84 to 4.23 million cycles, 367 to 428 CPU seconds with coverage), longer
+  than the 5 minutes per case that CI aims at (``COVERAGE=1
+  scripts/run_tests.sh top:boc_rate_pos top_terr:boc_rate_pos
+  top:boc_rate_neg``). ``top:boc_rate_pos`` and ``top:boc_rate_neg`` now
+  run on the cover-point build, whose time for these cases has not been
+  measured. ``top:boc_ca_r32_short`` collects 21 dumps at 32.736 Msps,
+  which alone is 8.25 million cycles of its 9.44 million (917 CPU seconds
+  with coverage), and runs in ``make test-long``. Its CI twin
+  ``top:boc_ca_r8_short`` collects the same 21 dumps at 8.184 Msps and
+  stays under the aim (2,428,468 cycles, 247 CPU seconds with coverage,
+  ``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r8_short``).
 - The per-unit table of ``doc/units/timing.rst`` is from the full-size run
   on the RTL of ``0ebfd74``. The run on the final RTL gave the totals and
   the worst paths of the README (high-dynamic 848,835 cells, WC setup 417
@@ -140,12 +145,15 @@ Targets and tests not met
   engine before the decisions end.
 - The BOC and C/A end-to-end cases at 32.736 Msps (``boc_mem_r32``,
   ``boc_ca_r32``, 60 to 80 million cycles each, more than two hours each)
-  are not in CI but in ``make test-long``. Their CI twin
-  ``top:boc_ca_r32_short`` goes through search, fine acquisition (T = 20 ms,
-  one block) and the handover at 32.736 Msps and checks track mode 6 ms
-  later, without PLL lock or an epoch, in the high-dynamic build only, so
-  lock and the records after a fine handover at that rate are checked only
-  before a release. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32
+  are not in CI but in ``make test-long``, as is ``top:boc_ca_r32_short``,
+  which goes through search, fine acquisition (T = 20 ms, one block) and
+  the handover at 32.736 Msps and checks track mode 6 ms later. In CI a fine
+  handover runs at 8.184 Msps only (``top:boc_ca_r8_short``,
+  ``top:e2e_ca_short`` and the BOC rate cases), and the 32.736 Msps front
+  end and resampler run in ``top:acq_r32``, ``top:track_lock_r32`` and
+  ``top:load``. Fine acquisition and the handover at that rate, and lock
+  and the records after them, are therefore checked only before a
+  release. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32
   top:boc_ca_r32 top_terr:boc_ca_r32`` passed, with candidates and handover
   records equal to the model and the truth and both epochs inside the
   bounds, on the RTL before the changes of design-review rows C27 to C30 and
@@ -154,8 +162,8 @@ Targets and tests not met
   the early fine tap steps the code back by half a chip at its boundary, so
   the tracking after such a handover at 32.736 Msps has not been run on the
   current design. ``boc_mem_r8`` and ``boc_ca_r8`` run it at 8.184 Msps in
-  ``make test-long`` only: in CI a handover from the early tap is followed
-  up to track mode (``boc_ca_r32_short``), not to lock. A coarse candidate
+  ``make test-long`` only. In CI a handover from the early tap is followed
+  up to track mode (``boc_ca_r8_short``), not to lock. A coarse candidate
   of the model
   once lay 1.08 samples from the true code phase, more than the half sample
   that fine acquisition assumes, and the test moved the code epoch rather
@@ -190,14 +198,15 @@ Targets and tests not met
   compared with the truth.
 - Navigation symbols are checked at 8.184 Msps only. The C/N0 field of the
   records is checked against the loop model in the ``loop`` unit test
-  (``cn0`` group), in ``top:track_lock_latch`` (44 to 51 dB-Hz for 47 to
-  50 dB-Hz once the first window ends) and in its CI twin
-  ``top:track_lock_latch_short`` (41 to 49 dB-Hz from 8-dump windows), and
-  the other top-level cases print it: ``top:track_boc_lock`` reads 37 and
-  then 43 dB-Hz for 48 dB-Hz, ``top:track_boc_lock_short`` 33 dB-Hz from
-  its first 4-dump window, 13 ms after the start with the code still 0.11
-  chip off (the loop model reads the same), and ``top:track_lock_r8`` 46 to
-  51 dB-Hz for 47 to 50 dB-Hz.
+  (``cn0`` group), in ``top:track_lock_latch`` of ``make test-long`` (44 to
+  51 dB-Hz for 47 to 50 dB-Hz once the first window ends) and in its CI twin
+  ``top:track_lock_latch_short`` (41 to 49 dB-Hz from 8-dump windows). The
+  other top-level cases print it. In ``make test-long``
+  ``top:track_boc_lock`` reads 37 and then 43 dB-Hz for 48 dB-Hz, and
+  ``top:track_lock_r8`` 46 to 51 dB-Hz for 47 to 50 dB-Hz. In CI
+  ``top:track_boc_lock_short`` reads 33 dB-Hz from its first 4-dump window,
+  13 ms after the start with the code still 0.11 chip off (the loop model
+  reads the same).
 - ``top:track_cn0_35`` sets PLL lock threshold 0.3 and lock filter shift 3,
   because at 35 dB-Hz the 0.5 threshold of the other cases drops lock, and
   its seed is one whose lock holds at both epochs in the loop model (the 0.3
@@ -214,7 +223,12 @@ Targets and tests not met
   twins that reach a handover drive 9.6 to 13 million cycles each (about
   1,100 CPU seconds with coverage), and 20 other cases take 200 to 460 s.
   Reaching the aim needs a faster top-level simulation or fewer cycles per
-  case.
+  case. Since that run most long top-level cases of CI run on the
+  cover-point build (``top+points``, section CI and release sets of
+  ``doc/verification.rst``), and ``top:boc_ca_r32_short``, ``top:e2e_ho_edge``,
+  ``top:late`` and ``top:repeat`` have moved to ``make test-long``. No CI
+  run of the changed set has been made, so whether it meets the aim is not
+  known.
 - The top-level testbench simulates about 10,000 cycles per CPU second with
   coverage and about 15,400 without (``top:acq_r8``, section Simulation
   speed of ``doc/verification.rst``). The build options gain about 5 %,
@@ -244,7 +258,8 @@ Targets and tests not met
   the fine stage had taken the last four of its eight. The comparison now
   follows the last handover record, and the case passes
   (``scripts/run_tests.sh top:boc_ca_r32_short``, 575 CPU seconds without
-  coverage).
+  coverage). It has since moved to ``make test-long``, with
+  ``top:boc_ca_r8_short`` as its CI twin.
 - A mutant run ends at the first line that matches the failure pattern of
   ``scripts/run_tests.sh`` (``MISMATCH``, ``MODEL MISMATCH`` and ``ERROR``
   lines, ``%Error``), and counts as killed. A testbench that printed such a
@@ -469,6 +484,16 @@ Weaknesses found by reasoning or probes
   ``GLS_RESET_CYCLES=1``: every control output was known after the one
   reset cycle in the runs with unit netlists listed in the gate-level
   results. No netlist has been reset in mid-traffic.
+- The RTL line and branch figures of ``make ci`` come from the unit tests
+  and the top-level cases on the line-coverage build. A line or branch that
+  only a case of the cover-point build (``top+points``) reaches is counted
+  as missed. On the coverage data of the last CI run the unit tests alone
+  reach 97.8 % of lines and 92.2 % of branches
+  (``verilator_coverage --write-info`` on their ``coverage.dat`` files,
+  then ``scripts/coverage_report.py``), so the branch figure is close to
+  the 90 % at which the coverage report fails. The figures of the current
+  CI set, with the line-coverage top-level cases added, have not been
+  measured.
 - The unit tests of ``trk`` and ``facq`` take 116 and 146 CPU seconds with
   coverage, and the top-level tracking and end-to-end tests 200 to 460 s
   each, longer than the other tests. Of the unit testbench builds,

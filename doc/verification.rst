@@ -57,7 +57,7 @@ CI and release sets
 -------------------
 
 ``make ci`` (``scripts/ci.sh``) runs lint, elab and the header check of both
-builds, every unit test, the top-level cases of ``TOP_TESTS`` in the
+builds, every unit test and the top-level cases of ``TOP_TESTS`` in the
 ``Makefile`` with coverage, the proofs, the model targets in quick mode and
 the mutants, side by side. ``make test-long`` (``scripts/test_long.sh``)
 runs the release cases, which take too long for CI, once before a release,
@@ -65,11 +65,29 @@ and the README gives their figures under its own name. It builds ``top``,
 ``top_terr``, ``facq`` and ``sync`` once without coverage and runs the cases
 side by side, then ``make models-full``.
 
+Not every CI case counts RTL lines. The unit tests, the short top-level
+cases and every ``top_terr`` case run on builds with line and branch
+coverage. Most long top-level cases are listed as ``top+points:<case>``.
+For such a unit ``scripts/run_tests.sh`` builds the same testbench into its
+own folder (``build/top+points``) and, with ``COVERAGE=1``, counts the cover
+points of ``dv/sva/itz_cover.sv`` but no RTL line or branch counters. That
+build is expected to run about 1.5 times faster per cycle (section
+Simulation speed). The RTL line and branch figures of ``make ci`` therefore
+come from the unit tests and the cases of ``top`` and ``top_terr`` only,
+while the cover points are summed over every case.
+``scripts/coverage_report.py`` fails the run when line or branch coverage
+is below 90 % or when the merged data hold no branch counts. On the
+coverage data of the last CI run the unit tests alone give 97.8 % of lines
+and 92.2 % of branches (``verilator_coverage --write-info`` on the
+``coverage.dat`` files of the unit tests, then
+``scripts/coverage_report.py``). That run was made before the split, and no
+CI run of the current set has been made yet.
+
 Every case that left CI keeps a twin in CI, a shorter case of a new name
 that drives the same top-level path. The long case keeps its name and runs
 in ``make test-long``, so none is dropped. The vectors of every twin come
 from the same generators and models as the long case (``gen_e2e.py``,
-``gen_boc.py``, ``gen_obs.py``), never from the RTL.
+``gen_boc.py``, ``gen_obs.py``, ``gen_track.py``), never from the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -126,36 +144,48 @@ from the same generators and models as the long case (``gen_e2e.py``,
        fine collection 25,000 samples after the snapshot. The negative case
        keeps the seven hypotheses and the fine start of the long cases,
        because its noise candidate gives the only fail record of a 4,092-chip
-       code that CI compares at the top level. BOC tracking
-       with PLL lock and records against the truth stays in CI in
-       ``top:track_boc_lock`` (host start). ``top_terr:boc_rate_neg`` runs in
-       ``make test-long``
+       code that CI compares at the top level. BOC tracking with PLL lock
+       and records against the truth stays in CI in
+       ``top:track_boc_lock_short`` (host start, continuity bounds only).
+       ``top_terr:boc_rate_neg`` runs in ``make test-long``
      - 3.84 (positive, both builds) and 4.23 (negative) million cycles,
        against 15 to 27 million
    * - ``top:boc_ca_r8``
-     - ``top:e2e_ca_short`` and ``top:boc_ca_r32_short``
-     - C/A through search, fine acquisition, handover, PLL lock and an
-       epoch at 8.184 Msps is ``e2e_ca_short`` in both builds, and a handover
-       from the early fine tap (design-review row C21) is
-       ``boc_ca_r32_short``, up to track mode. Tracking with lock after an
-       early-tap handover is checked in ``make test-long`` only
-     - see those rows, against 15.6 million cycles
-   * - ``top:boc_mem_r32``, ``top_terr:boc_mem_r32``, ``top:boc_ca_r32``,
-       ``top_terr:boc_ca_r32``
-     - ``top:boc_ca_r32_short``
-     - A C/A signal at 32.736 Msps (seed 44) through the front end, the
-       resampler, a one-block search, a fine record of T = 20 ms with one
-       block (N_B = 1, the shortest record), the handover records of all
-       eight candidates bit for bit against the model and the signal's
-       against the truth, and track mode 6 ms after the collection, in the
+     - ``top:e2e_ca_short`` and ``top:boc_ca_r8_short``
+     - ``boc_ca_r8_short`` runs the signal of ``boc_ca_r8`` (seed 43, C/A,
+       45 dB-Hz, 8.184 Msps) through a one-block search (38,089 cycles), a
+       fine record of T = 20 ms with one block (N_B = 1, the shortest
+       record), the handover records of all seven candidates bit for bit
+       against the model and the signal's record against the truth, in the
        high-dynamic build. The fine collection starts 12,000 samples after
-       the snapshot, because the one-block search takes about 38,000 cycles
-       (3,200 samples). Lock and epochs at 32.736 Msps stay in the long
-       cases. Host-started tracking at that rate stays in CI in
-       ``top:track_lock_r32`` and ``top:load``, and the search in
-       ``top:acq_r32``
-     - 9.44 million cycles (786,602 input samples, the run ends in track
-       mode) against 60 to 79 million
+       the snapshot. The signal's early fine tap (tap 0) wins, so the case
+       checks a handover from the early tap (design-review row C21) up to
+       track mode, 1.1 ms after the collection. C/A through search, fine
+       acquisition, handover, PLL lock and an epoch at 8.184 Msps is
+       ``e2e_ca_short`` in both builds. Tracking with lock after an
+       early-tap handover is checked in ``make test-long`` only
+     - 2,428,468 cycles for ``boc_ca_r8_short`` (247 CPU seconds with
+       coverage) against 15.6 million
+   * - ``top:boc_ca_r32_short``, ``top:boc_mem_r32``,
+       ``top_terr:boc_mem_r32``, ``top:boc_ca_r32``, ``top_terr:boc_ca_r32``
+     - ``top:boc_ca_r8_short``, ``top:acq_r32``, ``top:track_lock_r32``,
+       ``top:load``
+     - ``boc_ca_r32_short`` is the chain of ``boc_ca_r8_short`` on a C/A
+       signal at 32.736 Msps (seed 44): the front end, the resampler, a
+       one-block search, a fine record of T = 20 ms with N_B = 1, the
+       handover records of all eight candidates bit for bit against the
+       model and the signal's against the truth, and track mode 6 ms after
+       the collection, in the high-dynamic build. It left CI for ``make
+       test-long``, and ``boc_ca_r8_short`` takes its place at about a
+       quarter of its cycles. In CI the fine handover chain runs at 8.184 Msps
+       in ``boc_ca_r8_short``, and the 32.736 Msps front end and resampler
+       in ``acq_r32`` (search) and in ``track_lock_r32`` and ``load``
+       (host-started tracking). Search, fine acquisition and the handover at
+       32.736 Msps, and lock and epochs after them, are checked in ``make
+       test-long`` only
+     - 2,428,468 cycles (``boc_ca_r8_short``) against 9.44 million
+       (``boc_ca_r32_short``, 917 CPU seconds with coverage) and 60 to 79
+       million for the other four
    * - ``top:obs_irq_drop``
      - ``top:obs_irq_drop_short``
      - The same overflow of the channel FIFOs behind the navigation ring
@@ -350,10 +380,20 @@ Three cases of that run failed and were fixed after it started, each run
 again on its own: ``top:e2e_ca_short`` and ``top_terr:e2e_ca_short``
 (1,177 CPU seconds each with coverage, PLL lock 21.1 and 17.1 ms after the
 collection, the epoch inside the bounds) and ``top:boc_ca_r32_short``
-(the comparison now follows the last handover record, and the case passes, ``scripts/run_tests.sh top:boc_ca_r32_short``, 575 CPU seconds without coverage). The coverage figures above do not include them. The set needs
-about 19,000 CPU seconds, so it takes at least 40 minutes on eight cores
-and 158 minutes on two (``doc/known_issues.rst``). No run with
+(the comparison now follows the last handover record, and the case passes,
+``scripts/run_tests.sh top:boc_ca_r32_short``, 575 CPU seconds without
+coverage). The coverage figures above do not include them. The set of that
+run needed about 19,000 CPU seconds, so it needs at least 40 minutes on
+eight cores and 158 minutes on two (``doc/known_issues.rst``). No run with
 ``CI_JOBS=2`` has been made.
+
+That run had every top-level case on the line-coverage build. The set has
+changed since then. Among other moves, ``top:boc_ca_r32_short``,
+``top:e2e_ho_edge``, ``top:late`` and ``top:repeat`` have moved to ``make
+test-long``, ``top:boc_ca_r8_short`` and ``top:e2e_repeat_slow`` have
+entered CI, and most long top-level cases run on the cover-point build. The
+run figures of this section belong to the earlier set, and the CPU time of
+the current set has not been measured.
 
 The parts outside the simulation take these CPU seconds. The figures come
 from the logs of that run where they have one, and otherwise from the part
@@ -371,8 +411,9 @@ command given.
        ``host`` 104, ``trk`` 103, ``facq`` 63, seven others 181)
      - ``MEASURE build_cpu_s`` of the CI run
    * - vectors of the CI cases
-     - 154 (``facq`` 58, the 57 top-level cases 86, ``boc_ca_r32_short``
-       the largest at 12.6, eight other units 10)
+     - 154 for the set of that run (``facq`` 58, its 57 top-level cases
+       86, with ``boc_ca_r32_short``, now in ``make test-long``, the largest
+       at 12.6, eight other units 10)
      - ``time python3 dv/tb/<tb>/gen_vectors.py <dir> [case]``
    * - coverage merge and report
      - 2
@@ -453,7 +494,14 @@ lines of the testbench (cycles 500,000 to 1,000,000 unless given).
        top:obs_boc_r8``
 
 Coverage counting takes about a third of the CPU time of a top-level case
-(the two builds before this change). The ``top`` build took 398 CPU
+(the two builds before this change). The cover-point build of a testbench
+(``top+points:<case>``) is compiled with ``--coverage-user`` and without
+``--coverage-line``, so it keeps the cover points of ``itz_cover.sv`` and
+drops the RTL line and branch counters. It is expected to run near the
+build without coverage, about 1.5 times faster per cycle than the
+line-coverage build (15,422 against about 10,000 cycles per CPU second in
+the table above). No rate of that build itself has been recorded with
+``scripts/sim_rate.sh``. The ``top`` build took 398 CPU
 seconds before and 438 after, and the ``top_terr`` build 443 and 410, each
 at two compile jobs beside other jobs, so the change of the build time is
 within the spread of the machine load.
@@ -550,7 +598,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``obs_irq_sync`` (moved edge, loss)
      - ``sync`` unit test
    * - C8
-     - ``boc_ca_r32_short``, ``e2e_ho_before`` (N_B = 1)
+     - ``boc_ca_r8_short``, ``e2e_ho_before`` (N_B = 1)
      - ``facq`` unit test (``nb_1_alias``), ``make models``
    * - C9
      - every case
@@ -578,7 +626,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``track_lock_r8_short``, ``track_lock_r32``
      - ``loop`` unit test
    * - C21
-     - ``boc_ca_r32_short`` (handover from the early tap, then track mode),
+     - ``boc_ca_r8_short`` (handover from the early tap, then track mode),
        tracking with lock after it only in ``make test-long``
        (``boc_ca_r8``)
      - ``facq`` unit test
@@ -618,7 +666,7 @@ top-level case drives the same logic without isolating the failing case.
      - ``facq`` unit test (``boc_alias``, ``boc_target_200``,
        ``boc_rate_bins``)
    * - C35
-     - ``boc_ca_r32_short`` (record of an early-tap handover against the
+     - ``boc_ca_r8_short`` (record of an early-tap handover against the
        model)
      - ``facq`` unit test (``boc_4092_data``, ``ca_outer_tap``)
    * - C36
@@ -998,19 +1046,21 @@ record also keeps the fine collection at 59 dumps, which is what a test can
 simulate in a few minutes.
 
 The samples are strobed every 12 cycles, the closest spacing the front end
-accepts, because the design sees only sample indices. A millisecond of
-input at 8.184 Msps is then about 98,000 cycles, so the fine collection alone
-takes about 2.1 million cycles at N_B = 1 (21 dumps) and 5.8 million at N_B =
-20 (59 dumps). The cases with a fine record therefore stay longer than the
-5-minute aim, however narrow their search. In the last CI run with coverage
-``e2e_ca_short`` (59 dumps and 47 periods of tracking for two symbols) took
-about 1,100 CPU seconds in each build, ``e2e_noise`` 717 (59 dumps),
-``e2e_search_fine`` 411 (the target search of 1.75 million cycles follows a
-21-dump collection) and ``e2e_repeat_fast`` 288. ``e2e_ca`` drives about 20 million cycles (59 ms of fine collection and
-130 ms of tracking). Records reach memory
-through 20 % AXI backpressure on every channel. The channel field of a
-processed record is not compared, because the specification does not say which
-free channel a claim is granted.
+accepts, because the design sees only sample indices. A millisecond of input
+at 8.184 Msps is then about 98,000 cycles, so the fine collection alone takes
+about 2.1 million cycles at N_B = 1 (21 dumps) and 5.8 million at N_B = 20
+(59 dumps). A case with a fine record therefore needs at least about 2.1
+million cycles, however narrow its search. ``boc_ca_r8_short`` (a one-block
+search and 21 dumps) took 2,428,468 cycles and 247 CPU seconds with coverage
+(``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r8_short``). In the last CI run
+with coverage ``e2e_ca_short`` (59 dumps and 47 periods of tracking for two
+symbols) took about 1,100 CPU seconds in each build, ``e2e_noise`` 717 (59
+dumps), ``e2e_search_fine`` 411 (the target search of 1.75 million cycles
+follows a 21-dump collection) and ``e2e_repeat_fast`` 288. ``e2e_ca`` drives
+about 20 million cycles (59 ms of fine collection and 130 ms of tracking).
+Records reach memory through 20 % AXI backpressure on every channel. The
+channel field of a processed record is not compared, because the
+specification does not say which free channel a claim is granted.
 
 .. list-table::
    :header-rows: 1
@@ -1078,7 +1128,7 @@ free channel a claim is granted.
        18.6 Hz and 0.122 chip)
      - C/A through the same flow at 8.184 Msps
      - in ``make test-long``, CI twins ``e2e_ca_short`` and
-       ``boc_ca_r32_short``. Passed in the last CI
+       ``boc_ca_r8_short``. Passed in the last CI
        run that held it: PLL lock 13.1 ms after the collection,
        code error -0.056 and -0.053 chip, Doppler error 4.87 and -1.66 Hz,
        carrier advance error -0.004 cycle
@@ -1094,8 +1144,9 @@ free channel a claim is granted.
        ``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``
      - BOC(1,1) through search, fine acquisition, handover and tracking at
        the highest input rate, in both builds
-     - in ``make test-long``, CI twin ``boc_ca_r32_short``. Passes in the
-       high-dynamic build (59.6 million cycles,
+     - in ``make test-long``, CI twins ``boc_ca_r8_short``, ``acq_r32``,
+       ``track_lock_r32`` and ``load`` (section CI and release sets). Passes
+       in the high-dynamic build (59.6 million cycles,
        8,389 s): candidates and handover records equal to the model, PLL
        lock 24.0 ms after the collection, code error 0.045 chip, Doppler
        error -1.85 and -1.68 Hz, carrier advance error -0.0067 cycle, C/N0
@@ -1108,12 +1159,35 @@ free channel a claim is granted.
        epochs 88 and 92 ms after the last collected dump
      - C/A through search, fine acquisition, handover and tracking at the
        highest input rate, in both builds
-     - in ``make test-long``, CI twin ``boc_ca_r32_short``. Passes in both
-       builds (64.3 million cycles, about 8,300
+     - in ``make test-long``, CI twins as for ``boc_mem_r32``. Passes in
+       both builds (64.3 million cycles, about 8,300
        to 8,750 s each): handover record equal to the model, PLL lock 68.0
        ms (high-dynamic) and 61.0 ms (terrestrial) after the collection,
        code error -0.075 and -0.074 chip (bound 0.121), Doppler error within
        0.77 Hz (bound 18.6 Hz)
+   * - ``boc_ca_r8_short``
+     - the signal of ``boc_ca_r8`` (seed 43) through a one-block search, a
+       fine record of T = 20 ms with N_B = 1 starting 12,000 samples after
+       the snapshot, and the handover. Every handover record bit for bit
+       against the model, and the signal's record against the truth (status,
+       bit edge, Doppler at the window centre). Then the channel must be in
+       track mode 6 ms after the collection. High-dynamic build only
+     - C/A fine acquisition and a handover from the early fine tap
+       (design-review row C21) at 8.184 Msps
+     - passes (``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r8_short``,
+       2,428,468 cycles, 247 CPU seconds, search 38,089 cycles): seven
+       handover records equal to the model, the signal's record with status
+       0 and edge 0, Doppler at the window centre -394.53 Hz against
+       -393.80 Hz true, handover from tap 0 (early), track mode 1.1 ms after
+       the collection
+   * - ``boc_ca_r32_short``
+     - ``boc_ca_r8_short`` on the signal of ``boc_ca_r32`` (seed 44) at
+       32.736 Msps, with eight candidates
+     - C/A fine acquisition and an early-tap handover at the highest input
+       rate
+     - in ``make test-long``, CI twin ``boc_ca_r8_short``. Passes
+       (``scripts/run_tests.sh top:boc_ca_r32_short``, 9.44 million cycles,
+       575 CPU seconds without coverage, 917 with)
    * - ``boc_rate_pos``, ``boc_rate_neg``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
        48 dB-Hz, +450 Hz/s (seed 45, 1,677.8 Hz) and -450 Hz/s (seed 46,
