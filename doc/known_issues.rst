@@ -219,23 +219,15 @@ Targets and tests not met
   its seed is one whose lock holds at both epochs in the loop model (the 0.3
   threshold dropped lock in two of six seeds). At 35 dB-Hz the C/N0 field
   reads 33 dB-Hz.
-- CI misses the 30-minute aim on eight cores and would not stay well inside
-  two hours on two. The CI run of the final tree (``.ci/run`` from a clean
-  clone with an empty HOME, 8 cores, beside other jobs at a load average of
-  14 to 23) took 3,320 s, of which the tests took 3,035 s. Its tests used
-  13,382 CPU seconds (1,668 in builds, 11,714 in runs), the proofs 272 and
-  the mutants about 2,900, so the set needs about 19,000 CPU seconds in all,
-  at least 40 minutes on eight cores and 158 minutes on two. No run with
-  ``CI_JOBS=2`` has been made. The top-level cases take most of it: the
-  twins that reach a handover drive 9.6 to 13 million cycles each (about
-  1,100 CPU seconds with coverage), and 20 other cases take 200 to 460 s.
-  Reaching the aim needs a faster top-level simulation or fewer cycles per
-  case. Since that run most long top-level cases of CI run on the
-  cover-point build (``top+points``, section CI and release sets of
-  ``doc/verification.rst``), and ``top:boc_ca_r32_short``, ``top:e2e_ho_edge``,
-  ``top:late`` and ``top:repeat`` have moved to ``make test-long``. No CI
-  run of the changed set has been made, so whether it meets the aim is not
-  known.
+- Four top-level cases of CI run longer than the 5 minutes per case that
+  CI aims at. In the CI run of ``7de87a4`` (``.ci/run``, 8 cores) they took
+  1,102 CPU seconds (``top_terr:e2e_ca_short``), 793 (``top+points:e2e_ca_short``),
+  484 (``top+points:e2e_noise``) and 357 (``top_terr:boc_rate_pos``). The
+  chain cases need a fine record of 59 dumps and 47 ms of tracking for two
+  navigation symbols (about 11.7 million cycles each), and shorter variants
+  failed PLL lock in the high-dynamic build (``top:e2e_ca_noise`` and
+  ``top:e2e_ca_edge`` below). The whole run took 1,492 s on eight cores,
+  so the longest case bounds it, not the total.
 - The top-level testbench simulates about 10,000 cycles per CPU second with
   coverage and about 15,400 without (``top:acq_r8``, section Simulation
   speed of ``doc/verification.rst``). The build options gain about 5 %,
