@@ -354,46 +354,41 @@ changes. A mutant's run ends at the first failing check that its testbench
 prints (``STOP_AT_FIRST_FAIL``). A mutant that survives still runs its whole
 test, so the verdict rules of ``dv/mutants/README.rst`` are unchanged.
 
-The CI run of the final tree (``.ci/run`` from a clean clone with an empty
-HOME, 8 cores, beside other jobs at a load average of 14 to 23) gave these
-figures, from the ``MEASURE`` lines of its logs:
+The CI run of ``7de87a4`` (``.ci/run`` from a clean clone with an empty
+HOME, 8 cores, no other job on the machine) gave these figures, from the
+``MEASURE`` lines of its logs:
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Result
-   * - testbench builds with coverage (``top``, ``top_terr`` and 12 units)
-     - 1,668 CPU seconds
+   * - testbench builds (``top`` and ``top_terr`` with line coverage,
+       ``top+points``, 12 units)
+     - 1,806 CPU seconds
    * - unit and top-level runs
-     - 11,714 CPU seconds, every case passed except the three below
+     - 7,502 CPU seconds, every case passed, the longest
+       ``top_terr:e2e_ca_short`` (1,102) and ``top+points:e2e_ca_short``
+       (793)
+   * - vectors
+     - 145 CPU seconds
    * - proofs (nine tasks side by side)
-     - 479 s of wall time, 272 CPU seconds, every task passed
+     - 244 s of wall time, 204 CPU seconds, every task passed
+   * - mutants
+     - 1,105 CPU seconds, 28 killed and 2 waived (M08, M21)
    * - tests done
-     - 3,035 s after the start
+     - 1,492 s after the start
    * - whole run
-     - 3,320 s, mutants 28 killed and 2 waived (M08, M21)
+     - 1,492 s, 10,822 CPU seconds
    * - coverage
-     - 98.1 % of lines, 93.4 % of branches, 38 of 38 cover points
+     - 98.0 % of lines and 91.2 % of branches (unit tests and the cases of
+       ``top`` and ``top_terr``), 38 of 38 cover points
 
-Three cases of that run failed and were fixed after it started, each run
-again on its own: ``top:e2e_ca_short`` and ``top_terr:e2e_ca_short``
-(1,177 CPU seconds each with coverage, PLL lock 21.1 and 17.1 ms after the
-collection, the epoch inside the bounds) and ``top:boc_ca_r32_short``
-(the comparison now follows the last handover record, and the case passes,
-``scripts/run_tests.sh top:boc_ca_r32_short``, 575 CPU seconds without
-coverage). The coverage figures above do not include them. The set of that
-run needed about 19,000 CPU seconds, so it needs at least 40 minutes on
-eight cores and 158 minutes on two (``doc/known_issues.rst``). No run with
-``CI_JOBS=2`` has been made.
+The same set under ``taskset -c 0,1`` (two jobs) is in the README.
 
-That run had every top-level case on the line-coverage build. The set has
-changed since then. Among other moves, ``top:boc_ca_r32_short``,
-``top:e2e_ho_edge``, ``top:late`` and ``top:repeat`` have moved to ``make
-test-long``, ``top:boc_ca_r8_short`` and ``top:e2e_repeat_slow`` have
-entered CI, and most long top-level cases run on the cover-point build. The
-run figures of this section belong to the earlier set, and the CPU time of
-the current set has not been measured.
+The run before the cases were shortened and the cover-point build was
+added (``dbd85b9``, beside other jobs at a load average of 14 to 23) took
+3,320 s and 16,615 CPU seconds, with 1,668 in builds and 11,714 in runs.
 
 The parts outside the simulation take these CPU seconds. The figures come
 from the logs of that run where they have one, and otherwise from the part
