@@ -45,7 +45,7 @@ open, and stands in the known issues of the README.
      - major
      - Every update applies at the boundary after the dump that produced it,
        and handover values are extrapolated to exactly that boundary.
-     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model, and ``switch``), ``top:e2e_ho_edge`` in ``make test-long`` (a handover 306 samples after a dump, frequency exact after the switch) and its CI twin ``top:e2e_ho_before`` (a handover taken one strobe before the block that ends the channel's next fine dump, 317 cycles before the loop engine takes that dump, frequency exact after the switch).
+     - ``loop`` unit test (handover values extrapolated to the boundary, compared with the model, and ``switch``), ``top:e2e_ho_edge`` in ``make test-long`` (a handover 306 samples after a dump, frequency exact after the switch) and its CI twin ``top:e2e_ho_before`` (a handover taken one strobe before the block that ends the channel's next fine dump, 339 cycles before the loop engine takes that dump in the CI run of ``7de87a4``, frequency exact after the switch).
    * - 4
      - Candidates queued behind eight busy fine slots started 0.5 s after the
        snapshot with the coarse Doppler, and the residual aliased by 1 kHz.
