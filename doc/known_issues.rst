@@ -48,9 +48,6 @@ Targets and tests not met
   terrestrial runs pass (``RUN_TIMEOUT=30000 scripts/run_tests.sh
   top:boc_rate_pos_long top:boc_rate_neg_long top_terr:boc_rate_pos_long
   top_terr:boc_rate_neg_long``, about 18 to 20 million cycles each).
-- ``top:boc_mem_r8`` and ``top_terr:boc_mem_r8`` have not been run on the
-  quarter-period fine dumps. Their generators pass, including the
-  loop-model prediction of lock and of the errors at the epochs.
 - The CI cases that reach a fine handover cannot be made much shorter,
   because a fine record takes at least T + 2 N_B - 1 dumps of 1 ms (T of
   20 ms or more) and the testbench strobes a sample every 12 cycles. The
@@ -160,16 +157,10 @@ Targets and tests not met
   end and resampler run in ``top:acq_r32``, ``top:track_lock_r32`` and
   ``top:load``. Fine acquisition and the handover at that rate, and lock
   and the records after them, are therefore checked only before a
-  release. ``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r32
-  top:boc_ca_r32 top_terr:boc_ca_r32`` passed, with candidates and handover
-  records equal to the model and the truth and both epochs inside the
-  bounds, on the RTL before the changes of design-review rows C27 to C30 and
-  the reset of the code feeder. Of those changes row C29 (a code phase step
-  back across a period end) acts on a tracking channel, and a handover from
-  the early fine tap steps the code back by half a chip at its boundary, so
-  the tracking after such a handover at 32.736 Msps has not been run on the
-  current design. ``boc_mem_r8`` and ``boc_ca_r8`` run it at 8.184 Msps in
-  ``make test-long`` only. In CI a handover from the early tap is followed
+  release. In ``make test-long`` on the final tree ``top:boc_ca_r32`` and
+  ``top_terr:boc_ca_r32`` pass (PLL lock 13.0 and 11.0 ms after the
+  collection, 64.3 million cycles). ``top:boc_mem_r32`` passes (PLL lock 41.0 ms), and
+  ``top_terr:boc_mem_r32`` fails (next item). In CI a handover from the early tap is followed
   up to track mode (``boc_ca_r8_short``), not to lock. A coarse candidate
   of the model
   once lay 1.08 samples from the true code phase, more than the half sample
@@ -185,8 +176,12 @@ Targets and tests not met
   The case drives about 78 million cycles and needs a longer run limit than
   the 7,200 s default (``RUN_TIMEOUT=30000 scripts/run_tests.sh
   top_terr:boc_mem_r32``, 6,496 s). It passed on the RTL before
-  design-review row C30 and the reset of the code feeder, neither of which
-  acts on tracking.
+  design-review row C30 and the reset of the code feeder. On the final tree,
+  with the quarter-period fine path, it fails in ``make test-long``: PLL lock
+  13.0 ms after the collection, and a Doppler error of 4.515 Hz at its
+  second epoch against the 4.154 Hz bound (92.6 million cycles). The
+  generator's loop-model prediction for the new handover was not compared
+  with the run, and the cause has not been traced.
 - The BOC end-to-end cases track after their fine handover with loop
   settings chosen from the loop model's lock prediction, and the
   terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after
@@ -276,12 +271,10 @@ Targets and tests not met
   Verilator runtime headers or the compiler, which it takes to be unchanged
   within one run of ``scripts/mutants.sh``, so that script empties the cache
   at its start.
-- The schedule of ``scripts/ci.sh`` for two cores (the mutants at
-  ``nice -n 10`` filling the cores the tests leave idle, every test started
-  as soon as its testbench is built) has not been measured in a full run
-  with ``CI_JOBS=2`` or under ``taskset -c 0,1``. Its expected run time is
-  the total CPU time over two, from the parts measured one by one in
-  ``doc/verification.rst``.
+- The two-core CI run (``.ci/run`` under ``taskset -c 0,1``) took 5,321 s,
+  89 minutes of the two hours a landing allows, and was made beside ``make
+  test-long`` on the other six cores of the machine, which share its memory
+  and caches. A run on an idle two-core machine has not been made.
 - Two of the 30 mutants survive and are waived, each with its reason in
   ``dv/mutants/waivers.tsv``: M08 is proved equivalent with eqy, and M21
   (``itz_trk_sched``, a reset value that is overwritten before it is read)

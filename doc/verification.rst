@@ -384,7 +384,11 @@ HOME, 8 cores, no other job on the machine) gave these figures, from the
      - 98.0 % of lines and 91.2 % of branches (unit tests and the cases of
        ``top`` and ``top_terr``), 38 of 38 cover points
 
-The same set under ``taskset -c 0,1`` (two jobs) is in the README.
+The same set under ``taskset -c 0,1`` (``a86fdee``, the same RTL and tests,
+``nproc`` 2, so two jobs), beside ``make test-long`` on the other six cores,
+passed in 5,321 s with 10,592 CPU seconds (test builds 1,671, test runs
+7,361, mutants 1,158, proofs 209), with the same coverage and mutant
+figures.
 
 The run before the cases were shortened and the cover-point build was
 added (``dbd85b9``, beside other jobs at a load average of 14 to 23) took
