@@ -16,22 +16,28 @@ for test in "$@"; do
   case " ${units[*]} " in *" $unit "*) ;; *) units+=("$unit") ;; esac
 done
 
+# Tell the top-level testbenches (top, top_terr, top+points) from the unit ones
+is_top() {
+  case "$1" in top | top_* | top+*) return 0 ;; esac
+  return 1
+}
+
 # Build the top level first, its builds and longest cases make the critical path
 build_order=()
 for unit in "${units[@]}"; do
-  case "$unit" in top | top_* | top+*) build_order+=("$unit") ;; esac
+  is_top "$unit" && build_order+=("$unit")
 done
 for unit in "${units[@]}"; do
-  case "$unit" in top | top_* | top+*) ;; *) build_order+=("$unit") ;; esac
+  is_top "$unit" || build_order+=("$unit")
 done
 
 # Run the unit tests as soon as they are built, then the top-level cases longest first
 run_order=()
 for test in "$@"; do
-  case "${test%%:*}" in top | top_* | top+*) ;; *) run_order+=("$test") ;; esac
+  is_top "${test%%:*}" || run_order+=("$test")
 done
 for test in "$@"; do
-  case "${test%%:*}" in top | top_* | top+*) run_order+=("$test") ;; esac
+  is_top "${test%%:*}" && run_order+=("$test")
 done
 echo "== run_parallel: ${#build_order[@]} builds, $build_jobs at a time with $VERILATOR_JOBS compile jobs each," \
   "${#run_order[@]} tests, $jobs at a time"
