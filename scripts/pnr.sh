@@ -13,11 +13,9 @@ check_unit() {
   [[ $build = /* ]] || build=$(pwd)/$build
   local work=$build/pnr/$design
 
-  # Units past 40,000 cells are laid out at the reduced sizes of syn/config.mk
+  # Units past 40,000 cells are laid out at the reduced sizes of syn/config.mk, the units it lists
   local reduced=0
-  case $unit in
-    trk | loop | host | facq | fft | cacq) reduced=1 ;;
-  esac
+  grep -q "^REDUCED_$design " syn/config.mk && reduced=1
   local flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(pwd)/syn/config.mk"
               DESIGN_NAME="$design" DESIGN_NICKNAME="$design" SYN_FILELIST="rtl/$unit/$unit.f"
               VERILOG_TOP_PARAMS="" WORK_HOME="$work" REDUCED=$reduced)
