@@ -96,13 +96,18 @@ Targets and tests not met
   layout report reader has not read a routed unit of it. ``itz_rsmp``
   passes with a 20 ps hold margin (``make pnr U=rsmp``: every net routed,
   no DRC violation, WC setup and hold 367.9 and 78.4 ps, BC 936.2 and 9.4
-  ps). ``itz_code`` has not been laid out: the earlier run with the 5 ps
-  margin was stopped in detailed routing at 13,114 MB, and two runs with a
-  20 ps margin stopped in clock tree synthesis at the buffer limit of hold
-  repair, with at best -86.1 ps of hold slack left on the write data of the
-  secondary mask register file (``doc/units/timing.rst``, Layout results).
-  The unit now takes the 5 ps margin again and has not been run with it
-  and the present SDC.
+  ps). ``itz_code`` has not been laid out to the end. Its macro clock pins
+  arrived up to 220 ps after the flip-flops at BC, because the separate
+  macro tree of clock tree synthesis drove them over long star wires, and
+  hold repair needed 2,468 buffers with the 5 ps margin and stopped at its
+  buffer limit with 20 ps. With a buffer next to the clock pins of every
+  macro (``MACRO_CLOCK_DRIVERS_itz_code``), clock tree synthesis passes with
+  960 hold buffers and 4.0 ps of hold slack, and global routing ends with
+  no overflow, 5.0 ps of hold and 245.3 ps of setup slack
+  (``doc/units/timing.rst``, Macro clock pins). Detailed routing and the
+  timing of the routed unit have not been run with the drivers. The other
+  units with RAM macros keep the stock clock tree and have not been run
+  with the drivers.
 - The units past 40,000 cells have not been laid out. ``make pnr`` lays
   out ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the
   reduced sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr

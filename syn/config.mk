@@ -58,3 +58,13 @@ HOLD_SLACK_MARGIN_itz_rsmp = 20
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),5)
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT ?= 100
+
+# Drive the clock pins of every macro from a buffer next to them (syn/cts_macro_clock.tcl), which
+# then runs the timing repair of the clock tree stage. Without the drivers the clock pins of the
+# code RAM and the secondary mask register file of itz_code arrive up to 220 ps after the
+# flip-flops that launch their data at BC.
+MACRO_CLOCK_DRIVERS_itz_code = 1
+ifeq ($(MACRO_CLOCK_DRIVERS_$(DESIGN_NAME)),1)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/cts_macro_clock.tcl
+endif

@@ -833,6 +833,10 @@ The layout settings in ``syn/config.mk`` are these.
    * - Hold repair
      - both corners, 5 ps margin beyond the clock uncertainty, 20 ps for
        ``itz_rsmp`` (``HOLD_SLACK_MARGIN_itz_rsmp``)
+   * - Macro clock drivers
+     - one buffer next to the clock pins of every macro after clock tree
+       synthesis, ``itz_code`` only (``MACRO_CLOCK_DRIVERS_itz_code``,
+       ``syn/cts_macro_clock.tcl``)
 
 The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
 delays against the ideal clock at the ``clk`` port, before the reference pin
@@ -990,5 +994,75 @@ read port through the merge multiplexer. The second run registered the
 merged row in front of the write port, which did not help (4,410 buffers,
 -163.0 ps left), so that change was taken back. The earlier run above passed
 clock tree synthesis with the 5 ps margin, which is why the margin of 20 ps
-is kept for ``itz_rsmp`` alone. ``itz_code`` has not been laid out with the
-5 ps margin and the present SDC.
+is kept for ``itz_rsmp`` alone.
+
+Macro clock pins
+~~~~~~~~~~~~~~~~
+
+Clock tree synthesis gives the macros a tree of their own and balances its
+latency against the flip-flop tree. In ``itz_code`` the macro tree has eight
+sinks, the clock pins of the four code RAM macros and the write and read
+clocks of the two register files of ``u_mask_ram``. With so few sinks the tree
+stops after one level, and each of its two buffers drives four clock pins of
+25 fF over star wires of up to 130 um to a pin. With the placement parasitics
+these wires add up to 325 ps of RC delay and up to 775 ps of slew at the
+macro pins. The latency balancing does not see that delay, and it does not
+shrink at BC as the buffer delays do. The hold shortfall at the write data
+of ``u_mask_ram`` is therefore clock skew, not a property of the data path,
+which is why a register in front of the write port did not help. The figures
+below come from a run of the flow up to clock tree synthesis with the settings
+of ``make pnr U=code`` (the ``make`` line of ``scripts/pnr.sh`` with the targets
+``synth floorplan place cts``). The clock tree of that run was built again
+in OpenROAD on ``3_place.odb`` and timed with OpenSTA before hold repair, with
+propagated clocks and placement parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock arrival (ps)
+     - WC
+     - BC
+   * - ``wslot_reg[0]/CLK``, launches the write address
+     - 423.9
+     - 275.7
+   * - ``u_mask_ram.g_row[0].g_col[1].g_m.u_macro/wclk``
+     - 564.6
+     - 496.5
+   * - code RAM ``clk`` pins
+     - 455.9 to 520.1
+     - 389.7 to 450.8
+   * - ``u_mask_ram`` ``wclk`` and ``rclk`` pins
+     - 540.3 to 564.6
+     - 474.3 to 496.5
+
+Before hold repair the path from ``wslot_reg[0]`` to ``waddr_in[0]`` of that
+register file missed hold by 59.7 ps at WC and 226.3 ps at BC, although the
+register file asks only 50 ps of hold. At BC, 308 macro inputs and 829
+flip-flop inputs were below the 5 ps margin, and the macro inputs held 39.6
+ns of the 42.0 ns of shortfall. Hold repair in that run (1,135 failing
+endpoints with the margin) still closed with 2,468 buffers, and OpenSTA on its
+``4_1_cts.odb`` reports 1.6 ps of hold slack left.
+
+``syn/cts_macro_clock.tcl`` therefore places one buffer of the tree cell
+(``BUFx24``) next to the clock pins of every macro after clock tree synthesis,
+so the long wires carry only its input, and then runs the hold repair of the
+stage. The clock tree stage was repeated with it on the placed design of the
+same run. Before hold repair 121 macro inputs are below the margin at BC,
+at -27.5 ps at worst and with 1.6 ns of shortfall, and the 828 flip-flop
+inputs are unchanged. Hold repair found 949 failing endpoints and added 960 buffers,
+with no setup violation. The macro clock pins then arrive at 384.5 to 453.2
+ps at WC and 294.1 to 348.3 ps at BC, and OpenSTA on ``4_1_cts.odb`` reports 4.0 ps
+of hold slack left, on the write data of the code RAM
+(``u_code_ram.g_row[0].g_col[0].g_m.u_macro/wd_in[2]`` at BC), and 263.4 ps
+of setup slack at WC.
+
+Global routing (make target ``grt`` after ``cts``, 401 s and 1,056 MB) of
+that database ends with no overflow on any layer, and its hold repair adds one
+buffer. With the parasitics of the global routes the unit has 5.0 ps of hold
+slack and 245.3 ps of setup slack, and the macro clock pins are the first
+sinks of the tree (from 265.4 ps at WC and 189.9 ps at BC, against 434.2 and
+274.7 ps for the latest flip-flop). The same step on the run with the stock
+tree added 263 hold buffers for 96 more endpoints, and a code RAM clock pin
+was still 200.8 ps later than the earliest flip-flop at BC. A unit with RAM
+macros other than ``itz_code`` keeps the stock tree until it has been run
+with the drivers.
