@@ -1810,9 +1810,10 @@ Gate-level simulation
 ---------------------
 
 ``make gls`` runs the testbench ``tb_itz_gnss_gls`` (``dv/gls``) on the
-synthesized netlist of the high-dynamic build in Icarus. It takes
-``1_synth.v`` or ``1_2_yosys.v`` from ``build/syn/itz_gnss_hd`` (written by
-``make synth``) and fails when neither is there. You can name another
+synthesized netlist of the high-dynamic build in Icarus. It takes the
+stitched netlist ``build/syn/itz_gnss_hd/itz_gnss.v`` that ``make synth``
+writes (or ``1_synth.v`` or ``1_2_yosys.v`` of a flat run in the same folder)
+and fails when none is there. You can name another
 netlist with ``GLS_NETLIST=<file>`` and the terrestrial build with
 ``GLS_NICKNAME=itz_gnss_terr``. The standard cells are the ASAP7 Verilog
 models of the PDK in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, used in

@@ -35,8 +35,9 @@ case "$mode" in
     nickname=${2:-itz_gnss_hd}
     netlist=${3:-}
     if [ -z "$netlist" ]; then
+      # Take the stitched netlist of make synth, or that of a flat run
       base=$build/syn/$nickname/results/asap7/$nickname/base
-      netlist=$(ls "$base/1_synth.v" "$base/1_2_yosys.v" 2>/dev/null | head -1)
+      netlist=$(ls "$build/syn/$nickname/itz_gnss.v" "$base/1_synth.v" "$base/1_2_yosys.v" 2>/dev/null | head -1)
     fi
     if [ -z "$netlist" ] || [ ! -f "$netlist" ]; then
       echo "FAIL gls $nickname: no netlist (${netlist:-none in $build/syn/$nickname}), run make synth first"
