@@ -19,7 +19,10 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
 # Reduced sizes of the units past 40,000 cells, set with REDUCED=1 for layout
-REDUCED_itz_trk = ITZ_NUM_CH=16 ITZ_CH_W=4 ITZ_NUM_LANES=2 ITZ_LANE_W=1
+# itz_trk keeps one lane of four channels and two dump records (31,677 cells), because two lanes
+# of 16 channels took 78,691 cells and the eight-record dump FIFO alone about 14,000.
+# itz_loop, itz_host and itz_facq stay past 40,000 cells at their sizes (doc/units/timing.rst).
+REDUCED_itz_trk = ITZ_NUM_CH=4 ITZ_CH_W=2 ITZ_NUM_LANES=1 ITZ_LANE_W=1 ITZ_TRK_DUMP_DEPTH_LOG2=1
 REDUCED_itz_loop = ITZ_NUM_CH=16 ITZ_CH_W=4
 REDUCED_itz_host = ITZ_NUM_CH=33
 REDUCED_itz_facq = ITZ_FA_SLOTS=2

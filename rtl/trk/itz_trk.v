@@ -290,7 +290,10 @@ module itz_trk #(
       .rd_data(mb_rd_data)
   );
 
-  // Give each lane one ring slot in eight
+  // Give the lanes the ring slots in turn
+  // The count wraps at the last lane, because a single lane still has a 1-bit lane number.
+  localparam integer LAST_LANE_INDEX = LANES - 1;
+  localparam [LANE_W-1:0] LAST_LANE = LAST_LANE_INDEX[LANE_W-1:0];
   reg [LANE_W-1:0] ring_slot_reg;
   reg [LANE_W-1:0] ring_return_reg;
   reg ring_return_valid_reg;
@@ -301,7 +304,7 @@ module itz_trk #(
       ring_return_reg <= {LANE_W{1'b0}};
       ring_return_valid_reg <= 1'b0;
     end else begin
-      ring_slot_reg <= ring_slot_reg + 1'b1;
+      ring_slot_reg <= (ring_slot_reg == LAST_LANE) ? {LANE_W{1'b0}} : ring_slot_reg + 1'b1;
       ring_return_reg <= ring_slot_reg;
       ring_return_valid_reg <= lane_ring_req[ring_slot_reg];
     end
@@ -371,6 +374,13 @@ module itz_trk #(
       assign lane_latch_ch_of[l] = lane_latch_ch[CH_W*l+:CH_W];
       assign lane_latch_data_of[l] = lane_latch_data[LATCH_W*l+:LATCH_W];
     end
+
+    // Tie off the code ports of absent lanes
+    for (l = LANES; l < 8; l = l + 1) begin : g_no_lane
+      assign code_rd_req[l] = 1'b0;
+      assign code_rd_slot[6*l+:6] = 6'd0;
+      assign code_rd_chip[12*l+:12] = 12'd0;
+    end
   endgenerate
 
   // Collect mailbox clears by channel
@@ -405,7 +415,7 @@ module itz_trk #(
   wire [LANE_W-1:0] dump_lane;
   wire [DUMP_W-1:0] fifo_out;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] fifo_level;
+  wire [`ITZ_TRK_DUMP_DEPTH_LOG2:0] fifo_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   itz_trk_arb #(
@@ -425,7 +435,7 @@ module itz_trk #(
 
   itz_fifo #(
       .WIDTH     (DUMP_W),
-      .DEPTH_LOG2(3)
+      .DEPTH_LOG2(`ITZ_TRK_DUMP_DEPTH_LOG2)
   ) u_dump_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -62,4 +62,9 @@
 `define ITZ_TRK_MARGIN             64
 `define ITZ_TRK_OUT_W              3
 
+// Dump FIFO depth, set smaller from the command line for the layout with fewer lanes
+`ifndef ITZ_TRK_DUMP_DEPTH_LOG2
+`define ITZ_TRK_DUMP_DEPTH_LOG2    3
+`endif
+
 `endif

@@ -113,6 +113,17 @@ module itz_trk_lane #(
   reg dump_valid_reg;
   reg [`ITZ_TRK_DUMP_W-1:0] dump_reg;
 
+  // Channel field of the dump record
+  // The field keeps the width of the full channel count, so the record keeps its layout when
+  // the channel number is narrower.
+  localparam integer DUMP_CH_W = `ITZ_TRK_DUMP_BOC_LSB - `ITZ_TRK_DUMP_CH_LSB;
+  reg [DUMP_CH_W-1:0] dump_ch_field;
+
+  always @(*) begin
+    dump_ch_field = {DUMP_CH_W{1'b0}};
+    dump_ch_field[`ITZ_CH_W-1:0] = ch_reg;
+  end
+
   // Epoch latch
   reg latch_valid_reg;
   reg [`ITZ_TRK_LATCH_W-1:0] latch_reg;
@@ -474,7 +485,7 @@ module itz_trk_lane #(
       dump_reg <= {
         boundary_epoch_reg,
         boc_reg,
-        ch_reg,
+        dump_ch_field,
         gen_reg,
         boundary_mode_reg,
         boundary_sample_reg,
