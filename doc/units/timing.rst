@@ -734,9 +734,10 @@ same RTL, and every other target builds the full size.
      - Full size
      - Layout size
    * - ``itz_trk``
-     - 48 channels, 8 lanes
-     - 16 channels (``ITZ_NUM_CH=16``, ``ITZ_CH_W=4``), 2 lanes
-       (``ITZ_NUM_LANES=2``, ``ITZ_LANE_W=1``)
+     - 48 channels, 8 lanes, dump FIFO of 8 records
+     - 4 channels (``ITZ_NUM_CH=4``, ``ITZ_CH_W=2``), 1 lane
+       (``ITZ_NUM_LANES=1``, ``ITZ_LANE_W=1``), dump FIFO of 2 records
+       (``ITZ_TRK_DUMP_DEPTH_LOG2=1``, in ``rtl/trk/itz_trk_defs.vh``)
    * - ``itz_loop``
      - 48 channels
      - 16 channels
@@ -814,6 +815,160 @@ feeder, the accumulator and the threshold, the input buffer and the code and
 snapshot windows of ``itz_cacq``. At 256 points the fine twiddle index of
 ``itz_fft`` is constant, so synthesis also removes its twiddle multipliers.
 A value below 8 has not been synthesized.
+
+``itz_trk``, ``itz_loop``, ``itz_host`` and ``itz_facq`` were synthesized
+at their layout sizes with the same script, beside the background synthesis
+and layout and at most one other synthesis run, for example::
+
+   REDUCED=1 nice -n 10 scripts/synth.sh itz_host rtl/host/host.f "" red_host
+
+The nickname of each run is in the table. An empty third argument makes
+the script pass ``HIGH_DYNAMIC 1``, which is the default of all four units,
+so these runs build the same logic as the layout, which passes no top
+parameter. Wall time and peak memory are those of the synthesis run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup slack (ps)
+     - Wall time, peak memory
+     - Nickname
+   * - ``itz_trk``
+     - 16 channels, 2 lanes, 8-record FIFO
+     - 78,691
+     - 12,978
+     - 32 x ``fakeregfile_32x46``
+     - 435
+     - 260 s, 554 MB
+     - ``red_trk``
+   * - ``itz_trk``
+     - 4 channels, 1 lane, 8-record FIFO
+     - 45,943
+     - 8,742
+     - 32 x ``fakeregfile_32x46``
+     - 666
+     - 188 s, 446 MB
+     - ``red_trk_l1c4``
+   * - ``itz_trk``
+     - 4 channels, 1 lane, 2-record FIFO (layout size)
+     - 31,677
+     - 6,865
+     - 32 x ``fakeregfile_32x46``
+     - 693
+     - 165 s, 399 MB
+     - ``red_trk_l1c4f1``
+   * - ``itz_loop``
+     - 16 channels
+     - 58,635
+     - 15,864
+     - 4 x ``fakeram7_64x256``, 9 x ``fakeregfile_64x64``
+     - 269
+     - 226 s, 490 MB
+     - ``red_loop``
+   * - ``itz_host``
+     - 33 channels
+     - 50,459
+     - 9,984
+     - 2 x ``fakeram7_64x256``, 1 x ``fakeregfile_64x64``
+     - 626
+     - 132 s, 465 MB
+     - ``red_host``
+   * - ``itz_facq``
+     - 2 fine slots
+     - 193,658
+     - 33,761
+     - 33 x ``fakeregfile_128x64``
+     - 352
+     - 1,041 s, 897 MB
+     - ``red_facq``
+
+The shares below are counted before flattening, by a Yosys run on the same
+files and defines that keeps the hierarchy and stops at generic gates. They
+are shares of those gates, not of ASAP7 cells. You repeat one with::
+
+   yosys -p "read_liberty -lib <each macro library of syn/config.mk>; \
+     read_slang --keep-hierarchy -Irtl -DITZ_NUM_CH=16 -DITZ_CH_W=4 --top itz_loop \
+     syn/ram_map/itz_ram_1rw.v syn/ram_map/itz_ram_1r1w.v <rtl/loop/loop.f without rtl/lib/itz_ram_*>; \
+     synth -top itz_loop -noabc; stat"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Generic gates
+     - Largest parts
+   * - ``itz_trk``, 16 channels, 2 lanes
+     - 54,430
+     - lanes 27 % each, scheduler 30 %, dump FIFO 11 %
+   * - ``itz_trk``, layout size
+     - 21,988
+     - lane 67 %, scheduler 23 %, dump FIFO 6 %
+   * - ``itz_loop``, 16 channels
+     - 61,976
+     - discriminators and filter 34 %, multiplier 20 %, command assembly
+       13 %, channel state of ``itz_loop`` 9 %, datapath 8 %
+   * - ``itz_host``, 33 channels
+     - 30,043
+     - three record rings 35 %, global registers 23 %, channel shadows
+       23 %, channel ownership 12 %
+   * - ``itz_facq``, 2 fine slots
+     - 169,021
+     - rate transform 34 %, symbol signs 19 %, residual Doppler client
+       15 %, engine control 14 %, R(n) buffer 4 %
+
+The lanes of ``itz_trk`` are instances of one module, so the layout size
+keeps one lane and four channels on it. The eight-record dump FIFO alone
+took 14,266 cells (the second and third ``itz_trk`` rows), and it is cut to
+two records, which keeps both pointers and the full and empty flags. With
+one lane the ring slot, write-back and dump multiplexers between lanes
+reduce to wires, so the layout does not show their timing.
+
+``itz_loop``, ``itz_host`` and ``itz_facq`` stay past 40,000 cells, because
+most of their logic is shared by every channel or slot and no size macro
+reaches it. Against the full-size cell counts, a channel of ``itz_loop``
+costs about 200 cells and one of ``itz_host`` about 280 cells. A straight
+line through the two counts leaves ``itz_loop`` about 55,000 cells and
+``itz_host`` about 41,000 cells with no channel at all, and ``itz_host``
+cannot go below 33 channels anyway. Two fine slots are the least that keep
+the slot logic of ``itz_facq``, and they save only 6,537 of its 200,195
+cells. These three units are therefore not laid out at present.
+
+Every layout size elaborates without error, undriven net or latch in the
+layout-size pass of ``make elab`` (slang with ``-Wwidth-expand`` as an error,
+then the Yosys checks of the full build). A Verilator ``-Wall`` lint of each
+unit with its layout defines (``verilator --lint-only -Wall -Irtl -D<define>
+rtl/lint_waivers.vlt <files> --top-module itz_<unit>``) reports only these
+warnings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Warnings at the layout size
+   * - ``itz_trk``
+     - the code acknowledge inputs of the seven absent lanes and the upper
+       bits of the channel field of the dump record are unused
+   * - ``itz_loop``
+     - the 4-bit channel numbers are widened to the 6-bit addresses of the
+       64-entry state, commit and handover RAMs (5 places)
+   * - ``itz_host``
+     - none
+   * - ``itz_facq``
+     - the 3-bit slot numbers index two-entry slot arrays (74 places), and
+       the upper bits of two slot numbers are unused
+
+Whether a slot number of ``itz_facq`` can exceed 1 at two slots has not
+been checked, because the reduced RTL is not simulated. The bound checkers
+of ``itz_trk`` and ``itz_loop`` (``dv/sva/itz_trk_sva.sv``,
+``dv/sva/itz_loop_sva.sv``) keep the full widths (6-bit channel numbers, and
+48 channels and 3-bit lane numbers in ``itz_trk``), so they do not apply at
+a layout size. Those of ``itz_host`` and ``itz_facq`` take their widths from
+the size macros and lint without warnings at the layout sizes.
 
 The layout settings in ``syn/config.mk`` are these.
 
