@@ -103,32 +103,32 @@ Targets and tests not met
   secondary mask register file (``doc/units/timing.rst``, Layout results).
   The unit now takes the 5 ps margin again and has not been run with it
   and the present SDC.
-- The units past 40,000 cells have not been laid out. ``make pnr`` lays
-  out ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the
-  reduced sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr
-  U=cacq`` lay out ``itz_fft`` and ``itz_cacq`` with a largest transform of
-  256 points, but none of those runs was made. The reduced RTL has not been
+- The units past 40,000 cells have not been laid out. ``make pnr`` lays out
+  ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the reduced
+  sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr U=cacq``
+  lay out ``itz_fft`` and ``itz_cacq`` with a largest transform of 256
+  points, but none of those runs was made. The reduced RTL has not been
   simulated. Every reduced size has been synthesized (``REDUCED=1
-  scripts/synth.sh``) and passes the layout-size pass of ``make elab``.
-  Only ``itz_trk`` comes below 40,000 cells, with 31,677 cells at one lane
-  of four channels and a dump FIFO of two records (``REDUCED=1
-  scripts/synth.sh itz_trk rtl/trk/trk.f "" red_trk_l1c4f1``). With one
-  lane, the multiplexers between lanes are not in its layout. The bound
-  checkers of ``itz_trk`` and ``itz_loop`` keep the full channel and lane
-  widths, so they do not apply at a reduced size. At two fine slots, Verilator reports 74 places in
-  ``itz_facq`` where a 3-bit slot number indexes a two-entry array, and
-  whether a slot number can exceed 1 there has not been checked.
+  scripts/synth.sh``) and passes the layout-size pass of ``make elab``. Only
+  ``itz_trk`` comes below 40,000 cells, with 31,677 cells at one lane of
+  four channels and a dump FIFO of two records (``REDUCED=1 scripts/synth.sh
+  itz_trk rtl/trk/trk.f "" red_trk_l1c4f1``). With one lane, the
+  multiplexers between lanes are not in its layout. The bound checkers of
+  ``itz_trk`` and ``itz_loop`` keep the full channel and lane widths, so
+  they do not apply at a reduced size. At two fine slots, Verilator reports
+  74 places in ``itz_facq`` where a 3-bit slot number indexes a two-entry
+  array, and whether a slot number can exceed 1 there has not been checked.
 - ``itz_loop``, ``itz_host`` and ``itz_facq`` stay above 40,000 cells at
   their reduced sizes, so they cannot be laid out in the memory that one run
   can have on the build machine. ``itz_loop`` has 58,635 cells at 16
-  channels, ``itz_host`` 50,459 at 33 channels and ``itz_facq`` 193,658 at
-  two fine slots (``REDUCED=1 scripts/synth.sh itz_<unit>
-  rtl/<unit>/<unit>.f "" red_<unit>``). Most of their cells are in logic
-  that every channel or slot shares and that no size macro reaches: the
-  discriminators, filter and multiplier of the loop engine, the global
-  registers and the three record rings, and the rate transform, symbol
-  signs and residual Doppler client of the fine engine
-  (``doc/units/timing.rst``, Reduced sizes).
+  channels and 55,912 at four, ``itz_host`` 50,459 at 33 channels and
+  ``itz_facq`` 193,658 at two fine slots (``REDUCED=1 scripts/synth.sh
+  itz_<unit> rtl/<unit>/<unit>.f "" red_<unit>``, and ``red_loop_c4`` for
+  four channels). Most of their cells are in logic that every channel or
+  slot shares and that no size macro reaches: the discriminators, filter and
+  multiplier of the loop engine, the global registers and the three record
+  rings, and the rate transform, symbol signs and residual Doppler client of
+  the fine engine (``doc/units/timing.rst``, Reduced sizes).
 - ``itz_fft`` and ``itz_cacq`` stay above 40,000 cells at their reduced
   size. ``itz_fft`` has 50,322 cells with a largest transform of 256 points
   (``REDUCED=1 scripts/synth.sh itz_fft rtl/fft/fft.f "" red_fft8``) and

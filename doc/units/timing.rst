@@ -870,6 +870,14 @@ parameter. Wall time and peak memory are those of the synthesis run.
      - 269
      - 226 s, 490 MB
      - ``red_loop``
+   * - ``itz_loop``
+     - 4 channels (``ITZ_NUM_CH=4``, ``ITZ_CH_W=2``), not a layout size
+     - 55,912
+     - 15,526
+     - 4 x ``fakeram7_64x256``, 9 x ``fakeregfile_64x64``
+     - 305
+     - 195 s, 481 MB
+     - ``red_loop_c4``
    * - ``itz_host``
      - 33 channels
      - 50,459
@@ -931,9 +939,10 @@ reduce to wires, so the layout does not show their timing.
 ``itz_loop``, ``itz_host`` and ``itz_facq`` stay past 40,000 cells, because
 most of their logic is shared by every channel or slot and no size macro
 reaches it. Against the full-size cell counts, a channel of ``itz_loop``
-costs about 200 cells and one of ``itz_host`` about 280 cells. A straight
-line through the two counts leaves ``itz_loop`` about 55,000 cells and
-``itz_host`` about 41,000 cells with no channel at all, and ``itz_host``
+costs about 200 cells and one of ``itz_host`` about 280 cells. The run of
+``itz_loop`` at four channels (its line in ``syn/config.mk`` set to that
+size for the run) gave 55,912 cells. A straight line through the counts of
+``itz_host`` leaves about 41,000 cells with no channel at all, and the unit
 cannot go below 33 channels anyway. Two fine slots are the least that keep
 the slot logic of ``itz_facq``, and they save only 6,537 of its 200,195
 cells. These three units are therefore not laid out at present.
