@@ -1,7 +1,8 @@
 // FFT butterfly datapath
 
 module itz_fft_dp #(
-    parameter integer LOG2N_MAX = 14
+    parameter integer LOG2N_MAX = 14,
+    parameter integer DATA_W    = 18
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -10,25 +11,28 @@ module itz_fft_dp #(
     input  wire                     radix2,
     input  wire                     inverse,
     input  wire                     in_capture,
-    input  wire [            143:0] in_data,
-    input  wire [            143:0] rd_lanes,
+    input  wire [     8*DATA_W-1:0] in_data,
+    input  wire [     8*DATA_W-1:0] rd_lanes,
     input  wire [(LOG2N_MAX-2)-1:0] twiddle_base,
     input  wire                     data_valid,
-    output wire [            143:0] result,
+    output wire [     8*DATA_W-1:0] result,
     output wire [              4:0] job_exp
 );
 
-  localparam integer DATA_W = 18;
-  localparam integer CPLX_W = 36;
-  localparam integer PROD_W = 36;
-  localparam integer SUM_W = 37;
+  localparam integer CPLX_W = 2 * DATA_W;
+  localparam integer BEAT_W = 4 * CPLX_W;
+  localparam integer TWIDDLE_W = 18;
+  localparam integer PROD_W = DATA_W + TWIDDLE_W;
+  localparam integer SUM_W = PROD_W + 1;
   localparam integer SHIFT_W = 3;
   localparam integer EXP_W = 5;
-  localparam signed [SUM_W-1:0] ROUND = 37'sd32768;
+  localparam signed [SUM_W-1:0] ROUND = 32768;
+  localparam signed [DATA_W:0] HALF_ZERO = 0;
+  localparam signed [DATA_W:0] HALF_ONE = 1;
 
-  reg        [      143:0] in_reg;
-  reg        [      143:0] in_hold_reg;
-  reg        [      143:0] lane_reg;
+  reg        [ BEAT_W-1:0] in_reg;
+  reg        [ BEAT_W-1:0] in_hold_reg;
+  reg        [ BEAT_W-1:0] lane_reg;
   reg        [SHIFT_W-1:0] shift_reg;
   reg        [  EXP_W-1:0] exp_reg;
   reg        [ DATA_W-1:0] peak_reg;
@@ -92,8 +96,8 @@ module itz_fft_dp #(
       wire signed [DATA_W:0] wide_im = $signed(
           {lane_reg[CPLX_W*lane+DATA_W-1], lane_reg[CPLX_W*lane+:DATA_W]}
       );
-      wire signed [DATA_W:0] half = (shift_reg == 3'd0) ? 19'sd0 : (19'sd1 <<< (shift_reg - 3'd1));
-      // The pass shift keeps the result inside 18 bits, so the top bit is a sign copy
+      wire signed [DATA_W:0] half = (shift_reg == 3'd0) ? HALF_ZERO : (HALF_ONE <<< (shift_reg - 3'd1));
+      // The pass shift keeps the result inside DATA_W bits, so the top bit is a sign copy
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [DATA_W:0] round_re = (wide_re + half) >>> shift_reg;
       wire signed [DATA_W:0] round_im = (wide_im + half) >>> shift_reg;
@@ -153,9 +157,11 @@ module itz_fft_dp #(
   // Multiply by twiddles
   generate
     for (lane = 1; lane < 4; lane = lane + 1) begin : g_twiddle
-      wire signed [DATA_W-1:0] w_re = $signed(twiddle[CPLX_W*(lane-1)+DATA_W+:DATA_W]);
-      wire signed [DATA_W-1:0] w_im = $signed(twiddle[CPLX_W*(lane-1)+:DATA_W]);
-      // Bits below 16 are rounded away and bits above 33 are sign copies by the magnitude bound
+      wire signed [TWIDDLE_W-1:0] w_re = $signed(
+          twiddle[2*TWIDDLE_W*(lane-1)+TWIDDLE_W+:TWIDDLE_W]
+      );
+      wire signed [TWIDDLE_W-1:0] w_im = $signed(twiddle[2*TWIDDLE_W*(lane-1)+:TWIDDLE_W]);
+      // Bits below 16 are rounded away and bits above 15 + DATA_W are sign copies by the magnitude bound
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [SUM_W-1:0] z_re_sum = $signed(
           {prod_rr_reg[lane][PROD_W-1], prod_rr_reg[lane]}
@@ -221,7 +227,8 @@ module itz_fft_dp #(
   assign quad_max = (quad_max_lo > quad_max_hi) ? quad_max_lo : quad_max_hi;
 
   // Derive the next pass shift
-  assign shift_now = peak_reg[17] ? 3'd4 : peak_reg[16] ? 3'd3 : peak_reg[15] ? 3'd2 : peak_reg[14] ? 3'd1 : 3'd0;
+  assign shift_now = peak_reg[DATA_W-1] ? 3'd4 : peak_reg[DATA_W-2] ? 3'd3 :
+      peak_reg[DATA_W-3] ? 3'd2 : peak_reg[DATA_W-4] ? 3'd1 : 3'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
