@@ -311,11 +311,32 @@ code feeder reduces an ``Lmax``-bit chip index in ``Lmax`` steps. A group
 holds ``min(2^Lmax/N, 128)`` hypotheses, so the plane exponents of the
 accumulator and the member rotations and hypotheses of the sequencer have
 ``min(2^(Lmax-6), 128)`` entries. A go with log2 N above ``Lmax`` is refused
-like any other field out of range. The ports keep their full
-widths. The bins are the low ``Lmax`` bits of each ``fft_out_index`` lane,
-the sideband rotation is the low ``Lmax`` bits of ``cmd_sb_rot``, and the
-masks are compared at their full 14 bits. The code offset keeps its 14-bit
-field in the staging table and in the candidate record.
+like any other field out of range. The bins are the low ``Lmax`` bits of each
+``fft_out_index`` lane, the sideband rotation is the low ``Lmax`` bits of
+``cmd_sb_rot``, and the masks are compared at their full 14 bits. The code
+offset keeps its 14-bit field in the staging table and in the candidate
+record.
+
+The datapath between the transforms follows from ``ITZ_FFT_WORK_W``, the
+working width W of I and Q in ``itz_fft`` (18 unless it is defined ahead of
+``rtl/itz_defs.vh``). The unit keeps the low W bits of each 18-bit field of
+``fft_out_data`` and of the feeder beats, and it sign-extends the fields of
+``fft_in_data`` from W bits. With W below 18 the following change:
+
+* The spectrum banks hold words of 2W bits and the input FIFO beats of 8W
+  bits.
+* The product feeder multiplies W-bit operands and drops W + 3 bits of the
+  rounded sum, which keeps the two sign bits of the full size.
+* The code chips are ``+/-(2^(W-5) - 1)``, just under half the FFT input
+  bound, as 8,191 is at full size.
+* The accumulator squares W-bit lanes, drops the same 10 bits of the power
+  and adds it into cells of 2W - 4 bits (32 at full size). The cells are
+  zero-extended to 32 bits on their way to the peak search, so synthesis
+  removes the upper bits of its compares and sums.
+
+The snapshot feeder keeps its wipe products, whose sums reach a magnitude of
+496, so at W below 13 they can exceed the FFT input bound of ``2^(W-4)``. The sequencer, the feeders, the
+peak search, the staging table and the candidate queue keep their widths.
 
 .. list-table::
    :header-rows: 1
@@ -326,15 +347,24 @@ field in the staging table and in the candidate record.
    * - ``ITZ_FFT_LOG2N_MAX``
      - 14
      - 8
+   * - ``ITZ_FFT_WORK_W``
+     - 18
+     - 10
    * - Largest transform
      - 16,384 points
      - 256 points
    * - Spectrum bank
      - 4,096 x 36
-     - 64 x 36
+     - 64 x 20
    * - Accumulator bank
      - 2,048 x 32
-     - 32 x 32
+     - 32 x 16
+   * - Spectrum product, lane square
+     - 18 x 18 bits
+     - 10 x 10 bits
+   * - Input FIFO
+     - 16 x 144
+     - 16 x 80
    * - Largest group, accumulator planes
      - 128
      - 4 (N = 64)
@@ -342,8 +372,10 @@ field in the staging table and in the candidate record.
 The layout size is set by ``REDUCED_itz_cacq`` in ``syn/config.mk`` and used
 only by the layout of the unit on its own. It is never a product build,
 because the host registers and ``itz_fft`` in ``itz_gnss`` keep the full size
-and the interface specification allows log2 N up to 14. The unit has not
-been simulated at a reduced size.
+and the interface specification allows log2 N up to 14. The layout size of
+``itz_fft`` has a working width of 12, so the two layout sizes are not meant
+to be connected. The synthesis figures of both sizes are in
+``doc/units/timing.rst``. The unit has not been simulated at a reduced size.
 
 Verification
 ------------
