@@ -107,25 +107,34 @@ Targets and tests not met
   out ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the
   reduced sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr
   U=cacq`` lay out ``itz_fft`` and ``itz_cacq`` with a largest transform of
-  256 points, but none of those runs was made. The reduced RTL has not been
-  simulated. The reduced ``itz_host``, ``itz_loop``, ``itz_facq`` and
-  ``itz_trk`` have only been built with slang, and the reduced ``itz_fft``
-  and ``itz_cacq`` have been synthesized (``REDUCED=1 scripts/synth.sh``).
-- ``itz_fft`` and ``itz_cacq`` stay above 40,000 cells at their reduced
-  size. ``itz_fft`` has 50,322 cells with a largest transform of 256 points
-  (``REDUCED=1 scripts/synth.sh itz_fft rtl/fft/fft.f "" red_fft8``) and
-  68,324 with 1,024 points. ``itz_cacq`` has 107,444 cells at 256 points
-  (``REDUCED=1 scripts/synth.sh itz_cacq rtl/cacq/cacq.f "" red_cacq8b``).
-  Most of their cells are multipliers and buffers that the size of the
-  transform does not reach. Their layouts may need more memory than one run
-  can be given, because a unit of about 60,000 cells takes some 18 GB in
-  the flow.
+  256 points and a working width of 12 and 10 bits, but none of those runs
+  was made. The reduced RTL has not been simulated. The reduced
+  ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` have only been
+  built with slang, and the reduced ``itz_fft`` and ``itz_cacq`` have been
+  synthesized (``REDUCED=1 scripts/synth.sh``).
+- ``itz_cacq`` stays above 40,000 cells at its reduced size. With a largest
+  transform of 256 points and a working width of 10 bits it has 61,816
+  cells (``REDUCED=1 scripts/synth.sh itz_cacq rtl/cacq/cacq.f ""
+  red_cacq8w10``), down from 107,444 at the full width. The rest is held by
+  logic that neither size reaches, chiefly the snapshot and code feeders,
+  the peak search with its threshold multipliers, the staging table logic
+  and the sequencer (hierarchical breakdown in ``doc/units/timing.rst``,
+  Reduced sizes). Its layout may need more memory than one run can be
+  given, because a unit of about 60,000 cells takes some 18 GB in the flow.
+  ``itz_fft`` comes to 34,373 cells at 256 points and 12 bits
+  (``red_fft8w12``).
 - A reduced ``itz_fft`` or ``itz_cacq`` is a layout-only build and never a
   product. ``itz_fft`` does not check a job of more than
   ``2^ITZ_FFT_LOG2N_MAX`` points, and ``itz_cacq`` refuses a go with log2 N
   above that size, while the host registers and ``itz_facq`` keep the
   range of the interface specification (log2 N from 6 to 14, fine transforms
-  up to 1,024 points).
+  up to 1,024 points). Below a working width of 18 both units keep only the
+  low ``ITZ_FFT_WORK_W`` bits of each 18-bit sample field, and a sample with
+  ``|I|`` or ``|Q|`` of ``2^(ITZ_FFT_WORK_W - 4)`` or more can overflow the
+  FFT. At the layout
+  width of ``itz_cacq`` (10 bits) the wipe products of its snapshot feeder
+  reach 496 and exceed that bound. The two layout sizes have different
+  working widths and are not meant to be connected.
 - The port delays of ``syn/constraint.sdc`` refer to the clock pin of one
   flip-flop of the unit (the first in name order), which stands for the
   flip-flops of the neighbouring units. The skew between that flip-flop

@@ -219,8 +219,8 @@ The layout size is set by ``REDUCED_itz_fft`` in ``syn/config.mk`` and used
 only by the layout of the unit on its own. It is never a product build. The
 other units of ``itz_gnss`` keep the full size, so a job with L above
 ``ITZ_FFT_LOG2N_MAX`` or ``B x 2^L`` above ``2^ITZ_FFT_LOG2N_MAX`` is illegal
-in that build, and so is an input sample that needs more than
-``ITZ_FFT_WORK_W - 4`` bits. The hardware does not check either, and the bound
+in that build, and so is an input sample with ``|I|`` or ``|Q|`` of
+``2^(ITZ_FFT_WORK_W - 4)`` or more. The hardware does not check either, and the bound
 assertions check only the limits of the full size. The layout size has
 narrower carry chains, so its butterfly and product paths can be expected to
 keep more setup slack than at full size. The synthesis figures of both sizes are in

@@ -747,12 +747,20 @@ same RTL, and every other target builds the full size.
    * - ``itz_facq``
      - 8 fine slots
      - 2 fine slots (``ITZ_FA_SLOTS=2``)
-   * - ``itz_fft``, ``itz_cacq``
-     - largest transform of 16,384 points
-     - 256 points (``ITZ_FFT_LOG2N_MAX=8``)
+   * - ``itz_fft``
+     - largest transform of 16,384 points, I and Q of 18 bits
+     - 256 points (``ITZ_FFT_LOG2N_MAX=8``), I and Q of 12 bits inside the
+       unit (``ITZ_FFT_WORK_W=12``)
+   * - ``itz_cacq``
+     - largest transform of 16,384 points, I and Q of 18 bits
+     - 256 points, I and Q of 10 bits inside the unit
+       (``ITZ_FFT_WORK_W=10``)
 
 The largest transform sets the bank depths, bin and address widths of
-``itz_fft`` and ``itz_cacq`` (see the "Reduced size" sections of their unit
+``itz_fft`` and ``itz_cacq``. The working width sets the width of their
+bank words, beat buffers, adders and multiplier operands, while the four
+lanes, the eight banks, the pipeline stages and the number of multipliers
+stay as at full size (see the "Reduced size" sections of their unit
 documents). A reduced size is a layout-only build and never a product. The
 RTL has not been simulated at the reduced sizes, so a reduced layout shows
 only that the structure places and routes at the clock.
@@ -763,58 +771,185 @@ You synthesize a unit at its reduced size by setting ``REDUCED=1`` for
    REDUCED=1 scripts/synth.sh itz_fft rtl/fft/fft.f "" red_fft
 
 The two units were synthesized at reduced size with that command, one run at
-a time beside other jobs (nicknames ``red_fft``, ``red_fft8`` and
-``red_cacq8b``). The full-size rows repeat the per-unit timing table above,
-with the macros of the ``make synth`` table.
+a time beside other jobs (nicknames ``red_fft``, ``red_fft8``,
+``red_cacq8b``, ``red_fft8w12`` and ``red_cacq8w10``). The rows with a
+working width of 18 were synthesized before ``ITZ_FFT_WORK_W`` was added.
+At that width the macro leaves the logic unchanged. Yosys (``prep -flatten``,
+``opt -full``, ``stat -width``, with the RAM wrappers as black boxes) counts
+the same cells of every type and width in both units before and after it. The full-size rows repeat the per-unit
+timing table above, with the macros of the ``make synth`` table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - ``ITZ_FFT_LOG2N_MAX``
+     - ``ITZ_FFT_WORK_W``
      - Cells
      - Area (um2)
      - Macros
      - WC setup slack (ps)
    * - ``itz_fft``
      - 14
+     - 18
      - 72,161
      - 62,768
      - 16 x ``fakeram7_2048x39``
      - 639
    * - ``itz_fft``
      - 10
+     - 18
      - 68,324
      - 30,714
      - 8 x ``fakeram7_256x256``
      - 561
    * - ``itz_fft``
      - 8
+     - 18
      - 50,322
      - 18,628
      - 8 x ``fakeram7_64x256``
      - 712
+   * - ``itz_fft``
+     - 8
+     - 12
+     - 34,373
+     - 16,580
+     - 8 x ``fakeram7_64x256``
+     - 702
    * - ``itz_cacq``
      - 14
+     - 18
      - 131,234
      - 99,012
      - 24 x ``fakeram7_2048x39``, 11 register files
      - 570
    * - ``itz_cacq``
      - 8
+     - 18
      - 107,444
      - 39,607
      - 16 x ``fakeram7_64x256``, 11 register files
      - 667
+   * - ``itz_cacq``
+     - 8
+     - 10
+     - 61,816
+     - 33,896
+     - 16 x ``fakeram7_64x256``, 11 register files
+     - 796
 
-Neither unit comes below 40,000 cells, because most of their logic does not
-depend on the size of the transform: the butterfly multipliers and the
-16 x 144 output buffer of ``itz_fft``, and the multipliers of the product
-feeder, the accumulator and the threshold, the input buffer and the code and
-snapshot windows of ``itz_cacq``. At 256 points the fine twiddle index of
-``itz_fft`` is constant, so synthesis also removes its twiddle multipliers.
-A value below 8 has not been synthesized.
+The worst path of the reduced ``itz_fft`` runs from the ``a_job_valid``
+input to the ``a_job_ready`` output through the arbitration, and that of
+the reduced ``itz_cacq`` from the ``cmd_mask_count`` input to the Doppler
+registers of the staging table. Neither path depends on the working width.
 
+The tables below break the reduced units down by module. They come from
+hierarchical runs of the same command with ``SYNTH_HIERARCHICAL=1`` in the
+environment, which keep every module apart (nicknames ``hier_fft8``,
+``hier_fft8w12``, ``hier_cacq8`` and ``hier_cacq8w10``). Constants do not
+cross a module boundary in such a run, so its total is above that of the flat
+run. In ``itz_fft`` the difference is almost all of ``itz_fft_twiddle``. Its
+fine index is constant at 256 points, and the flat run removes the table
+products that it feeds. In ``itz_cacq`` the flat run can also drop the upper
+bits of the zero-extended cells in the peak search and the staging logic,
+which the hierarchical run keeps.
+The RAM wrapper rows count each macro as one cell, together with the tie
+cells of the wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``itz_fft`` module (256 points)
+     - Cells, working width 18
+     - Cells, working width 12
+   * - ``itz_fft_dp`` without the twiddle generator
+     - 30,965
+     - 19,745
+   * - ``itz_fft_twiddle`` and its three tables
+     - 28,248
+     - 28,248
+   * - ``itz_fifo``, output buffer
+     - 12,662
+     - 8,506
+   * - ``itz_fft_mem``, bank crossbars
+     - 2,926
+     - 1,994
+   * - ``itz_fft_ctrl`` and its two address generators
+     - 1,070
+     - 1,008
+   * - ``itz_fft``, arbitration and client routing
+     - 645
+     - 587
+   * - RAM wrappers
+     - 16
+     - 16
+   * - Hierarchical total
+     - 76,532
+     - 60,104
+   * - Flat run
+     - 50,322
+     - 34,373
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``itz_cacq`` module (256 points)
+     - Cells, working width 18
+     - Cells, working width 10
+   * - ``itz_cacq_prod_feed``
+     - 37,152
+     - 14,266
+   * - ``itz_cacq_accum``
+     - 25,953
+     - 10,572
+   * - ``itz_fifo``, input FIFO
+     - 12,662
+     - 7,104
+   * - ``itz_cacq_peak``
+     - 10,348
+     - 10,496
+   * - ``itz_cacq_snap_feed``
+     - 7,801
+     - 7,842
+   * - ``itz_cacq_code_feed``
+     - 6,878
+     - 7,085
+   * - ``itz_cacq_stage``
+     - 4,435
+     - 4,526
+   * - ``itz_cacq``, command fields, job descriptors and candidate queue
+     - 3,762
+     - 3,461
+   * - ``itz_cacq_seq``
+     - 3,018
+     - 3,018
+   * - two ``itz_cacq_spectrum``
+     - 2,330
+     - 1,660
+   * - RAM wrappers
+     - 47
+     - 47
+   * - Hierarchical total
+     - 114,386
+     - 70,077
+   * - Flat run
+     - 107,444
+     - 61,816
+
+At 256 points and 18 bits, most cells of both units sit in logic that the
+size of the transform does not reach: the butterfly multipliers and the
+16 x 144 output buffer of ``itz_fft``, and the 16 spectrum products, the
+eight lane squares and the input FIFO of ``itz_cacq``. The working width
+narrows exactly that logic, and ``itz_fft`` comes below 40,000 cells at 12
+bits. ``itz_cacq`` stays above at 10 bits. Its peak search, snapshot feeder,
+code feeder, staging logic, sequencer and top level keep their widths and
+hold 36,428 cells of the hierarchical run, which is the part that no size
+parameter reaches. Those are the threshold multipliers and 32-bit compares
+of the peak search, the fill buffer and wipe products of the snapshot
+feeder and the four 128-bit code windows of the code feeder. A largest
+transform below 256 points and working widths below 12 (``itz_fft``) and 10
+(``itz_cacq``) have not been synthesized.
 The layout settings in ``syn/config.mk`` are these.
 
 .. list-table::
