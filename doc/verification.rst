@@ -1061,6 +1061,42 @@ Records reach memory through 20 % AXI backpressure on every channel. The
 channel field of a processed record is not compared, because the
 specification does not say which free channel a claim is granted.
 
+The generators choose the epochs of a tracking case from a behavioral loop
+model (``predict_tracking`` of ``dv/tb/top/gen_boc.py``). It runs the loop
+model ``dv/tb/loop/loop_model.py`` on correlator outputs computed from the
+code and carrier errors of the handover, with Gaussian noise for the C/N0
+of the case, over 12 seeds and a random start phase. You follow a failing
+or marginal case further with ``python3 dv/tb/top/loop_trials.py <case>
+[--terrestrial]``, which writes the case's vectors (to ``--out`` or a
+temporary folder) and runs, from the handover of the model's record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Runs
+   * - ``--seeds N``
+     - the behavioral model over N seeds (200 by default), with the first
+       PLL lock, the time from which lock is held, and the Doppler error,
+       code error and C/N0 field at each epoch
+   * - ``--extra-ms T``
+     - the behavioral model T ms past the last epoch
+   * - ``--replay N``
+     - N closed-loop runs of the bit-accurate lane and loop models
+       (``dv/tb/trk/trk_model.py`` and ``loop_model.py``) on the case's own
+       samples, started at the switch from the truth with the handover's
+       Doppler, rate and code errors, both code error signs and start phase
+       errors spread over ``--phase-span`` cycles (1 by default)
+   * - ``--fresh N``
+     - the same closed loop on N records of fresh noise of the case's
+       signal, with start phase errors spread over a cycle
+
+A replay does not start from the exact lane state of the switch, so it
+reproduces a run only to within the spread over its start phases. Its
+purpose is to show whether the RTL departs from the models on the noise of
+the case itself, and the known issues give its figures for the cases that
+fail.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 48 20 20

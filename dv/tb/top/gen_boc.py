@@ -150,8 +150,8 @@ def correlation(kind, distance):
 
 def predict_tracking(coefficients, rate, kind, cn0, freq_error, true_rate, nco_rate, code_error, dumps, seed,
                      high_dynamic):
-    """Loop model from a handover with a behavioral correlator; per dump the Doppler error (Hz), PLL lock
-    and code error (chip)."""
+    """Loop model from a handover with a behavioral correlator; per dump the Doppler error (Hz), PLL lock,
+    code error (chip) and C/N0 field (dB-Hz)."""
     rng = np.random.default_rng(seed)
     two64 = 2.0 ** 64
     boc = kind == "boc"
@@ -210,7 +210,8 @@ def predict_tracking(coefficients, rate, kind, cn0, freq_error, true_rate, nco_r
             nco_code_rate = loop_model.wrap(held["code_rate"], 32) / two64
             nco_code += loop_model.wrap(held["code_step"], 44) / 2.0 ** 32
         held = channel.dump(sample, taps, outer)
-        history.append(((nco_freq - sig_freq) * rate, (held["status"] >> 3) & 1, sig_code - nco_code))
+        history.append(((nco_freq - sig_freq) * rate, (held["status"] >> 3) & 1, sig_code - nco_code,
+                        (held["status"] >> 8) & 0xFF))
     return history
 
 
