@@ -1169,26 +1169,26 @@ fail.
        carrier advance error -0.004 cycle
    * - ``boc_mem_r32``
      - the ``boc_mem_r8`` flow at 32.736 Msps with seed 42, -1,393.4 Hz and
-       193.9 Hz/s. The high-dynamic epochs are 67.7 and 71.7 ms after the
-       last collected dump (predicted lock 40 ms). The terrestrial handover
-       carries no rate, so that build's epochs are 115.7 and 119.7 ms, after
-       the predicted lock at 84 ms, where the loop model of every seed is
-       inside the bounds (2.76 Hz and 0.036 chip at most, against 4.15 Hz and
-       0.068 chip). Both builds check PLL lock and the bounds. The
-       terrestrial case drives about 79 million cycles, so you run it with
+       193.9 Hz/s. The high-dynamic epochs are 64.7 and 68.7 ms after the
+       last collected dump (predicted lock 25 ms). The terrestrial handover
+       carries no rate, so that build's epochs are 112.7 and 116.7 ms, after
+       the predicted lock at 77 ms, where the loop model is inside the bounds
+       in its 12 seeds (2.70 Hz and 0.034 chip at most, against 4.15 Hz and
+       0.0695 chip). Both builds check PLL lock and the bounds. The
+       terrestrial case drives about 93 million cycles, so you run it with
        ``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``
      - BOC(1,1) through search, fine acquisition, handover and tracking at
        the highest input rate, in both builds
      - in ``make test-long``, CI twins ``boc_ca_r8_short``, ``acq_r32``,
-       ``track_lock_r32`` and ``load`` (section CI and release sets). Passes
-       in the high-dynamic build (59.6 million cycles,
-       8,389 s): candidates and handover records equal to the model, PLL
-       lock 24.0 ms after the collection, code error 0.045 chip, Doppler
-       error -1.85 and -1.68 Hz, carrier advance error -0.0067 cycle, C/N0
-       46 dB-Hz. Passes in the terrestrial build (78.5 million cycles, 6,496
-       s): candidates and handover records equal to the model, code error
-       0.032 and 0.031 chip, Doppler error 0.36 and -1.48 Hz, carrier
-       advance error -0.0058 cycle
+       ``track_lock_r32`` and ``load`` (section CI and release sets). In
+       ``make test-long`` on the quarter-period fine path the high-dynamic
+       build passes (73.7 million cycles): candidates and handover records
+       equal to the model, PLL lock 41.0 ms after the collection, code error
+       0.046 and 0.045 chip, Doppler error 2.16 and 2.64 Hz, carrier advance
+       error 0.011 cycle, C/N0 48 dB-Hz. The terrestrial build fails on the
+       Doppler bound at its second epoch (92.6 million cycles, PLL lock 13.0
+       ms, 0.033 and 0.032 chip, 2.87 and 4.52 Hz), which the bit-accurate
+       models reproduce on the case's samples (known issues)
    * - ``boc_ca_r32``
      - the ``boc_ca_r8`` flow at 32.736 Msps with seed 44,
        epochs 88 and 92 ms after the last collected dump
