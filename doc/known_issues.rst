@@ -309,28 +309,51 @@ Targets and tests not met
   (``itz_trk_sched``, a reset value that is overwritten before it is read)
   is waived on an argument from the code, because its eqy run does not close.
 
-- ``top:e2e_ca_noise`` and ``top:e2e_ca_edge`` (``make test-long``) fail
+- ``top:e2e_ca_noise`` and ``top:e2e_ca_edge`` (``make test-long``) failed
   PLL lock at their epoch 40.4 ms after the collection in the high-dynamic
-  build. ``e2e_ca_noise`` is ``e2e_ca_short`` searched over five hypotheses
-  at the lowered threshold of ``e2e_noise`` with an earlier fine start, and
-  ``e2e_ca_edge`` also moves the data bit edges one period after the switch.
-  Every handover record matches the model (two noise candidates fail, the
-  signal passes), and the code error (0.022 and 0.025 chip), the Doppler
-  error (-2.00 and 2.31 Hz) and the two navigation symbols are inside their
-  checks, but 2,000 samples before the epoch the channel is in track mode
-  with code lock and without PLL lock (``CH_STATUS`` 0x002d0aa1 and
-  0x002b0aa1). The signal's fine record takes a rate bin at +-500 Hz/s
-  against a true 105.7 Hz/s, as in ``e2e_ca_short``, whose recorded run
-  locked 21.1 ms after the collection. The loop model of ``gen_boc.py`` keeps the errors
-  inside the bounds, and its lock indicator is still clear at the last
-  modelled dump in at least one noise seed (it prints lock held from 40.0
-  ms, the end of its horizon). The generator prints that indicator and does
-  not check it, so the 40 ms epoch of these cases, and of ``e2e_ca_short``,
-  is not backed by the model's lock. ``top_terr:e2e_ca_noise`` passes (PLL lock 13.1 ms after
-  the collection), ``top_terr:e2e_ca_edge`` was not completed. The cases
-  were run under the name ``e2e_ca_short`` with the same vectors
-  (``COVERAGE=1 scripts/run_tests.sh top:e2e_ca_short``, 11,673,330 and
-  11,084,082 cycles, 1,172 and 1,070 CPU seconds).
+  build. The signal's fine record takes the rate bin at +500 Hz/s (noise) or
+  -500 Hz/s (edge) for a true 105.7 Hz/s, and at 40 ms the loop has not yet
+  pulled in that rate error. The RTL followed the models there. The
+  behavioral loop model of the generator left 140 (noise) and 159 (edge) of
+  200 seeds without lock at that epoch, and the closed-loop replay of the
+  bit-accurate models on each case's own samples gave no lock in 20 (noise)
+  and 24 (edge) of 32 runs over start phases, code error signs and both
+  switches, with -1.6 to -2.4 Hz and 0.020 to 0.026 chip where the run read
+  -2.00 Hz and 0.022 chip, and 1.7 to 2.4 Hz and 0.021 to 0.025 chip where
+  it read 2.31 Hz and 0.025 chip, at the C/N0 of the runs (``python3
+  dv/tb/top/loop_trials.py e2e_ca_noise --epochs-ms 40 --replay 16`` and the
+  same for ``e2e_ca_edge``). The generator printed the model's lock and did
+  not check it. It now fails a case whose epoch comes less than 8 ms after
+  the model's latest lock over its 12 seeds, as ``gen_boc.py`` does, which
+  rejects the 40 ms epoch of both cases in both builds, and both cases now
+  have their epoch 100 ms after the collection, as ``e2e_ca``. The longer
+  sample file draws other noise, so the noise candidates and their records
+  changed. At 100 ms the behavioral model holds lock in all of 200 seeds and
+  every replay on the new samples has lock. ``top:e2e_ca_noise`` passes
+  (``scripts/run_tests.sh top:e2e_ca_noise``, 16.5 million cycles, lock 11.1
+  ms after the collection, -0.0004 chip, -0.77 Hz, four symbols).
+  ``top:e2e_ca_edge`` locks at 42.0 ms and passes its epoch (-0.0005 chip,
+  0.80 Hz) but fails the navigation check, because its first symbol, which
+  begins one period after the switch and ends before lock, has the other
+  sign than the three after it. The replay on its samples gives that sign
+  change for half of the start phases, a half-cycle change of the carrier
+  during the pull-in, so the RTL follows the models here too. The check
+  takes one common sign for every symbol of the record, which a symbol
+  formed before PLL lock need not share, and the case stays failing as it
+  is. Both pass in the terrestrial build (``scripts/run_tests.sh
+  top_terr:e2e_ca_noise top_terr:e2e_ca_edge``, lock 12.1 ms, -0.0002 and
+  -0.0003 chip, 0.49 and 0.59 Hz, four symbols each), the second of which is
+  not in the release set.
+- The CI case ``top:e2e_ca_short`` keeps its epoch 40 ms after the
+  collection for its CI time, and its generator prints that the model's lock
+  is not checked there. The behavioral loop model leaves 141 of 200 seeds
+  without lock at that epoch, and the replay on the case's samples locks
+  before it at half of the start phases (``python3 dv/tb/top/loop_trials.py
+  e2e_ca_short --replay 8``). Its last recorded run locked 21.1 ms after the
+  collection, so the case passes on the carrier phase that its record hands
+  over, and a change of the fine record can make it fail without a fault in
+  the tracking. Moving the epoch to 100 ms would add about 5 million
+  cycles to it in each build.
 
 Interface specification
 -----------------------

@@ -110,7 +110,9 @@ from the same generators and models as the long case (``gen_e2e.py``,
        symbols that follow the generated bits. The generator runs the loop
        model of ``gen_boc.py`` from each build's handover and fails when
        the model's errors at the epoch leave the bounds (10.1 Hz and 0.032
-       chip at most over 12 seeds)
+       chip at most over 12 seeds). It prints the model's lock and does not
+       check it for this case, because at 40 ms the model holds lock in
+       about a third of its seeds (known issues)
      - 1,027,528 against 1,690,432 input samples, about 12.3 against 20.3
        million cycles
    * - ``top:e2e_ca_noise``, ``top_terr:e2e_ca_noise``
@@ -119,19 +121,30 @@ from the same generators and models as the long case (``gen_e2e.py``,
        around the signal (500 to 2,500 Hz) at the lowered threshold of
        ``e2e_noise`` (3.25, three candidates), with the fine start at sample
        52,736 instead of 102,736. The generator fails unless the model fails
-       both noise candidates and passes the signal. In the high-dynamic build
-       PLL lock comes after the epoch (known issues). The earlier fine start moves the first bit
-       edge after the switch six periods later, so it releases at the same
-       sample as ``e2e_ca_short`` (972,685)
-     - 11,673,330 cycles in each build, 1,172 CPU seconds with coverage
-       (high-dynamic, fails) and 1,170 (terrestrial, passes, PLL lock 13.1
-       ms after the collection)
+       both noise candidates and passes the signal. The signal's record
+       takes the +500 Hz/s rate bin for a true 105.7 Hz/s, so its epoch
+       lies 100 ms after the collection, as in ``e2e_ca``, after the lock
+       that the loop model holds from 89 ms (high-dynamic) and 62 ms
+       (terrestrial) at the latest over 12 seeds. The release follows the
+       epoch
+     - 16.5 million cycles in each build. High-dynamic: passes (901 CPU
+       seconds without coverage, PLL lock 11.1 ms after the collection,
+       code error -0.0004 chip, Doppler error -0.77 Hz, four symbols).
+       Terrestrial: passes (920 CPU seconds, lock 12.1 ms, -0.0002 chip,
+       0.49 Hz, four symbols)
    * - ``top:e2e_ca_edge``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` with the data bit edges moved one period after the
-       switch, so that it releases six periods sooner. In the high-dynamic
-       build PLL lock comes after the epoch (known issues)
-     - 11,084,082 cycles, 1,070 CPU seconds with coverage (high-dynamic)
+       switch. Its record takes the -500 Hz/s bin, and its epoch lies 100 ms
+       after the collection, after the model's lock at 85 ms (high-dynamic)
+       and 53 ms (terrestrial)
+     - 16.5 million cycles in each build. High-dynamic: PLL lock 42.0 ms
+       after the collection, the epoch passes (code error -0.0005 chip,
+       Doppler error 0.80 Hz), and the navigation check fails because the
+       first symbol, formed before lock, has the other sign (known issues,
+       900 CPU seconds without coverage). ``top_terr:e2e_ca_edge``, which is
+       not in the release set, passes when run on its own (928 CPU seconds,
+       lock 12.1 ms, -0.0003 chip, 0.59 Hz, four symbols)
    * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``,
        ``top:boc_rate_neg_long`` and their terrestrial runs
      - ``top:boc_rate_pos``, ``top:boc_rate_neg``, ``top_terr:boc_rate_pos``
@@ -1081,12 +1094,16 @@ temporary folder) and runs, from the handover of the model's record:
        code error and C/N0 field at each epoch
    * - ``--extra-ms T``
      - the behavioral model T ms past the last epoch
+   * - ``--epochs-ms T ...``
+     - the given epochs after the collection instead of the case's own
    * - ``--replay N``
      - N closed-loop runs of the bit-accurate lane and loop models
        (``dv/tb/trk/trk_model.py`` and ``loop_model.py``) on the case's own
        samples, started at the switch from the truth with the handover's
        Doppler, rate and code errors, both code error signs and start phase
-       errors spread over ``--phase-span`` cycles (1 by default)
+       errors spread over ``--phase-span`` cycles (1 by default). For a C/A
+       case it also prints the sign of each data symbol after the switch
+       against the generated bit
    * - ``--fresh N``
      - the same closed loop on N records of fresh noise of the case's
        signal, with start phase errors spread over a cycle

@@ -84,10 +84,9 @@ CASES.update({
 LOCK_MARGIN_MS = 8.0
 
 # The terrestrial build takes the 194 Hz/s of boc_mem_r32 as zero at the handover, outside the 2 Hz/s that
-# the bounds assume. In the loop model its PLL loses and regains lock until 84 ms after the collection and
-# the Doppler error reaches 4.8 Hz near 80 ms, so that build gets later epochs. Every seed holds lock and
-# stays inside the bounds from the pair at 92 and 96 ms on (3.8 Hz at most), and 112 and 116 ms leave
-# more margin (2.8 Hz against 4.15 Hz). Both builds check lock and the bounds.
+# the bounds assume. In the loop model its PLL loses and regains lock until 77 ms after the collection, so
+# that build gets later epochs. At 112 and 116 ms the 12 seeds stay within 2.7 Hz against 4.15 Hz, and over
+# 200 seeds of loop_trials.py one exceeds the bound at the second epoch. Both builds check lock and the bounds.
 
 # Loop model runs per build: noise seeds, and the fine dumps after the last collected one that the handover
 # can take (it waits for the next fine dump and switches at the code-period boundary after it)

@@ -41,17 +41,20 @@ SCENARIOS = {
     "e2e_ca": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=130, noise_signals=1),
     "e2e_noise": dict(seed=12, cn0=45.0, threshold=None, blocks=4, log2n=11, track=0, noise_signals=0),
     # The CI twin of e2e_ca (which runs in make test-long): the same signal, search, record and handover, with
-    # one early epoch and the release after two symbols, so it drives about a third of the cycles
+    # one early epoch and the release after two symbols, so it drives about a third of the cycles. At 40 ms the
+    # loop model has not yet pulled in the 394 Hz/s rate error of the record in most seeds, so the lock of the
+    # model is printed and not checked there.
     "e2e_ca_short": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=None, noise_signals=1,
-                         ticks_ms=(40,)),
+                         ticks_ms=(40,), lock_unchecked="the epoch is kept at 40 ms for the CI time of the case"),
     # e2e_ca_short over five hypotheses at the lowered threshold of e2e_noise, so noise candidates fail beside
-    # the signal. In the high-dynamic build PLL lock comes after the epoch.
+    # the signal. Its record takes the +500 Hz/s bin for a true 105.7 Hz/s, and the epoch follows the model's
+    # lock as in e2e_ca.
     "e2e_ca_noise": dict(seed=11, cn0=45.0, threshold=None, blocks=4, log2n=11, track=None, noise_signals=1,
-                         ticks_ms=(40,), dop_count=5),
-    # e2e_ca_noise with the data bit edges moved one period after the switch, which releases six periods
-    # sooner. Its fine record takes the far rate bin (-500 Hz/s) and PLL lock comes after the epoch.
+                         ticks_ms=(100,), dop_count=5),
+    # e2e_ca_noise with the data bit edges moved one period after the switch. Its fine record takes the far rate
+    # bin (-500 Hz/s), and the epoch follows the model's lock.
     "e2e_ca_edge": dict(seed=11, cn0=45.0, threshold=None, blocks=4, log2n=11, track=None, noise_signals=1,
-                        ticks_ms=(40,), dop_count=5, edge_after_switch=1),
+                        ticks_ms=(100,), dop_count=5, edge_after_switch=1),
     "e2e_ho_edge": dict(seed=13, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=0, noise_signals=0,
                         fine={"t": 20, "nb": 1, "nb0": 1, "log2_nf": 6}, constant_data=True),
 }
@@ -119,8 +122,8 @@ def short_track_periods(settings, signal, fine_start, depth):
 
 
 def predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_bound):
-    """Loop model of gen_boc from each build's handover: the Doppler and code errors at the epochs must lie
-    inside the bounds over the noise seeds. The latest PLL lock of the model is printed."""
+    """Loop model of gen_boc from each build's handover: over the noise seeds the Doppler and code errors at the
+    epochs must lie inside the bounds, and PLL lock must be held from LOCK_MARGIN_MS before the first epoch."""
     import gen_boc  # noqa: E402, the BOC generator imports this one
     coefficients = loop_model.loop_coefficients(RATE, 1e-3, **LOOP)
     status = 0
@@ -133,13 +136,22 @@ def predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_b
         latest, doppler_worst, code_worst = gen_boc.predict_case(coefficients, RATE, "ca", settings["cn0"], handover,
                                                                  signal, suffix == "hd", epoch_dumps)
         first_ms = (ticks[0] - handover["collect_end"]) / RATE * 1e3
-        print(f"gen_e2e: {name} {suffix} loop model: PLL lock held from {latest} ms after the collection at the "
+        print(f"gen_e2e: {name} {suffix} loop model: PLL lock held from {latest:g} ms after the collection at the "
               f"latest, first epoch at {first_ms:.1f} ms, Doppler error up to {doppler_worst:.2f} Hz (bound "
               f"{doppler_bound:.2f}), code error up to {code_worst:.4f} chip (bound {code_bound:.4f})")
-        # The lock of the model's indicator is printed only: the run checks PLL lock at the epoch itself
         if doppler_worst > doppler_bound or code_worst > code_bound:
             print(f"gen_e2e: the epochs of {name} are too early for the {suffix} build, move them")
             status = 1
+
+        # The run checks PLL lock at the epoch, so the model must hold lock from before it in every seed
+        if latest + gen_boc.LOCK_MARGIN_MS > first_ms:
+            if "lock_unchecked" in settings:
+                print(f"gen_e2e: the model's lock comes after the epoch of {name} in the {suffix} build and is not "
+                      f"checked, because {settings['lock_unchecked']}")
+            else:
+                print(f"gen_e2e: the first epoch of {name} comes less than {gen_boc.LOCK_MARGIN_MS:g} ms after the "
+                      f"model's lock in the {suffix} build, move it")
+                status = 1
     return status
 
 

@@ -137,6 +137,7 @@ def replay(samples, coefficients, rate, kind, signal, switch, errors, epochs, hi
     pending = None
     latched = {}
     status = []
+    prompts = []
     while sample < end:
         segment = trk_model.Segment(state, slot, sample, min(piece, end - sample), samples, high_dynamic)
         boundaries = [int(k) for k in segment.boundaries if k > 0]
@@ -153,6 +154,7 @@ def replay(samples, coefficients, rate, kind, signal, switch, errors, epochs, hi
             at_boundary = trk_model.apply_update(at_boundary, pending, {0: slot}, high_dynamic)
         pending = loop.dump(sample + stop, tuple(taps[2:8]), tuple(taps[0:2]) + tuple(taps[8:10]))
         status.append((sample + stop, pending["status"]))
+        prompts.append((sample + stop // 2, taps[4]))
         sample += stop
         state = at_boundary
     results = []
@@ -167,7 +169,20 @@ def replay(samples, coefficients, rate, kind, signal, switch, errors, epochs, hi
         held = [word for at, word in status if at < epoch - epoch % gen_track.BLOCK]
         results.append((doppler_error, code_error / track.CODE_UNITS, held[-1] if held else 0))
     locked = [at for at, word in status if (word >> 3) & 1]
-    return results, (locked[0] if locked else None)
+    return results, (locked[0] if locked else None), symbol_signs(signal, rate, prompts)
+
+
+def symbol_signs(signal, rate, prompts):
+    """Sign of each data symbol after the switch against the generated bit: prompt I summed over the bit with
+    the bit removed, + for agreement. A change of sign between symbols is a half-cycle slip of the carrier."""
+    if signal.bits is None or signal.boc:
+        return ""
+    sums = {}
+    for middle, prompt_i in prompts:
+        period = int(np.floor(signal.chips_at(np.array([middle / rate]))[0] / len(signal.code)))
+        bit = (period + signal.bit_offset_periods) // signal.bit_periods
+        sums[bit] = sums.get(bit, 0) + prompt_i * (1 - 2 * signal.bit_at_period(period))
+    return "".join("+" if sums[bit] > 0 else "-" for bit in sorted(sums)[:8])
 
 
 def fresh_case(out_dir, captured, suffix, options):
@@ -193,7 +208,7 @@ def fresh_case(out_dir, captured, suffix, options):
         sign = 1.0 if trial % 2 == 0 else -1.0
         errors = dict(doppler_hz=freq_error, rate_hz_s=handover["rate"] - signal.rate_hz_s,
                       code_chips=sign * handover["code_error"], carrier_cycles=(0.618034 * (trial // 2)) % 1.0)
-        results, _ = replay(samples, captured["coefficients"], rate, kind, signal, switch, errors, epochs,
+        results, _, _ = replay(samples, captured["coefficients"], rate, kind, signal, switch, errors, epochs,
                             suffix == "hd")
         for index, (doppler, _, word) in enumerate(results):
             errors_at[index].append(abs(doppler))
@@ -219,7 +234,7 @@ def replay_case(out_dir, captured, suffix, options):
             phase = options.phase_span * (trial // 2) / max(1, options.replay // 2)
             errors = dict(doppler_hz=freq_error, rate_hz_s=handover["rate"] - signal.rate_hz_s,
                           code_chips=sign * handover["code_error"], carrier_cycles=phase)
-            results, locked = replay(samples, captured["coefficients"], rate, kind, signal, switch, errors, epochs,
+            results, locked, signs = replay(samples, captured["coefficients"], rate, kind, signal, switch, errors, epochs,
                                      suffix == "hd")
             lock_ms = (locked - handover["collect_end"]) / rate * 1e3 if locked is not None else float("nan")
             text = ", ".join(f"epoch {index} Doppler error {doppler:+.3f} Hz, code error {code:+.4f} chip, PLL "
@@ -227,7 +242,7 @@ def replay_case(out_dir, captured, suffix, options):
                              for index, (doppler, code, word) in enumerate(results))
             print(f"loop_trials: replay switch {(switch - handover['collect_end']) / rate * 1e3:.1f} ms, code error "
                   f"{sign * handover['code_error']:+.3f} chip, start phase {phase:.2f} cycle: first PLL lock "
-                  f"{lock_ms:.1f} ms after the collection, {text}")
+                  f"{lock_ms:.1f} ms after the collection, {text}{', symbol signs ' + signs if signs else ''}")
 
 
 def main():
@@ -236,6 +251,7 @@ def main():
     parser.add_argument("--terrestrial", action="store_true")
     parser.add_argument("--seeds", type=int, default=200)
     parser.add_argument("--extra-ms", type=float, default=0.0)
+    parser.add_argument("--epochs-ms", type=float, nargs="+", help="epochs after the collection instead of the case's")
     parser.add_argument("--doppler", type=float, nargs="*", help="Doppler errors of a run at its epochs (Hz)")
     parser.add_argument("--out", default=None)
     parser.add_argument("--phase-span", type=float, default=1.0, help="start phase errors of the replays (cycle)")
@@ -263,6 +279,12 @@ def main():
         return predict_case(coefficients, rate, kind, cn0, handover, signal, high_dynamic, epoch_dumps)
 
     gen_boc.predict_case = capture
+
+    # Move the epochs of the case when asked
+    if options.epochs_ms and options.case in gen_boc.CASES:
+        gen_boc.CASES[options.case][f"{suffix}_epochs_ms"] = tuple(options.epochs_ms)
+    elif options.epochs_ms:
+        gen_e2e.SCENARIOS[options.case]["ticks_ms"] = tuple(options.epochs_ms)
     print(f"loop_trials: {options.case}, {suffix} build, {options.seeds} seeds, vectors in {out_dir}")
     if options.case in gen_boc.CASES:
         gen_boc.build(out_dir, options.case, gen_boc.CASES[options.case], suffix)
