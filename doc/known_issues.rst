@@ -38,27 +38,27 @@ Targets and tests not met
 
 - ``top:boc_rate_neg_long`` (``make test-long``, -450 Hz/s, high-dynamic
   build) fails at its second epoch: the Doppler error is 4.166 Hz against
-  the 4.154 Hz bound, with the code error 0.062 chip (bound 0.092), PLL
-  lock from 27.1 ms after the collection and the C/N0 field at 51 and then
-  35 dB-Hz. The RTL follows the models here. A closed-loop replay of the
+  the 4.154 Hz bound, with the code error 0.062 chip (bound 0.092), PLL lock
+  from 27.1 ms after the collection and the C/N0 field at 51 and then 35
+  dB-Hz. The RTL follows the models here. A closed-loop replay of the
   bit-accurate lane and loop models on the case's own samples, started at
   the switch from the handover (-1.54 Hz, -500 Hz/s against -450 Hz/s, code
   error +0.070 chip), gives PLL lock at 27 ms, 3.3 to 3.6 Hz and 4.26 to
-  4.38 Hz, and 52 and 37 dB-Hz for start phase errors of 0.28 to 0.31
-  cycle. Over a whole cycle of start phases it gives 1.35 to 5.25 Hz at the
-  second epoch (``python3 dv/tb/top/loop_trials.py boc_rate_neg_long
-  --replay 64``). The low C/N0 reading is therefore that of the 4-dump
-  window on these samples. Over 400 noise seeds the behavioral loop model
-  of the generator exceeds the bound in 12 seeds at the first epoch and in
-  4 at the second, and replays on 200 records of fresh noise with start
-  phases spread over a cycle do so in 7 and 2 (``--seeds 400 --fresh
-  200``, root mean square 2.17 and 1.73 Hz against 1.96 and 1.73 Hz in the
-  behavioral model). The run is thus a tail of the loop's own Doppler
-  jitter (see the loop jitter item below), the epochs follow the model's
-  lock as in the other cases, and the case stays in the release set as it
-  is. ``top:boc_rate_pos_long`` and both terrestrial runs pass
-  (``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_rate_pos_long
-  top:boc_rate_neg_long top_terr:boc_rate_pos_long
+  4.38 Hz, and 52 and 37 dB-Hz for start phase errors of 0.28 to 0.31 cycle.
+  Over a whole cycle of start phases, with the code error sign of the run,
+  it gives 1.35 to 5.25 Hz at the second epoch (``python3
+  dv/tb/top/loop_trials.py boc_rate_neg_long --replay 64``). The low C/N0
+  reading is therefore that of the 4-dump window on these samples. Over 400
+  noise seeds the behavioral loop model of the generator exceeds the bound
+  in 12 seeds at the first epoch and in 4 at the second, and replays on 200
+  records of fresh noise with start phases spread over a cycle do so in 7
+  and 2 (``--seeds 400 --fresh 200``, root mean square 2.17 and 1.73 Hz
+  against 1.96 and 1.73 Hz in the behavioral model). The run is thus a tail
+  of the loop's own Doppler jitter (see the loop jitter item below), the
+  epochs follow the model's lock as in the other cases, and the case stays
+  in the release set as it is. ``top:boc_rate_pos_long`` and both
+  terrestrial runs pass (``RUN_TIMEOUT=30000 scripts/run_tests.sh
+  top:boc_rate_pos_long top:boc_rate_neg_long top_terr:boc_rate_pos_long
   top_terr:boc_rate_neg_long``, about 18 to 20 million cycles each).
 - The CI cases that reach a fine handover cannot be made much shorter,
   because a fine record takes at least T + 2 N_B - 1 dumps of 1 ms (T of
@@ -195,22 +195,23 @@ Targets and tests not met
   new handover (-11.51 Hz, no rate against 193.9 Hz/s, code error +0.070
   chip, switch 5 ms after the collection) gives, for start phase errors of
   0.10 and 0.11 cycle, lock at 13.0 ms, 0.0333 and 0.0317 chip, 46 dB-Hz,
-  2.85 to 2.88 Hz and 4.48 to 4.49 Hz, and for every start phase 4.2 to 4.9
-  Hz at the second epoch (``python3 dv/tb/top/loop_trials.py boc_mem_r32
-  --terrestrial --replay 26 --phase-span 0.125`` and ``--replay 16``). The
-  behavioral model of the generator reaches 4.515 Hz there in 1 of 200 seeds
-  (``--seeds 200``), and replays on 60 records of fresh noise exceed the
-  bound in 1 at the first epoch and in none at the second (``--fresh 60``,
-  root mean square 1.80 and 1.70 Hz). The run that passed on the RTL before
-  design-review row C30 and the reset of the code feeder had another
-  handover (Doppler at the window centre -1,384.86 Hz from 4 ms fine dumps,
-  switch 8 ms after a collection that ended 1.28 million samples earlier)
-  and its epochs on other samples. The same replay with the models of that
-  tree (``15aa5a9``) gives 0.37 and -1.45 Hz and 0.032 and 0.031 chip, where that run logged
-  0.36 and -1.48 Hz and 0.032 and 0.031 chip. The quarter-period fine path
-  therefore changed the handover and the noise at the epochs, not the
-  tracking, and the new epochs fall on a Doppler excursion of this stimulus.
-  The case stays as it is.
+  2.85 to 2.88 Hz and 4.48 to 4.49 Hz, and for every start phase with the
+  code error sign of the run 4.2 to 4.9 Hz at the second epoch, against 3.0
+  to 3.7 Hz with the other sign (``python3 dv/tb/top/loop_trials.py
+  boc_mem_r32 --terrestrial --replay 26 --phase-span 0.125`` and ``--replay
+  16``). The behavioral model of the generator reaches 4.515 Hz there in 1
+  of 200 seeds (``--seeds 200``), and replays on 60 records of fresh noise
+  exceed the bound in 1 at the first epoch and in none at the second
+  (``--fresh 60``, root mean square 1.80 and 1.70 Hz). The run that passed
+  on the RTL before design-review row C30 and the reset of the code feeder
+  had another handover (Doppler at the window centre -1,384.86 Hz from 4 ms
+  fine dumps, switch 8 ms after a collection that ended 1.28 million samples
+  earlier) and its epochs on other samples. The same replay with the models
+  of that tree (``15aa5a9``) gives 0.37 and -1.45 Hz and 0.032 and 0.031
+  chip, where that run logged 0.36 and -1.48 Hz and 0.032 and 0.031 chip.
+  The quarter-period fine path therefore changed the handover and the noise
+  at the epochs, not the tracking, and the new epochs fall on a Doppler
+  excursion of this stimulus. The case stays as it is.
 - The BOC end-to-end cases track after their fine handover with loop
   settings chosen from the loop model's lock prediction, and the
   terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after
