@@ -38,12 +38,24 @@ Targets and tests not met
 
 - ``top:boc_rate_neg_long`` (``make test-long``, -450 Hz/s, high-dynamic
   build) fails at its second epoch: the Doppler error is 4.166 Hz against
-  the 4.154 Hz bound, with the code error 0.062 chip (bound 0.092) and PLL
-  lock held from 27.1 ms after the collection. The loop model of the
-  generator predicts at most 3.38 Hz over its 12 seeds. The C/N0 field reads
-  35 dB-Hz at that epoch against 51 at the first, so a noise excursion of
-  the loop is the likely cause, and the 5-sigma Doppler bound is about 4
-  sigma of the 4 ms loop (see the loop jitter item below). The case stays
+  the 4.154 Hz bound, with the code error 0.062 chip (bound 0.092), PLL lock
+  from 27.1 ms after the collection and the C/N0 field at 51 and then 35
+  dB-Hz. The RTL follows the models here. A closed-loop replay of the
+  bit-accurate lane and loop models on the case's own samples, started at
+  the switch from the handover (-1.54 Hz, -500 Hz/s against -450 Hz/s, code
+  error +0.070 chip), gives PLL lock at 27 ms, 3.3 to 3.6 Hz and 4.26 to
+  4.38 Hz, and 52 and 37 dB-Hz for start phase errors of 0.28 to 0.31 cycle.
+  Over a whole cycle of start phases, with the code error sign of the run,
+  it gives 1.35 to 5.25 Hz at the second epoch (``python3
+  dv/tb/top/loop_trials.py boc_rate_neg_long --replay 64``). The low C/N0
+  reading is therefore that of the 4-dump window on these samples. Over 400
+  noise seeds the behavioral loop model of the generator exceeds the bound
+  in 12 seeds at the first epoch and in 4 at the second, and replays on 200
+  records of fresh noise with start phases spread over a cycle do so in 7
+  and 2 (``--seeds 400 --fresh 200``, root mean square 2.17 and 1.73 Hz
+  against 1.96 and 1.73 Hz in the behavioral model). The run is thus a tail
+  of the loop's own Doppler jitter (see the loop jitter item below), the
+  epochs follow the model's lock as in the other cases, and the case stays
   in the release set as it is. ``top:boc_rate_pos_long`` and both
   terrestrial runs pass (``RUN_TIMEOUT=30000 scripts/run_tests.sh
   top:boc_rate_pos_long top:boc_rate_neg_long top_terr:boc_rate_pos_long
@@ -197,22 +209,40 @@ Targets and tests not met
   once lay 1.08 samples from the true code phase, more than the half sample
   that fine acquisition assumes, and the test moved the code epoch rather
   than follow it up.
-- The terrestrial ``boc_mem_r32`` takes the 194 Hz/s of its signal as zero at
-  the handover, which is outside the 2 Hz/s that the measurement bounds
-  assume. Its epochs are therefore placed later than in the high-dynamic
-  build, 115.7 and 119.7 ms after the last collected dump, where the loop
-  model of the generator holds PLL lock in every seed (from 84 ms at the
-  latest) and gives errors up to 2.76 Hz and 0.036 chip against 4.15 Hz and
-  0.068 chip (``python3 dv/tb/top_terr/gen_vectors.py <dir> boc_mem_r32``).
-  The case drives about 78 million cycles and needs a longer run limit than
-  the 7,200 s default (``RUN_TIMEOUT=30000 scripts/run_tests.sh
-  top_terr:boc_mem_r32``, 6,496 s). It passed on the RTL before
-  design-review row C30 and the reset of the code feeder. On the final tree,
-  with the quarter-period fine path, it fails in ``make test-long``: PLL lock
-  13.0 ms after the collection, and a Doppler error of 4.515 Hz at its
-  second epoch against the 4.154 Hz bound (92.6 million cycles). The
-  generator's loop-model prediction for the new handover was not compared
-  with the run, and the cause has not been traced.
+- The terrestrial ``boc_mem_r32`` takes the 194 Hz/s of its signal as zero
+  at the handover, which is outside the 2 Hz/s that the measurement bounds
+  assume, so its epochs are placed later than in the high-dynamic build. On
+  the final tree, with the quarter-period fine path, they lie 112.7 and
+  116.7 ms after the last collected dump, after the latest lock of the
+  generator's loop model at 77 ms (12 seeds, ``python3
+  dv/tb/top_terr/gen_vectors.py <dir> boc_mem_r32``). The case drives about
+  93 million cycles and needs a longer run limit than the 7,200 s default
+  (``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``). In
+  ``make test-long`` on the final tree it fails on the Doppler bound at its
+  second epoch: PLL lock 13.0 ms after the collection, code error 0.0333 and
+  0.0317 chip, C/N0 46 dB-Hz, Doppler error 2.868 and 4.515 Hz against 4.154
+  Hz (92.6 million cycles). The RTL follows the models here. The replay of
+  the bit-accurate lane and loop models on the case's own samples from the
+  new handover (-11.51 Hz, no rate against 193.9 Hz/s, code error +0.070
+  chip, switch 5 ms after the collection) gives, for start phase errors of
+  0.10 and 0.11 cycle, lock at 13.0 ms, 0.0333 and 0.0317 chip, 46 dB-Hz,
+  2.85 to 2.88 Hz and 4.48 to 4.49 Hz, and for every start phase with the
+  code error sign of the run 4.2 to 4.9 Hz at the second epoch, against 3.0
+  to 3.7 Hz with the other sign (``python3 dv/tb/top/loop_trials.py
+  boc_mem_r32 --terrestrial --replay 26 --phase-span 0.125`` and ``--replay
+  16``). The behavioral model of the generator reaches 4.515 Hz there in 1
+  of 200 seeds (``--seeds 200``), and replays on 60 records of fresh noise
+  exceed the bound in 1 at the first epoch and in none at the second
+  (``--fresh 60``, root mean square 1.80 and 1.70 Hz). The run that passed
+  on the RTL before design-review row C30 and the reset of the code feeder
+  had another handover (Doppler at the window centre -1,384.86 Hz from 4 ms
+  fine dumps, switch 8 ms after a collection that ended 1.28 million samples
+  earlier) and its epochs on other samples. The same replay with the models
+  of that tree (``15aa5a9``) gives 0.37 and -1.45 Hz and 0.032 and 0.031
+  chip, where that run logged 0.36 and -1.48 Hz and 0.032 and 0.031 chip.
+  The quarter-period fine path therefore changed the handover and the noise
+  at the epochs, not the tracking, and the new epochs fall on a Doppler
+  excursion of this stimulus. The case stays as it is.
 - The BOC end-to-end cases track after their fine handover with loop
   settings chosen from the loop model's lock prediction, and the
   terrestrial ``boc_mem_r8`` has the least margin: PLL lock 60.1 ms after
@@ -250,10 +280,10 @@ Targets and tests not met
   1,102 CPU seconds (``top_terr:e2e_ca_short``), 793 (``top+points:e2e_ca_short``),
   484 (``top+points:e2e_noise``) and 357 (``top_terr:boc_rate_pos``). The
   chain cases need a fine record of 59 dumps and 47 ms of tracking for two
-  navigation symbols (about 11.7 million cycles each), and shorter variants
-  failed PLL lock in the high-dynamic build (``top:e2e_ca_noise`` and
-  ``top:e2e_ca_edge`` below). The whole run took 1,492 s on eight cores,
-  so the longest case bounds it, not the total.
+  navigation symbols (about 11.7 million cycles each), and their 40 ms
+  epoch already comes before the lock that the loop model holds in most
+  seeds (``e2e_ca_short`` in the end-to-end item below). The whole run took
+  1,492 s on eight cores, so the longest case bounds it, not the total.
 - The top-level testbench simulates about 10,000 cycles per CPU second with
   coverage and about 15,400 without (``top:acq_r8``, section Simulation
   speed of ``doc/verification.rst``). The build options gain about 5 %,
@@ -311,28 +341,51 @@ Targets and tests not met
   (``itz_trk_sched``, a reset value that is overwritten before it is read)
   is waived on an argument from the code, because its eqy run does not close.
 
-- ``top:e2e_ca_noise`` and ``top:e2e_ca_edge`` (``make test-long``) fail
+- ``top:e2e_ca_noise`` and ``top:e2e_ca_edge`` (``make test-long``) failed
   PLL lock at their epoch 40.4 ms after the collection in the high-dynamic
-  build. ``e2e_ca_noise`` is ``e2e_ca_short`` searched over five hypotheses
-  at the lowered threshold of ``e2e_noise`` with an earlier fine start, and
-  ``e2e_ca_edge`` also moves the data bit edges one period after the switch.
-  Every handover record matches the model (two noise candidates fail, the
-  signal passes), and the code error (0.022 and 0.025 chip), the Doppler
-  error (-2.00 and 2.31 Hz) and the two navigation symbols are inside their
-  checks, but 2,000 samples before the epoch the channel is in track mode
-  with code lock and without PLL lock (``CH_STATUS`` 0x002d0aa1 and
-  0x002b0aa1). The signal's fine record takes a rate bin at +-500 Hz/s
-  against a true 105.7 Hz/s, as in ``e2e_ca_short``, whose recorded run
-  locked 21.1 ms after the collection. The loop model of ``gen_boc.py`` keeps the errors
-  inside the bounds, and its lock indicator is still clear at the last
-  modelled dump in at least one noise seed (it prints lock held from 40.0
-  ms, the end of its horizon). The generator prints that indicator and does
-  not check it, so the 40 ms epoch of these cases, and of ``e2e_ca_short``,
-  is not backed by the model's lock. ``top_terr:e2e_ca_noise`` passes (PLL lock 13.1 ms after
-  the collection), ``top_terr:e2e_ca_edge`` was not completed. The cases
-  were run under the name ``e2e_ca_short`` with the same vectors
-  (``COVERAGE=1 scripts/run_tests.sh top:e2e_ca_short``, 11,673,330 and
-  11,084,082 cycles, 1,172 and 1,070 CPU seconds).
+  build. The signal's fine record takes the rate bin at +500 Hz/s (noise) or
+  -500 Hz/s (edge) for a true 105.7 Hz/s, and at 40 ms the loop has not yet
+  pulled in that rate error. The RTL followed the models there. The
+  behavioral loop model of the generator left 140 (noise) and 159 (edge) of
+  200 seeds without lock at that epoch, and the closed-loop replay of the
+  bit-accurate models on each case's own samples gave no lock in 20 (noise)
+  and 24 (edge) of 32 runs over start phases, code error signs and both
+  switches, with -1.6 to -2.4 Hz and 0.020 to 0.026 chip where the run read
+  -2.00 Hz and 0.022 chip, and 1.7 to 2.4 Hz and 0.021 to 0.025 chip where
+  it read 2.31 Hz and 0.025 chip, at the C/N0 of the runs (``python3
+  dv/tb/top/loop_trials.py e2e_ca_noise --epochs-ms 40 --replay 16`` and the
+  same for ``e2e_ca_edge``). The generator printed the model's lock and did
+  not check it. It now fails a case whose epoch comes less than 8 ms after
+  the model's latest lock over its 12 seeds, as ``gen_boc.py`` does, which
+  rejects the 40 ms epoch of both cases in both builds, and both cases now
+  have their epoch 100 ms after the collection, as ``e2e_ca``. The longer
+  sample file draws other noise, so the noise candidates and their records
+  changed. At 100 ms the behavioral model holds lock in all of 200 seeds and
+  every replay on the new samples has lock. ``top:e2e_ca_noise`` passes
+  (``scripts/run_tests.sh top:e2e_ca_noise``, 16.5 million cycles, lock 11.1
+  ms after the collection, -0.0004 chip, -0.77 Hz, four symbols).
+  ``top:e2e_ca_edge`` locks at 42.0 ms and passes its epoch (-0.0005 chip,
+  0.80 Hz) but fails the navigation check, because its first symbol, which
+  begins one period after the switch and ends before lock, has the other
+  sign than the three after it. The replay on its samples gives that sign
+  change for half of the start phases, a half-cycle change of the carrier
+  during the pull-in, so the RTL follows the models here too. The check
+  takes one common sign for every symbol of the record, which a symbol
+  formed before PLL lock need not share, and the case stays failing as it
+  is. Both pass in the terrestrial build (``scripts/run_tests.sh
+  top_terr:e2e_ca_noise top_terr:e2e_ca_edge``, lock 12.1 ms, -0.0002 and
+  -0.0003 chip, 0.49 and 0.59 Hz, four symbols each), the second of which is
+  not in the release set.
+- The CI case ``top:e2e_ca_short`` keeps its epoch 40 ms after the
+  collection for its CI time, and its generator prints that the model's lock
+  is not checked there. The behavioral loop model leaves 141 of 200 seeds
+  without lock at that epoch, and the replay on the case's samples locks
+  before it at half of the start phases (``python3 dv/tb/top/loop_trials.py
+  e2e_ca_short --replay 8``). Its last recorded run locked 21.1 ms after the
+  collection, so the case passes on the carrier phase that its record hands
+  over, and a change of the fine record can make it fail without a fault in
+  the tracking. Moving the epoch to 100 ms would add about 5 million
+  cycles to it in each build.
 
 Interface specification
 -----------------------
@@ -451,14 +504,28 @@ Weaknesses found by reasoning or probes
 - At 4 ms dumps the loop model's steady Doppler jitter is 1.02 Hz against
   the specification's ``s_f`` of 0.82 Hz, so the 5-sigma Doppler bound of
   the BOC end-to-end cases is about 4 sigma of the model. The generator
-  checks its lock prediction over 12 noise seeds only. A run of the same
-  loop model over 96 seeds, with a script that is not in the repository,
-  put ``boc_mem_r32`` outside that bound in a few per cent of runs at its
-  high-dynamic epochs, so the case has little margin. The lock
-  prediction of ``dv/tb/top/gen_boc.py`` leaves out the 8-samples-per-chip
-  staircase of the BOC DLL. For C/A, the DLL with 1-chip spacing pulls in a
-  code error at about 10.5 per second, not the ``4 B_d`` (16 per second) the
-  code bound of these cases assumes.
+  checks its prediction over 12 noise seeds only, which cannot show an
+  exceedance of a few per cent. Over 400 seeds (``python3
+  dv/tb/top/loop_trials.py <case> --seeds 400``) the behavioral model
+  exceeds the bound at the first and second epoch in 16 and 13 seeds for the
+  high-dynamic ``boc_mem_r32`` (root mean square 2.05 and 2.01 Hz) and in 12
+  and 4 seeds for ``boc_rate_neg_long``, and over 200 seeds in 0 and 1 for
+  the terrestrial ``boc_mem_r32``. Closed-loop replays of the bit-accurate
+  lane and loop models on fresh noise give the same rates within their
+  counts (items of ``boc_rate_neg_long`` and of the terrestrial
+  ``boc_mem_r32`` above), so a BOC case with two epochs fails its Doppler
+  bound on a few per cent of stimuli. The replay on the samples of the
+  high-dynamic ``boc_mem_r32``, which passes, gives PLL lock at 41.0 ms,
+  0.0456 and 0.0453 chip, 1.91 and 2.46 Hz and 48 dB-Hz at a start phase
+  error of 0.25 cycle, where the run logged 41.0 ms, the same code errors,
+  2.16 and 2.64 Hz and 48 dB-Hz, and 4.05 Hz at the second epoch at a start
+  phase error of 0 (``python3 dv/tb/top/loop_trials.py boc_mem_r32 --replay
+  8``). The behavioral model leaves out the 8-samples-per-chip staircase of
+  the BOC DLL, which the replays contain: at 8.184 Msps the code error of
+  ``boc_rate_neg_long`` stays at 0.062 to 0.066 chip in the replay and in
+  the run, against 0.05 chip in the behavioral model. For C/A, the DLL with
+  1-chip spacing pulls in a code error at about 10.5 per second, not the
+  ``4 B_d`` (16 per second) the code bound of these cases assumes.
 - The FFT bank schedule proof (``dv/formal/fft/fft.sby``) is unbounded only
   for 64-point jobs of one transform. Larger sizes and batches rest on the
   address map proof and the simulation twins.

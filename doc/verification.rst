@@ -110,7 +110,9 @@ from the same generators and models as the long case (``gen_e2e.py``,
        symbols that follow the generated bits. The generator runs the loop
        model of ``gen_boc.py`` from each build's handover and fails when
        the model's errors at the epoch leave the bounds (10.1 Hz and 0.032
-       chip at most over 12 seeds)
+       chip at most over 12 seeds). It prints the model's lock and does not
+       check it for this case, because at 40 ms the model holds lock in
+       about a third of its seeds (known issues)
      - 1,027,528 against 1,690,432 input samples, about 12.3 against 20.3
        million cycles
    * - ``top:e2e_ca_noise``, ``top_terr:e2e_ca_noise``
@@ -119,19 +121,30 @@ from the same generators and models as the long case (``gen_e2e.py``,
        around the signal (500 to 2,500 Hz) at the lowered threshold of
        ``e2e_noise`` (3.25, three candidates), with the fine start at sample
        52,736 instead of 102,736. The generator fails unless the model fails
-       both noise candidates and passes the signal. In the high-dynamic build
-       PLL lock comes after the epoch (known issues). The earlier fine start moves the first bit
-       edge after the switch six periods later, so it releases at the same
-       sample as ``e2e_ca_short`` (972,685)
-     - 11,673,330 cycles in each build, 1,172 CPU seconds with coverage
-       (high-dynamic, fails) and 1,170 (terrestrial, passes, PLL lock 13.1
-       ms after the collection)
+       both noise candidates and passes the signal. The signal's record
+       takes the +500 Hz/s rate bin for a true 105.7 Hz/s, so its epoch
+       lies 100 ms after the collection, as in ``e2e_ca``, after the lock
+       that the loop model holds from 89 ms (high-dynamic) and 62 ms
+       (terrestrial) at the latest over 12 seeds. The release follows the
+       epoch
+     - 16.5 million cycles in each build. High-dynamic: passes (901 CPU
+       seconds without coverage, PLL lock 11.1 ms after the collection,
+       code error -0.0004 chip, Doppler error -0.77 Hz, four symbols).
+       Terrestrial: passes (920 CPU seconds, lock 12.1 ms, -0.0002 chip,
+       0.49 Hz, four symbols)
    * - ``top:e2e_ca_edge``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` with the data bit edges moved one period after the
-       switch, so that it releases six periods sooner. In the high-dynamic
-       build PLL lock comes after the epoch (known issues)
-     - 11,084,082 cycles, 1,070 CPU seconds with coverage (high-dynamic)
+       switch. Its record takes the -500 Hz/s bin, and its epoch lies 100 ms
+       after the collection, after the model's lock at 85 ms (high-dynamic)
+       and 53 ms (terrestrial)
+     - 16.5 million cycles in each build. High-dynamic: PLL lock 42.0 ms
+       after the collection, the epoch passes (code error -0.0005 chip,
+       Doppler error 0.80 Hz), and the navigation check fails because the
+       first symbol, formed before lock, has the other sign (known issues,
+       900 CPU seconds without coverage). ``top_terr:e2e_ca_edge``, which is
+       not in the release set, passes when run on its own (928 CPU seconds,
+       lock 12.1 ms, -0.0003 chip, 0.59 Hz, four symbols)
    * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``,
        ``top:boc_rate_neg_long`` and their terrestrial runs
      - ``top:boc_rate_pos``, ``top:boc_rate_neg``, ``top_terr:boc_rate_pos``
@@ -1061,6 +1074,46 @@ Records reach memory through 20 % AXI backpressure on every channel. The
 channel field of a processed record is not compared, because the
 specification does not say which free channel a claim is granted.
 
+The generators choose the epochs of a tracking case from a behavioral loop
+model (``predict_tracking`` of ``dv/tb/top/gen_boc.py``). It runs the loop
+model ``dv/tb/loop/loop_model.py`` on correlator outputs computed from the
+code and carrier errors of the handover, with Gaussian noise for the C/N0
+of the case, over 12 seeds and a random start phase. You follow a failing
+or marginal case further with ``python3 dv/tb/top/loop_trials.py <case>
+[--terrestrial]``, which writes the case's vectors (to ``--out`` or a
+temporary folder) and runs, from the handover of the model's record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Runs
+   * - ``--seeds N``
+     - the behavioral model over N seeds (200 by default), with the first
+       PLL lock, the time from which lock is held, and the Doppler error,
+       code error and C/N0 field at each epoch
+   * - ``--extra-ms T``
+     - the behavioral model T ms past the last epoch
+   * - ``--epochs-ms T ...``
+     - the given epochs after the collection instead of the case's own
+   * - ``--replay N``
+     - N closed-loop runs of the bit-accurate lane and loop models
+       (``dv/tb/trk/trk_model.py`` and ``loop_model.py``) on the case's own
+       samples, started at the switch from the truth with the handover's
+       Doppler, rate and code errors, both code error signs and start phase
+       errors spread over ``--phase-span`` cycles (1 by default). For a C/A
+       case it also prints the sign of each data symbol after the switch
+       against the generated bit
+   * - ``--fresh N``
+     - the same closed loop on N records of fresh noise of the case's
+       signal, with start phase errors spread over a cycle
+
+A replay does not start from the exact lane state of the switch, so it
+reproduces a run only to within the spread over its start phases. Its
+purpose is to show whether the RTL departs from the models on the noise of
+the case itself, and the known issues give its figures for the cases that
+fail.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 48 20 20
@@ -1133,26 +1186,26 @@ specification does not say which free channel a claim is granted.
        carrier advance error -0.004 cycle
    * - ``boc_mem_r32``
      - the ``boc_mem_r8`` flow at 32.736 Msps with seed 42, -1,393.4 Hz and
-       193.9 Hz/s. The high-dynamic epochs are 67.7 and 71.7 ms after the
-       last collected dump (predicted lock 40 ms). The terrestrial handover
-       carries no rate, so that build's epochs are 115.7 and 119.7 ms, after
-       the predicted lock at 84 ms, where the loop model of every seed is
-       inside the bounds (2.76 Hz and 0.036 chip at most, against 4.15 Hz and
-       0.068 chip). Both builds check PLL lock and the bounds. The
-       terrestrial case drives about 79 million cycles, so you run it with
+       193.9 Hz/s. The high-dynamic epochs are 64.7 and 68.7 ms after the
+       last collected dump (predicted lock 25 ms). The terrestrial handover
+       carries no rate, so that build's epochs are 112.7 and 116.7 ms, after
+       the predicted lock at 77 ms, where the loop model is inside the bounds
+       in its 12 seeds (2.70 Hz and 0.034 chip at most, against 4.15 Hz and
+       0.0695 chip). Both builds check PLL lock and the bounds. The
+       terrestrial case drives about 93 million cycles, so you run it with
        ``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``
      - BOC(1,1) through search, fine acquisition, handover and tracking at
        the highest input rate, in both builds
      - in ``make test-long``, CI twins ``boc_ca_r8_short``, ``acq_r32``,
-       ``track_lock_r32`` and ``load`` (section CI and release sets). Passes
-       in the high-dynamic build (59.6 million cycles,
-       8,389 s): candidates and handover records equal to the model, PLL
-       lock 24.0 ms after the collection, code error 0.045 chip, Doppler
-       error -1.85 and -1.68 Hz, carrier advance error -0.0067 cycle, C/N0
-       46 dB-Hz. Passes in the terrestrial build (78.5 million cycles, 6,496
-       s): candidates and handover records equal to the model, code error
-       0.032 and 0.031 chip, Doppler error 0.36 and -1.48 Hz, carrier
-       advance error -0.0058 cycle
+       ``track_lock_r32`` and ``load`` (section CI and release sets). In
+       ``make test-long`` on the quarter-period fine path the high-dynamic
+       build passes (73.7 million cycles): candidates and handover records
+       equal to the model, PLL lock 41.0 ms after the collection, code error
+       0.046 and 0.045 chip, Doppler error 2.16 and 2.64 Hz, carrier advance
+       error 0.011 cycle, C/N0 48 dB-Hz. The terrestrial build fails on the
+       Doppler bound at its second epoch (92.6 million cycles, PLL lock 13.0
+       ms, 0.033 and 0.032 chip, 2.87 and 4.52 Hz), which the bit-accurate
+       models reproduce on the case's samples (known issues)
    * - ``boc_ca_r32``
      - the ``boc_ca_r8`` flow at 32.736 Msps with seed 44,
        epochs 88 and 92 ms after the last collected dump
