@@ -34,7 +34,7 @@ module itz_cacq_code_feed (
   localparam integer POS_W = FRAC_W + BIN_W;
   localparam integer CHIP_W = 12;
   localparam integer LEN_W = 13;
-  localparam integer REM_W = LEN_W + BIN_W;
+  localparam integer DIV_W = LEN_W + BIN_W;
   localparam integer BEAT_W = BIN_W - 1;
   localparam integer TOP_STEP = BIN_W - 1;
   localparam [3:0] LAST_STEP = TOP_STEP[3:0];
@@ -57,7 +57,7 @@ module itz_cacq_code_feed (
   reg     [ POS_W-1:0] position_reg;
   reg     [ POS_W-1:0] quarter_step_reg;
   reg     [       1:0] setup_lane_reg;
-  reg     [ REM_W-1:0] remainder_reg;
+  reg     [ BIN_W-1:0] remainder_reg;
   reg     [       3:0] reduce_step_reg;
   reg     [BEAT_W-1:0] beats_left_reg;
 
@@ -84,8 +84,10 @@ module itz_cacq_code_feed (
     end
   end
 
-  // Add the code increment per lane
-  reg [32:0] frac_sum[0:LANES-1];
+  // Add the code increment per lane. The sums are kept as nets of their own, because a netlist
+  // that merges them into the reset and load of frac_reg can leave that register X after reset
+  // in a gate-level run from an unknown state.
+  (* keep *) reg [32:0] frac_sum[0:LANES-1];
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       frac_sum[lane] = {1'b0, frac_reg[lane]} + {1'b0, code_inc};
@@ -97,9 +99,12 @@ module itz_cacq_code_feed (
   wire fetching = (state_reg == ST_FIRST) || (state_reg == ST_RUN && !all_windows && beats_remain);
   wire fire = (state_reg == ST_RUN) && all_windows && beats_remain && credit;
 
-  wire [REM_W-1:0] reduce_divisor = {{(REM_W - LEN_W) {1'b0}}, len_reg} << reduce_step_reg;
-  wire reduce_take = (remainder_reg >= reduce_divisor);
-  wire [REM_W-1:0] reduce_result = reduce_take ? remainder_reg - reduce_divisor : remainder_reg;
+  // Reduce by the shifted length. The remainder never exceeds the quarter start chip, so it
+  // needs BIN_W bits, and the step result is kept as a net for the same reason as the sums.
+  wire [DIV_W-1:0] reduce_divisor = {{BIN_W{1'b0}}, len_reg} << reduce_step_reg;
+  wire reduce_take = ({{LEN_W{1'b0}}, remainder_reg} >= reduce_divisor);
+  wire [BIN_W-1:0] reduce_less = remainder_reg - reduce_divisor[BIN_W-1:0];
+  (* keep *) wire [BIN_W-1:0] reduce_result = reduce_take ? reduce_less : remainder_reg;
 
   // Sequence setup and run
   always @(*) begin
@@ -143,7 +148,7 @@ module itz_cacq_code_feed (
       reduce_step_reg  <= 4'd0;
       position_reg     <= {POS_W{1'b0}};
       quarter_step_reg <= {POS_W{1'b0}};
-      remainder_reg    <= {REM_W{1'b0}};
+      remainder_reg    <= {BIN_W{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         frac_reg[lane]   <= 32'd0;
         chip_reg[lane]   <= {CHIP_W{1'b0}};
@@ -180,7 +185,7 @@ module itz_cacq_code_feed (
 
       // Reduce the quarter start chip modulo the code length
       if (state_reg == ST_LOAD) begin
-        remainder_reg   <= {{LEN_W{1'b0}}, position_reg[POS_W-1:FRAC_W]};
+        remainder_reg   <= position_reg[POS_W-1:FRAC_W];
         reduce_step_reg <= LAST_STEP;
       end
       if (state_reg == ST_REDUCE) begin
