@@ -53,6 +53,15 @@ module itz_gls_axi_sink #(
     bursts = 0;
   end
 
+  // Spoil the window from a word on, so that a record left from an earlier run cannot pass
+  task forget;
+    input integer first;
+    integer k;
+    begin
+      for (k = first; k < WORDS; k = k + 1) mem[k] = {64{1'bx}};
+    end
+  endtask
+
   // Check a burst's address fields and queue it
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -233,6 +233,8 @@ module tb_itz_gnss_gls;
   reg [63:0] agc_i_seen;
   reg [63:0] agc_q_seen;
   reg checking = 1'b0;
+  reg apb_now = 1'b0;
+  reg axi_quiet = 1'b0;
 
   // Outputs that must be known in every cycle out of reset
   wire [68:0] control = {
@@ -300,7 +302,13 @@ module tb_itz_gnss_gls;
                        && !(m_axi_wvalid === 1'b1 && ^{m_axi_wdata, m_axi_wstrb} === 1'bx);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && checking) begin
+      if (!outputs_known) begin
+        if (x_reports == 0) fail("control output unknown at a reset in traffic");
+        else errors = errors + 1;
+        report_unknown("at a reset in traffic");
+      end
+    end else if (!rst_n) begin
       if (!outputs_known) known_from = -1;
       else if (known_from < 0) known_from = reset_edges;
       reset_edges = reset_edges + 1;
@@ -334,7 +342,8 @@ module tb_itz_gnss_gls;
     integer limit;
     begin
       limit = (write && addr >= REG_CODE_SLOT && addr <= REG_CODE_STATUS) ? APB_WAIT_CODE : APB_WAIT_MAX;
-      @(negedge clk);
+      if (apb_now) apb_now = 1'b0;
+      else @(negedge clk);
       s_apb_psel = 1'b1;
       s_apb_pwrite = write;
       s_apb_paddr = addr;
@@ -968,6 +977,95 @@ module tb_itz_gnss_gls;
     end
   endtask
 
+  // Watch for a write request while every ring is disabled
+  always @(posedge clk) begin
+    if (rst_n && axi_quiet && m_axi_awvalid === 1'b1) fail("awvalid high with every ring disabled by reset");
+  end
+
+  // One reset cycle in traffic, then an ID read whose setup phase is the first cycle after reset
+  task reset_in_traffic;
+    input [8*40-1:0] where;
+    begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      @(negedge clk);
+      if (!outputs_known) begin
+        fail("control outputs unknown in the first cycle after a reset in traffic");
+        report_unknown("after a reset in traffic");
+      end
+      if (s_apb_pready !== 1'b0 || s_apb_pslverr !== 1'b0 || m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0
+          || m_axi_bready !== 1'b1 || irq !== 1'b0)
+        fail("pready, pslverr, awvalid, wvalid, bready or irq not at its reset value after a reset in traffic");
+      if (agc_valid !== 1'b0 || agc_i_hist !== 64'd0 || agc_q_hist !== 64'd0)
+        fail("AGC ports not zero after a reset in traffic");
+      $display("[%0t] reset of one cycle %0s, control outputs at their reset values", $time, where);
+      rst_n = 1'b1;
+      apb_now = 1'b1;
+      apb_check(REG_ID, 32'h495A_4731, 32'hFFFF_FFFF);
+
+      // Reset values of the state that the traffic had changed
+      apb_check(REG_CTRL, 32'h0, 32'h0000_0007);
+      apb_check(REG_IRQ_RAW, 32'h0, 32'h0003_FFFF);
+      apb_check(REG_IRQ_ENABLE, 32'h0, 32'h0003_FFFF);
+      apb_check(REG_SNAP_STATUS, 32'h0, 32'h0000_0003);
+      apb_check(REG_SRCH_STATUS, 32'h0, 32'hFFFF_FF0F);
+      apb_check(REG_SAMPLE_LO, 32'h0, 32'hFFFF_FFFF);
+      apb_check(REG_RING0 + RING_WR, 32'h0, 32'h0001_FFFF);
+      apb_check(REG_RING0 + 16'h40 + RING_WR, 32'h0, 32'h0001_FFFF);
+      apb_check(REG_RING0 + 16'h40 + RING_CTRL, 32'h0, 32'h0000_0001);
+      apb_check(REG_CODE_STATUS, 32'h0, 32'h0000_0001);
+      apb_check(REG_OWN_FREE_LO, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+      apb_check(REG_OWN_FREE_HI, 32'h0000_FFFF, 32'h0000_FFFF);
+      $display("[%0t] ID in the first access after the reset, reset values checked", $time);
+    end
+  endtask
+
+  // Resets in the middle of a search and of a record burst, each followed by work
+  task check_reset_in_traffic;
+    reg [31:0] data;
+    integer waited;
+    integer bursts;
+    begin
+      // Reset a search halfway
+      apb_script("search.apb");
+      idle(600);
+      apb_read(REG_SRCH_STATUS, data);
+      if (data[0] !== 1'b1) begin
+        errors = errors + 1;
+        $display("[%0t] ERROR SRCH_STATUS %h before the reset, expected a running search", $time, data);
+      end
+      reset_in_traffic("in a search");
+
+      // Capture and search again, the record slots forgotten first
+      u_mem.forget(0);
+      check_search;
+
+      // Reset while a record burst is on the write channel
+      apb_script("search.apb");
+      waited = 0;
+      @(negedge clk);
+      while (!(m_axi_wvalid === 1'b1 && m_axi_wready === 1'b1 && m_axi_wlast === 1'b0) && waited < 4000) begin
+        @(negedge clk);
+        waited = waited + 1;
+      end
+      if (waited >= 4000) fail("no record burst within 4,000 cycles of the search");
+      bursts = u_mem.bursts;
+      axi_quiet = 1'b1;
+      reset_in_traffic("in a record burst");
+      idle(20);
+      axi_quiet = 1'b0;
+      if (u_mem.bursts != bursts) fail("abandoned burst counted as finished");
+      if (u_mem.errors != 0) fail("AXI protocol errors around the resets in traffic");
+
+      // Registers work again
+      apb_write(REG_FE_IF_FREQ, 32'h1122_3344);
+      apb_check(REG_FE_IF_FREQ, 32'h1122_3344, 32'hFFFF_FFFF);
+      apb_write(REG_RING0 + 16'h40 + RING_SIZE, 32'd4);
+      apb_check(REG_RING0 + 16'h40 + RING_SIZE, 32'd4, 32'h0000_001F);
+      $display("[%0t] resets in traffic checked", $time);
+    end
+  endtask
+
   // Report progress on long gate-level runs
   always @(posedge clk) begin
     if (cycle % 1000 == 0 && cycle > 0) begin
@@ -993,6 +1091,7 @@ module tb_itz_gnss_gls;
     check_code;
     check_samples;
     check_search;
+    check_reset_in_traffic;
     idle(4);
     $display("MEASURE gls_cycles %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
