@@ -453,29 +453,41 @@ Weaknesses found by reasoning or probes
   netlist, because no full-size netlist of the current RTL exists. The
   unit netlists of ``make synth-unit`` stand in for it.
   ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq`` passes with the
-  ``itz_cacq`` netlist of the current RTL, and ``GLS_RESET_CYCLES=1
-  scripts/gls.sh units fe rsmp code fft facq trk meas`` passes with seven
-  netlists at once, and ``GLS_RESET_CYCLES=1 scripts/gls.sh units all``
-  passes with all eleven. The test tracks no channel, so the netlists of
+  ``itz_fe`` and ``itz_cacq`` netlists of the current RTL, the resets in
+  traffic included. The runs with seven netlists (``units fe rsmp code fft
+  facq trk meas``) and with all eleven (``units all``) passed with
+  netlists of earlier RTL, before the resets in traffic were added, and
+  have not been repeated. The test tracks no channel, so the netlists of
   ``itz_trk``, ``itz_loop`` and ``itz_sync`` see only reset, register
   accesses and idle.
 - The ``units`` mode of ``scripts/gls.sh`` runs the high-dynamic build
   only, because ``make synth-unit`` synthesizes every unit with
   ``HIGH_DYNAMIC`` 1 and the wrapper of a netlist stops on any other value.
   No terrestrial netlist has been simulated.
-- The netlist of the current ``itz_cacq`` RTL has not been run with
-  ``GLS_WATCH_X=1``, so an X that reaches no check of the gate-level test
-  is not ruled out there. Its earlier X came from X-pessimism in the start
-  clear of ``u_snap_feed.read_group_reg[1]`` and, before that, of
-  ``u_code_feed.position_reg[25]`` (``doc/verification.rst``, gate-level
-  results). ``u_code_feed.flush_chip_reg`` still goes X and is never used.
+- Icarus is pessimistic where synthesis forms the reset or a load of a
+  register from the register's own old value (``p & !p``), so a unit
+  netlist can fail the gate-level test from X although it matches the RTL,
+  and a change elsewhere in the unit can bring such a form back. Three such
+  sources in ``itz_cacq`` netlists were removed in the RTL, the last in the
+  reset and load of ``u_code_feed.remainder_reg`` and ``frac_reg``
+  (``doc/verification.rst``, gate-level results). With ``GLS_WATCH_X=1``
+  no net of the current ``itz_fe`` and ``itz_cacq`` netlists goes from
+  known to X. A register that is X from time zero and stays X is not
+  reported by ``WATCH_X``, so only the checks of the test stand against
+  such a register.
 - The one-cycle minimum reset of the interface specification is checked on
   the RTL by ``make reset-x`` with idle inputs and by
   ``top:obs_reset_min`` at power-up and four points of traffic. At gate
-  level it is checked at power-up only, from X, with
-  ``GLS_RESET_CYCLES=1``: every control output was known after the one
-  reset cycle in the runs with unit netlists listed in the gate-level
-  results. No netlist has been reset in mid-traffic.
+  level the test resets from X at power-up and then for one cycle in a
+  search and in a record burst. The resets in traffic have been run with
+  the ``itz_fe`` and ``itz_cacq`` netlists only, every other unit as RTL,
+  and in the high-dynamic build only.
+- A search go is not refused when no snapshot has been captured since
+  reset (``SNAP_STATUS[1]`` low), and the interface specification lists no
+  such refusal. Such a search reads snapshot words that were not written
+  since reset, which no table of reads before the first write names. This
+  was found by reading the specification and ``itz_host_glob``, and no test
+  runs such a search.
 - The RTL line and branch figures of ``make ci`` come from the unit tests
   and the top-level cases on the line-coverage build. A line or branch that
   only a case of the cover-point build (``top+points``) reaches is counted

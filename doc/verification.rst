@@ -1857,7 +1857,9 @@ be 1 for the one-cycle minimum of the interface specification.
 The test then runs through the ports, with expected values from the
 interface specification and, for the search, from the bit-accurate model.
 The AXI slave accepts every beat at once and checks that each record is one
-INCR burst of four 8-byte beats with full strobes.
+INCR burst of four 8-byte beats with full strobes. It is reset with the
+block, as the interface specification expects of the memory, so a burst in
+flight at a reset is abandoned.
 
 .. list-table::
    :header-rows: 1
@@ -1890,6 +1892,20 @@ INCR burst of four 8-byte beats with full strobes.
        ``CODE_DATA``, a snapshot capture with its tags, a 64-point search of
        two blocks and four hypotheses, ``SRCH_STATUS``, and the coarse-only
        record in the acquisition ring compared with the model
+   * - resets in traffic
+     - A second search is reset for one cycle 600 cycles after its go, once
+       ``SRCH_STATUS`` has shown it busy. In the first cycle after the reset
+       every control output must be known, ``pready``, ``pslverr``,
+       ``awvalid``, ``wvalid`` and ``irq`` low, ``bready`` high and the AGC
+       ports zero, and an ``ID`` read has its setup phase in that cycle. The
+       reset values of ``CTRL``, the interrupt, snapshot, search, ring, code
+       and owner registers follow. The search phase then runs again on a
+       memory window set to X (search id 1, record compared with the model).
+       A third search is reset in the cycle after the first beat of its
+       record burst is accepted, with the same checks. No write request may
+       appear in those checks and the 20 idle cycles after them, the
+       abandoned burst must not count as finished, and a register is written
+       and read back.
 
 ``make gls-rtl`` runs the same testbench on the RTL in Verilator for both
 builds, with the behavioral RAMs and random initial values, so that a
@@ -1930,6 +1946,8 @@ synth-unit U=<unit>``, with the cell counts given. Run times are wall-clock
 times on a machine shared with other jobs, with the load named where it
 was high, so they are no measure of the simulator. The rows that name 10
 reset cycles were run while 10 was the default of ``GLS_RESET_CYCLES``.
+Rows of 15,770 or 15,779 cycles ran the test before the resets in traffic
+were added, and rows of 29,196 cycles or more include them.
 
 .. list-table::
    :header-rows: 1
@@ -1939,6 +1957,43 @@ reset cycles were run while 10 was the default of ``GLS_RESET_CYCLES``.
      - Netlists
      - Result
      - Run time
+   * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
+     - ``itz_fe`` (10,092 cells), ``itz_cacq`` of the current RTL (131,169
+       cells)
+     - PASS. Control outputs known after the one reset cycle and in the
+       first cycle after each reset in traffic, ``SRCH_CYCLES`` 1,532 in the
+       first search and in the search after the reset, both records equal
+       to the model, no ``ERROR`` line.
+     - compile 13 s (1.5 GB), 29,196 cycles in 775 s (549 MB), load about
+       15 on 8 cores
+   * - ``GLS_WATCH_X=1 GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
+     - the same
+     - PASS as above, and no net of either netlist went from known to X
+       (``x_changes`` 0). Registers that are X from time zero and never
+       written are not reported (see below).
+     - compile 272 s (1.7 GB), 29,196 cycles in 793 s (628 MB)
+   * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
+     - ``itz_fe``, ``itz_cacq`` of the RTL before the code feeder change
+       (130,441 cells)
+     - FAIL with 17 errors. ``SRCH_STATUS`` ``0001xx0X``, ``SRCH_CYCLES``
+       X, no acquisition record, ``IRQ_RAW`` ``000100X8``. The reset values
+       after the reset in the search were right, the search after it failed
+       in the same way, and the third search wrote no record within 4,000
+       cycles, so the reset in a burst met no burst. The control outputs
+       were known in every cycle.
+     - compile 13 s (1.5 GB), 50,428 cycles in 1,625 s (545 MB)
+   * - ``GLS_WATCH_X=1 GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
+     - the same
+     - FAIL as above. First line ``u_code_feed.remainder_reg[25]`` at cycle
+       13,605, and the 5,000 lines of the limit were reached by cycle 14,076
+       (see below). The run was stopped at cycle 16,000, after the trace.
+     - compile 348 s (1.7 GB)
+   * - ``scripts/gls.sh rtl-icarus 1``, ``scripts/gls.sh map 1``, ``make
+       gls-rtl``
+     - none (Icarus from X, Icarus with the macro models, Verilator for
+       both builds)
+     - PASS, 29,196 cycles each, the resets in traffic included
+     - 43 s, 35 s, Verilator builds of 112 and 117 s
    * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units all``
      - All eleven units: ``itz_fe`` (10,092 cells), ``itz_rsmp`` (5,738),
        ``itz_code`` (17,556), ``itz_fft`` (72,161), ``itz_cacq`` (131,391),
@@ -1951,7 +2006,7 @@ reset cycles were run while 10 was the default of ``GLS_RESET_CYCLES``.
        see only reset, register accesses and idle.
      - compile 188 s (8.3 GB), 15,770 cycles in 2,630 s (3.0 GB)
    * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
-     - ``itz_fe``, ``itz_cacq`` of the current RTL (131,391 cells)
+     - ``itz_fe``, ``itz_cacq`` of an earlier RTL (131,391 cells)
      - PASS. Control outputs known after the one reset cycle, ``SRCH_CYCLES``
        1,532, acquisition record equal to the model, no ``ERROR`` line.
      - compile 56 s (1.5 GB), 15,770 cycles in 930 s (548 MB), load about
@@ -2018,17 +2073,18 @@ reset cycles were run while 10 was the default of ``GLS_RESET_CYCLES``.
      - Not run, because no full-size netlist of the current RTL exists.
      -
 
-Two failures of ``itz_cacq`` netlists were traced to the same kind of
-X-pessimism, with ``GLS_WATCH_X=1`` and a VCD of ``u_cacq`` around the
-start of the first search (an Icarus run of the same sources with one more
-module that calls ``$dumpvars``). A feeder register without a reset is X
-before the first search, and the search start loads it with a constant. In
-the netlist that load can be formed from the register's own old value
-``p`` as ``p & !p``, which is 0 in silicon for either value of ``p`` but X
-in Icarus, so the register stays X and the X reaches the sequencer, the
-status and the record. The RTL does not use the old value, so neither case
-is a fault of the design. The net names below belong to their synthesis
-runs.
+Three failures of ``itz_cacq`` netlists were traced to the same kind of
+X-pessimism, with ``GLS_WATCH_X=1`` and a VCD of ``u_cacq`` at the reset or
+around the start of the first search (an Icarus run of the same sources
+with one more module that calls ``$dumpvars``). In the netlist the reset of
+a feeder register, or the load at a search start, can be formed from the
+register's own old value ``p`` as ``p & !p`` or ``!(p | !p)``, which is
+constant in silicon for either value of ``p`` but X in Icarus, so the
+register stays X and the X reaches the sequencer, the status and the
+record. The RTL does not use the old value, so no case is a fault of the
+design. A register that is X from time zero and stays X through reset is
+never known, so ``WATCH_X`` names only the first register that it spoils.
+The net names below belong to their synthesis runs.
 
 .. list-table::
    :header-rows: 1
@@ -2050,6 +2106,22 @@ runs.
        ``_016421_`` and ``_016453_`` are 0, which leaves ``p & !p``.
      - cycle 13,716, ``capture_reg``, ``read_word_reg[0]`` and
        ``snap_rd_addr``, because ``read_group_reg != groups_reg`` is X
+   * - ``u_code_feed.remainder_reg[23]``, netlist of the RTL before the
+       code feeder change below (130,441 cells)
+     - At the reset edge ``_002760_ = OA21(_014560_, _014574_, _014575_)``
+       with ``_014560_`` 0, ``_014574_ = OAI21(1, _014573_, p)`` and
+       ``_014575_ = AO21(0, _014573_, p)``, which leaves ``!p & p``. Bits
+       14, 15, 16 and 19 also stay X through reset (their cones were not
+       traced).
+     - cycle 13,605, ``remainder_reg[25]`` in the first reduction step of
+       the first search, then the chip registers of lanes 1 to 3
+   * - ``u_code_feed.frac_reg[1][10]``, the same netlist
+     - At the reset edge and at the load of lane 1 ``_005415_ =
+       OAI22(_032617_, _032053_, _032620_, _032622_)`` with ``_032617_ |
+       _032053_`` 1, ``_032620_ = AOI211(0, s, 0, !p)`` and ``_032622_ =
+       OA21(1, s, !p)``, which leaves ``!(p | !p)``. Bits ``[3][10]`` and
+       ``[3][12]`` also stay X through reset (not traced).
+     - none before the remainder, which spoils the same lanes first
 
 Every other bit of ``read_group_reg`` was cleared at the start, and the
 ``WATCH_X`` lines of that run (2,932 up to cycle 20,000, when it was
@@ -2064,13 +2136,41 @@ plane sum, scan count, second peak and threshold step of the peak search,
 the index of the staging window, and the remainder and lane registers of
 the code feeder. The testbench forces no value to hide an X.
 
-``u_code_feed.flush_chip_reg`` follows ``code_rd_chip`` in every cycle
-outside a flush. While the first search after reset sets up its code
-spectrum, ``code_rd_chip`` shows the chip register of a lane that has not
-been loaded yet, and the request is low. The code unit takes the chip only
-with the grant of a request, and a flush starts only during a fetch, when
-``flush_chip_reg`` holds the chip of that fetch. The X is that of an
-unloaded data register, and it is never used.
+In the netlist of 130,441 cells the reset itself was formed from the old
+value, so the added resets did not help there. Every ``WATCH_X`` line of
+that run (5,000, the limit of the watched copy, by cycle 14,076) followed
+from ``remainder_reg``: the chip registers and ``flush_chip_reg`` of the
+code feeder, the code window returned by ``itz_code``, the code spectrum,
+the product feeder, the input FIFO, the FFT output and the peak search. The
+code feeder now removes both sources. The remainder holds only the 14 bits
+that a quarter start chip can have, because the 13 bits above were always
+zero, and the lane sums (``frac_sum``) and the result of a reduction step
+(``reduce_result``) are kept as nets of their own with ``(* keep *)``, so
+that synthesis cannot merge them into the reset and load of ``frac_reg``
+and ``remainder_reg``. The netlist grows by 728 cells.
+
+``u_code_feed.flush_chip_reg`` has no reset, and it is kept. It takes
+``code_rd_chip`` in every cycle outside a flush and drives the chip of the
+request during a flush, because a stopped fetch must hold its request until
+the ack. A flush is entered only from a fetch, when the register holds the
+chip of that fetch, and ``code_rd_chip`` outside a flush is a function of
+the state, window-valid and chip registers, which are all reset, so the
+register is known from the second cycle after reset. It went X in earlier
+netlists only as a copy of an X chip register (of a lane not yet loaded,
+before the chip registers were reset, and of ``remainder_reg`` in the
+netlist of 130,441 cells).
+
+``WATCH_X`` cannot report a flip-flop that is X from time zero and stays X,
+so the current ``itz_cacq`` netlist was also dumped at cycle 1,001 and at
+cycle 15,801, after the record of the first search. After reset every
+register that the RTL resets is known, apart from
+``u_seq.scan_doppler_reg``, which from the second cycle after reset takes
+the Doppler start of a search command not yet given and is read only in a
+search. After the first search 3,683 flip-flops are X, all in register
+arrays that a search writes only for the members of its groups (one member
+per group in this search): ``u_accum.plane_exp_reg`` (1,016 of 1,024
+bits), ``u_seq.member_hyp_reg`` (889 of 896) and ``u_seq.member_rot_reg``
+(1,778 of 1,792).
 
 The test does not show whether the design depends on the read-data hold of
 the macros. With a copy of the macro models that returns X while idle and
