@@ -481,7 +481,7 @@ Weaknesses found by reasoning or probes
   level the test resets from X at power-up and then for one cycle in a
   search and in a record burst. The resets in traffic have been run with
   the ``itz_fe`` and ``itz_cacq`` netlists only, every other unit as RTL,
-  and in the high-dynamic build only.
+  and with netlists of the high-dynamic build only.
 - A search go is not refused when no snapshot has been captured since
   reset (``SNAP_STATUS[1]`` low), and the interface specification lists no
   such refusal. Such a search reads snapshot words that were not written

@@ -1988,12 +1988,12 @@ were added, and rows of 29,196 cycles or more include them.
        13,605, and the 5,000 lines of the limit were reached by cycle 14,076
        (see below). The run was stopped at cycle 16,000, after the trace.
      - compile 348 s (1.7 GB)
-   * - ``scripts/gls.sh rtl-icarus 1``, ``scripts/gls.sh map 1``, ``make
-       gls-rtl``
+   * - ``scripts/gls.sh rtl-icarus 1``, ``rtl-icarus 0``, ``map 1``,
+       ``make gls-rtl``
      - none (Icarus from X, Icarus with the macro models, Verilator for
        both builds)
      - PASS, 29,196 cycles each, the resets in traffic included
-     - 43 s, 35 s, Verilator builds of 112 and 117 s
+     - 43 s, 33 s, 35 s, Verilator builds of 112 and 117 s
    * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units all``
      - All eleven units: ``itz_fe`` (10,092 cells), ``itz_rsmp`` (5,738),
        ``itz_code`` (17,556), ``itz_fft`` (72,161), ``itz_cacq`` (131,391),
