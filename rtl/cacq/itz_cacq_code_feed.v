@@ -107,6 +107,7 @@ module itz_cacq_code_feed (
   wire reduce_take = ({{LEN_W{1'b0}}, remainder_reg} >= reduce_divisor);
   wire [BIN_W-1:0] reduce_less = remainder_reg - reduce_divisor[BIN_W-1:0];
   (* keep *) wire [BIN_W-1:0] reduce_result = reduce_take ? reduce_less : remainder_reg;
+  wire [DIV_W-1:0] reduce_chip = {{LEN_W{1'b0}}, reduce_result};
 
   // Sequence setup and run
   always @(*) begin
@@ -196,7 +197,7 @@ module itz_cacq_code_feed (
           reduce_step_reg <= reduce_step_reg - 4'd1;
         end else begin
           frac_reg[setup_lane_reg]   <= position_reg[31:0];
-          chip_reg[setup_lane_reg]   <= reduce_result[CHIP_W-1:0];
+          chip_reg[setup_lane_reg]   <= reduce_chip[CHIP_W-1:0];
           offset_reg[setup_lane_reg] <= 7'd0;
         end
       end
