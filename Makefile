@@ -110,8 +110,10 @@ gls:
 gls-rtl:
 	@scripts/gls.sh rtl 1 && scripts/gls.sh rtl 0
 
-# Lay out the units one at a time, those past 40,000 cells at reduced size: make pnr, or make pnr U=meas
-PNR_UNITS := meas rsmp fe code sync host loop facq trk
+# Lay out the units one at a time, itz_trk and itz_fft at reduced size: make pnr, or make pnr U=meas
+# itz_cacq, itz_facq, itz_loop and itz_host stay past 40,000 cells at their reduced sizes and are
+# left out (make pnr U=host still lays one out).
+PNR_UNITS := meas rsmp fe code sync trk fft
 
 pnr:
 	@scripts/pnr.sh $(if $(U),$(U),$(PNR_UNITS))

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
-units=${*:-meas rsmp fe code sync host loop facq trk}
+units=${*:-meas rsmp fe code sync trk fft}
 status=0
 
 check_unit() {
