@@ -104,10 +104,19 @@ Targets and tests not met
   macro (``MACRO_CLOCK_DRIVERS_itz_code``), clock tree synthesis passes with
   960 hold buffers and 4.0 ps of hold slack, and global routing ends with
   no overflow, 5.0 ps of hold and 245.3 ps of setup slack
-  (``doc/units/timing.rst``, Macro clock pins). Detailed routing and the
-  timing of the routed unit have not been run with the drivers. The other
-  units with RAM macros keep the stock clock tree and have not been run
-  with the drivers.
+  (``doc/units/timing.rst``, Macro clock pins). The drivers are also on
+  for ``itz_fe`` and ``itz_rsmp``, where up to clock tree synthesis they
+  save 325 and 57 hold buffers. ``itz_sync`` keeps the stock tree, because
+  its packed register files leave no room near their clock pins and the
+  drivers cost it 448 more buffers, and ``itz_host``, ``itz_loop``,
+  ``itz_trk`` and the other reduced units have not been run with them
+  (``doc/units/timing.rst``, Macro clock drivers in the other units).
+  Detailed routing and the timing of a routed unit have not been run with
+  the drivers in any unit. OpenSTA with placement parasitics on the clock
+  tree database of ``itz_sync`` gives -0.2 ps of hold slack at BC on the
+  write data of ``u_mask_ram``, after the detailed placement that follows
+  hold repair moved cells by up to 48 um, and the routed unit has not been
+  timed.
 - The units past 40,000 cells have not been laid out. ``make pnr`` lays
   out ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the
   reduced sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr

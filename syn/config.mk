@@ -62,8 +62,14 @@ export TNS_END_PERCENT ?= 100
 # Drive the clock pins of every macro from a buffer next to them (syn/cts_macro_clock.tcl), which
 # then runs the timing repair of the clock tree stage. Without the drivers the clock pins of the
 # code RAM and the secondary mask register file of itz_code arrive up to 220 ps after the
-# flip-flops that launch their data at BC.
+# flip-flops that launch their data at BC, and itz_fe and itz_rsmp need 325 and 57 more hold
+# buffers. itz_sync keeps the stock tree, because its macros are packed so closely that the
+# nearest free point lies up to 48 um from their clock pins, where a driver leaves the long wire
+# in place and adds its own delay (448 more hold buffers). A unit without a line here, with or
+# without macros, gets the stock clock tree stage.
 MACRO_CLOCK_DRIVERS_itz_code = 1
+MACRO_CLOCK_DRIVERS_itz_fe = 1
+MACRO_CLOCK_DRIVERS_itz_rsmp = 1
 ifeq ($(MACRO_CLOCK_DRIVERS_$(DESIGN_NAME)),1)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PROJECT_ROOT)/syn/cts_macro_clock.tcl

@@ -835,8 +835,8 @@ The layout settings in ``syn/config.mk`` are these.
        ``itz_rsmp`` (``HOLD_SLACK_MARGIN_itz_rsmp``)
    * - Macro clock drivers
      - one buffer next to the clock pins of every macro after clock tree
-       synthesis, ``itz_code`` only (``MACRO_CLOCK_DRIVERS_itz_code``,
-       ``syn/cts_macro_clock.tcl``)
+       synthesis, ``itz_code``, ``itz_fe`` and ``itz_rsmp`` only
+       (``MACRO_CLOCK_DRIVERS_<design>``, ``syn/cts_macro_clock.tcl``)
 
 The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
 delays against the ideal clock at the ``clk`` port, before the reference pin
@@ -1063,6 +1063,109 @@ slack and 245.3 ps of setup slack, and the macro clock pins are the first
 sinks of the tree (from 265.4 ps at WC and 189.9 ps at BC, against 434.2 and
 274.7 ps for the latest flip-flop). The same step on the run with the stock
 tree added 263 hold buffers for 96 more endpoints, and a code RAM clock pin
-was still 200.8 ps later than the earliest flip-flop at BC. A unit with RAM
-macros other than ``itz_code`` keeps the stock tree until it has been run
-with the drivers.
+was still 200.8 ps later than the earliest flip-flop at BC.
+
+Macro clock drivers in the other units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The drivers are switched on per unit in ``syn/config.mk``
+(``MACRO_CLOCK_DRIVERS_itz_code``, ``_itz_fe`` and ``_itz_rsmp``). A unit
+without a line, with or without macros, gets the stock clock tree stage.
+``itz_sync`` keeps the stock tree, because there the drivers cost hold
+buffers, and ``itz_host``, ``itz_loop``, ``itz_trk`` and the other reduced
+units have not been run with them.
+
+The three full-size units were run up to clock tree synthesis with the
+``make`` line of ``scripts/pnr.sh``, for example::
+
+   make -C build/pnr/itz_fe -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     DESIGN_NAME=itz_fe DESIGN_NICKNAME=itz_fe SYN_FILELIST=rtl/fe/fe.f \
+     VERILOG_TOP_PARAMS="" WORK_HOME=$PWD/build/pnr/itz_fe REDUCED=0 NUM_CORES=2 \
+     synth floorplan place cts
+
+without the drivers, and the clock tree stage was repeated on a copy of the
+placed design with the switch of the unit on the command line
+(``MACRO_CLOCK_DRIVERS_itz_fe=1``). The clock pins were then timed with::
+
+   scripts/clock_arrival.sh build/pnr/itz_fe itz_fe
+
+which loads ``4_1_cts.odb`` in OpenROAD and times it with OpenSTA at both
+corners, with propagated clocks and placement parasitics
+(``syn/clock_arrival.tcl``). The macro lag is the latest macro clock pin
+less the earliest flip-flop clock pin. The hold buffers are those of the
+repair in the clock tree stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Drivers
+     - Hold buffers
+     - Macro lag WC / BC (ps)
+     - WC setup / hold slack (ps)
+     - BC hold slack (ps)
+   * - ``itz_fe``, 4 x ``fakeregfile_128x64``
+     - none
+     - 517
+     - 26.4 / 57.5
+     - 579.7 / 60.3
+     - 2.7
+   * -
+     - 4
+     - 192
+     - -19.3 / -2.9
+     - 579.4 / 60.3
+     - 2.3
+   * - ``itz_rsmp``, 8 x ``fakeram7_2048x39``, 20 ps hold margin
+     - none
+     - 742
+     - 69.9 / 86.0
+     - 309.6 / 72.3
+     - 7.5
+   * -
+     - 8
+     - 685
+     - 50.8 / 51.5
+     - 309.6 / 72.3
+     - 10.2
+   * - ``itz_sync``, 3 x ``fakeram7_64x256``, 10 register files
+     - none
+     - 3,470
+     - 121.1 / 153.0
+     - 206.6 / 24.5
+     - -0.2
+   * -
+     - 13
+     - 3,918
+     - 148.0 / 162.5
+     - 206.8 / 60.2
+     - 3.3
+
+In ``itz_fe`` and ``itz_rsmp`` the drivers do what they do in ``itz_code``.
+The four register files of ``itz_fe`` hang on two buffers of the macro tree,
+two each, with 272 to 306 ps of slew at their pins. Their drivers pull the
+macro clock pins ahead of every flip-flop, and hold repair needs 325 fewer
+buffers. In ``itz_rsmp`` the drivers take the spread of the eight snapshot
+RAM clock pins from 101 to 57 ps at BC and save 57 hold buffers. Setup slack
+stays within 0.3 ps in every unit. No run failed, and every macro found a
+location for its driver.
+
+In ``itz_sync`` the drivers made the unit worse. The macro placer packs the
+ten register files into two rows along the lower core edge with channels of
+4 um, which the 2 um halos on either side close, and several clock pins face
+the core edge or a neighbour. The nearest point clear of the macros was then
+up to 48 um away in both directions, so the long wire stayed and the driver
+added its delay. The header RAM of the navigation FIFO
+(``u_fifo.u_header_ram.g_row[0].g_col[0]``) was clocked 46 ps later at BC,
+and hold repair added 448 more buffers. The late clock pins of those register
+files come from the macro placement, which the drivers cannot change.
+
+Two limits in the script were tried to make one rule for every unit, and
+neither is kept. With a driver only where a clear point lies within 16 um of
+the pins, five drivers remained in ``itz_sync`` and still cost 239 buffers
+over the stock tree. Adding a second limit, no driver on a net with less than
+50 ps of wire delay, left ``itz_sync`` with none and at its stock result, and
+``itz_rsmp`` with four drivers and 664 buffers, but it dropped the drivers of
+the mask register files of ``itz_code``, where the nearest clear point is
+more than 16 um away, and that unit then needed 1,756 hold buffers, against
+the 960 of the run with a driver at every macro (Macro clock pins above).
