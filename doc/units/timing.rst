@@ -75,19 +75,23 @@ of them holds more than 4,096 bits.
 Full-size results
 ~~~~~~~~~~~~~~~~~
 
-On the final RTL, ``make synth`` gives 848,835 cells and 336,263 um2 with
-213 macros in the high-dynamic build (WC setup slack 417 ps, BC 1,135 ps)
-and 804,750 cells and 331,002 um2 in the terrestrial build (437 and 1,131
-ps), hold -3 and -52 ps before hold repair in both. The ten worst paths of
-both builds lie inside ``itz_facq``, in the symbol decisions, the rate
-stage and the record conversion. The table below is from the earlier run.
-
-The figures below come from ``make synth`` at commit ``707657b``, whose RTL is that of ``0ebfd74`` with the ``ifndef`` guards of the
-size macros, which change nothing at full size. The machine had eight cores
-and a load average of 25 to 48 from other jobs during the run, so each
-synthesis process got about a fifth of a core. The CPU time is therefore the
-better measure of the work. The units are those of the ``HIGH_DYNAMIC=1``
-build, and the top row holds the glue logic of ``itz_gnss`` itself.
+The figures below come from ``make synth`` on the landed RTL (``SYNTH_JOBS=3``),
+in a clean clone of the tree. The eleven units of the high-dynamic build were
+first synthesized together in 1,132 s of wall time (units and top, before
+timing), on a machine that was also running a layout, two other synthesis
+jobs and simulations, with a load average of 17 to 22 on its 8 cores. Three
+units changed after that run and were synthesized again by the same target
+(``itz_trk``, ``itz_fft`` and ``itz_cacq``), and the other units were up to
+date. The terrestrial build reuses the seven units that do not take
+``HIGH_DYNAMIC`` and synthesized its four own units in 1,637 s with
+``SYNTH_JOBS=1`` during the layout. No run has been made on an idle machine.
+The CPU time is the better measure of the work, and the high-dynamic units
+add up to 2,163 CPU seconds, of which 1,892 are in ABC. Three units side by
+side therefore take about 20 minutes on idle cores, bounded by ``itz_trk``
+(546 CPU seconds), which is an estimate from the CPU times, not a measured run.
+Timing the stitched netlist in OpenSTA takes about 5 minutes per corner and
+about 2.5 GB, and an earlier attempt was stopped by the out-of-memory killer
+beside a detailed router of 14 GB.
 
 .. list-table::
    :header-rows: 1
@@ -101,117 +105,115 @@ build, and the top row holds the glue logic of ``itz_gnss`` itself.
      - Wall time (s)
      - Peak memory (MB)
    * - ``itz_trk``
-     - 243,562
-     - 36,866
+     - 245,795
+     - 37,080
      - 22
-     - 679
-     - 469
-     - 3,824
-     - 1,218
+     - 546
+     - 507
+     - 955
+     - 1,221
    * - ``itz_facq``
-     - 200,195
-     - 50,805
+     - 210,729
+     - 52,210
      - 93
-     - 679
-     - 488
-     - 3,763
-     - 923
+     - 509
+     - 474
+     - 584
+     - 959
    * - ``itz_cacq``
-     - 131,157
-     - 99,002
+     - 130,562
+     - 98,978
      - 35
-     - 480
-     - 364
-     - 2,498
+     - 363
+     - 331
+     - 355
      - 705
    * - ``itz_fft``
-     - 72,161
-     - 62,768
+     - 72,439
+     - 62,795
      - 16
-     - 262
-     - 205
-     - 1,775
+     - 224
+     - 197
+     - 460
      - 504
    * - ``itz_loop``
-     - 65,108
-     - 16,692
+     - 64,543
+     - 16,662
      - 13
-     - 257
-     - 146
-     - 1,507
-     - 632
+     - 211
+     - 180
+     - 422
+     - 643
    * - ``itz_host``
      - 54,676
      - 10,507
      - 3
-     - 147
-     - 93
-     - 944
+     - 121
+     - 95
+     - 250
      - 480
    * - ``itz_sync``
      - 28,971
      - 10,883
      - 13
-     - 83
-     - 41
-     - 482
-     - 427
+     - 71
+     - 53
+     - 133
+     - 428
    * - ``itz_code``
      - 17,556
      - 16,096
      - 6
-     - 43
-     - 17
-     - 264
+     - 38
+     - 21
+     - 77
      - 346
    * - ``itz_fe``
      - 10,092
      - 2,403
      - 4
-     - 34
-     - 13
-     - 208
+     - 33
+     - 16
+     - 72
      - 321
    * - ``itz_meas``
-     - 7,577
-     - 1,072
+     - 9,180
+     - 1,346
      - 0
-     - 27
-     - 7
-     - 141
-     - 318
+     - 25
+     - 10
+     - 51
+     - 323
    * - ``itz_rsmp``
      - 5,738
      - 27,514
      - 8
-     - 28
-     - 7
-     - 158
+     - 23
+     - 8
+     - 52
      - 307
    * - top (``itz_gnss``)
      - 15
      - 0.3
      - 0
-     - 89
-     - 0
-     - 273
+     -
+     -
+     - 83
      - 171
    * - whole design
-     - 836,808
-     - 334,608
+     - 850,296
+     - 336,474
      - 213
-     - 2,808
-     - 1,850
-     - 5,408
-     - 1,218
+     - 2,163
+     - 1,892
+     -
+     - 1,221
 
-ABC takes 74 to 82 % of the CPU time of each large unit, and
-``itz_trk`` and ``itz_facq`` are the longest at 679 s each. From these CPU
-times, three processes at a time on otherwise idle cores would take about 20
-minutes (an estimate, not a measured run). On the loaded machine the high-dynamic build took 90 minutes
-(5,408 s). The hierarchical netlist has about 7 % more cells than the flat
-run of an earlier RTL (778,152 cells), because constants and unused outputs
-are no longer optimized across unit boundaries.
+The CPU and ABC times are those of the run that built each unit (user plus
+system time of the flow, and the user time of the mapping step). In the
+terrestrial build ``itz_trk`` has 231,508 cells (494 CPU seconds),
+``itz_facq`` 182,287 (434), ``itz_loop`` 63,456 (193) and ``itz_host``
+54,215 (115).
 
 Every unit passes the array check. The largest memory outside a RAM wrapper
 is the 128 x 27 step table of ``itz_facq`` (3,456 bits), and the largest
@@ -225,84 +227,67 @@ register is the 768-bit ``chan_status`` bus of ``itz_loop``.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``), 836,808 cells, 334,608 um2,
+   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``), 850,296 cells, 336,474 um2,
        213 macros
-     - 413
+     - 417
      - -3
      - 1,135
      - -52
-   * - ``HIGH_DYNAMIC=0`` (``itz_gnss_terr``), 793,313 cells, 329,385 um2,
+   * - ``HIGH_DYNAMIC=0`` (``itz_gnss_terr``), 806,019 cells, 331,228 um2,
        213 macros
-     - 353
+     - 437
      - -3
      - 1,131
      - -52
 
-Hold slack is that of ideal clocks before hold repair. In the terrestrial
-build ``itz_trk`` has 230,527 cells, ``itz_facq`` 172,275, ``itz_loop``
-63,029 and ``itz_host`` 54,215, and the other units are those of the
-high-dynamic build. Its ``itz_trk`` and ``itz_facq`` were synthesized ahead
-of the run, in the same folders and with the same flow command (57 and 53
-minutes of wall time), so the terrestrial run itself took 603 s.
-
-The ten worst setup paths at WC lie inside ``itz_facq`` in the high-dynamic
-build and inside ``itz_loop`` in the terrestrial build. Every one keeps more
-than a tenth of the period (235 ps), so no register was added.
+Hold slack is that of ideal clocks before hold repair. The ten worst setup
+paths at WC lie inside ``itz_facq`` in both builds, in the symbol decisions
+(``u_sign``), the rate stage (``u_rate``), the threshold products of the
+engine and the record conversion (``u_convert``). Every one keeps more than
+a tenth of the period (235 ps), so no register was added.
 
 .. list-table::
    :header-rows: 1
 
-   * - Startpoint
-     - Endpoint
+   * - Startpoint (``u_facq/u_engine.``)
+     - Endpoint (``u_facq/u_engine.``)
      - Slack (ps)
-   * - ``u_facq/u_engine.u_rate.dp_d_q_reg[9]``
-     - ``u_facq/u_engine.u_rate.dp_square_q_reg[34]``
-     - 413.21
-   * - ``u_facq/u_engine.u_convert.change_reg[0]``
-     - ``u_facq/u_engine.u_convert.mul_a_reg[63]``
-     - 440.03
-   * - ``u_facq/u_engine.u_convert.change_reg[0]``
-     - ``mul_a_reg[54]`` to ``mul_a_reg[61]`` (eight endpoints)
-     - 440.05
+   * - ``length_reg[2]``
+     - ``u_sign.span_product_reg[31]``
+     - 417.05
+   * - ``u_rate.st_c_i_reg[6]``
+     - ``u_rate.st_dot_i_reg[47]``
+     - 425.59
+   * - flip-flop of the engine (``_382654_``)
+     - ``rhs_high_reg[37]``
+     - 426.06
+   * - ``u_sign.z_i_reg[5]``
+     - ``u_sign.square_i_reg[35]``
+     - 429.45
+   * - ``u_sign.z_q_reg[7]``
+     - ``u_sign.dot_q_reg[40]``
+     - 430.70
+   * - ``length_reg[1]``
+     - ``u_sign.centre_product_reg[32]``
+     - 431.40
+   * - flip-flop of the engine (``_382653_``)
+     - ``rhs_low_reg[39]``
+     - 432.84
+   * - ``_382654_``
+     - ``rhs_high_reg[38]``
+     - 440.72
+   * - ``res_thr_reg[5]``
+     - ``res_rhs_reg[52]``
+     - 441.88
+   * - ``_382653_``
+     - ``rhs_low_reg[37]``
+     - 441.98
 
-The terrestrial build at WC:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Startpoint
-     - Endpoint
-     - Slack (ps)
-   * - ``u_loop/u_engine.u_update.u_datapath.u_cordic.step_reg[3]``
-     - ``u_cordic.x_reg[35]``
-     - 353.30
-   * - ``u_cordic.step_reg[3]``
-     - ``u_cordic.x_reg[36]``
-     - 364.35
-   * - ``u_loop/u_engine.fdump_acc[141]``
-     - ``u_loop/u_engine.u_update.u_filter.shift_el_reg[1]``
-     - 367.26
-   * - ``u_loop/u_engine.fdump_acc[141]``
-     - ``u_filter.shift_el_reg[2]``
-     - 376.56
-   * - ``u_loop/u_engine.u_update.u_command.switch_late_reg``
-     - ``u_command.switch_reg[47]``
-     - 381.26
-   * - ``u_cordic.step_reg[3]``
-     - ``u_cordic.x_reg[34]``
-     - 388.24
-   * - ``u_cordic.step_reg[1]``
-     - ``u_cordic.y_reg[35]``
-     - 393.17
-   * - ``u_loop/u_engine.state_reg[2]``
-     - ``u_filter.acc3[61]``
-     - 406.33
-   * - ``u_cordic.step_reg[1]``
-     - ``u_cordic.y_reg[36]``
-     - 408.28
-   * - ``u_loop/u_engine.u_update.u_datapath.res_reg[8][1]``
-     - ``u_command.c_code_freq_reg[61]``
-     - 410.75
+The terrestrial build at WC has its worst path from ``u_rate.st_s2_i_reg[5]``
+to ``u_rate.st_dot_i_reg[45]`` (436.51 ps), followed by four paths from
+``u_rate.st_c_q_reg[6]`` into ``u_rate.st_dot_q_reg`` (446.43 to 460.99 ps)
+and five from ``u_convert.centre_doppler_reg[0]`` into ``u_convert.mul_a_reg``
+(474.74 to 475.43 ps).
 
 RAM mapping
 -----------

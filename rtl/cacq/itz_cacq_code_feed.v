@@ -107,7 +107,9 @@ module itz_cacq_code_feed (
   wire reduce_take = ({{LEN_W{1'b0}}, remainder_reg} >= reduce_divisor);
   wire [BIN_W-1:0] reduce_less = remainder_reg - reduce_divisor[BIN_W-1:0];
   (* keep *) wire [BIN_W-1:0] reduce_result = reduce_take ? reduce_less : remainder_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [DIV_W-1:0] reduce_chip = {{LEN_W{1'b0}}, reduce_result};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Sequence setup and run
   always @(*) begin
