@@ -323,9 +323,16 @@ Global registers
      - ``SRCH_CTRL``
      - W
      - [0] go, [1] abort. A go is refused while a search or a capture runs,
-       and when a field is out of range (log2 N outside 6 to 14, K of 0, a
+       when a field is out of range (log2 N outside 6 to 14, K of 0, a
        hypothesis count of 0 or above 128, a mask count of 0 or above 4, or
-       K times N above 65,536 samples). The search takes every ``SRCH_*``
+       K times N above 65,536 samples), when no valid snapshot exists
+       (``SNAP_STATUS[1]`` low), and when K times N exceeds the samples of the
+       last capture (the words it captured under the length rule of
+       ``SNAP_CTRL``, times 8). A search
+       therefore reads only words that the last capture wrote. A refused go
+       sets ``SRCH_STATUS[3]``, ends without ``pslverr`` and changes nothing
+       else. The snapshot stays valid after a search, so several searches can
+       run on one capture. The search takes every ``SRCH_*``
        value when its go is accepted, so later writes apply to the next
        search. An abort acts only on a running search, so an abort written
        together with a go that starts a search is ignored. An abort that

@@ -580,12 +580,6 @@ Weaknesses found by reasoning or probes
   search and in a record burst. The resets in traffic have been run with
   the ``itz_fe`` and ``itz_cacq`` netlists only, every other unit as RTL,
   and with netlists of the high-dynamic build only.
-- A search go is not refused when no snapshot has been captured since
-  reset (``SNAP_STATUS[1]`` low), and the interface specification lists no
-  such refusal. Such a search reads snapshot words that were not written
-  since reset, which no table of reads before the first write names. This
-  was found by reading the specification and ``itz_host_glob``, and no test
-  runs such a search.
 - The RTL line and branch figures of ``make ci`` come from the unit tests
   and the top-level cases on the line-coverage build. A line or branch that
   only a case of the cover-point build (``top+points``) reaches is counted

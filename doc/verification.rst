@@ -709,7 +709,8 @@ Tests
        ring size 0 to 16, code length range, all 16 byte-strobe patterns,
        21 unmapped addresses (read and write), 27 read-only registers
        (write refused, value unchanged), a go without its byte, a refused
-       search, interrupt raw, enable, status and write-one-to-clear through
+       search, a search go with every field in range refused because no
+       snapshot was captured since reset, interrupt raw, enable, status and write-one-to-clear through
        a strobe error, channel claim and release, shadow writes refused on a
        free channel, the sample count, epoch records with no channel, and a
        reset with an APB write in its access phase, samples, an epoch tick
@@ -1792,6 +1793,11 @@ are stated from a reading of the RTL, and the known issues list them.
      - ``host`` (drop swept against the disable)
    * - time mark record and epoch record waiting at one record boundary
      - ``meas`` (port held until both wait)
+   * - search go without a valid snapshot, on a snapshot one word short of
+       K times N, and with K times N above 65,536 samples
+     - ``cacq`` case ``small`` (assertion ``a_refuse_snapshot``), ``rsmp``
+       (``snap_valid`` and ``snap_words`` after every capture),
+       ``top:regs`` (go after reset)
    * - search go and abort in one write
      - ``cacq`` cases ``go_abort`` and ``go_abort_busy``
    * - abort in the last cycle of a search

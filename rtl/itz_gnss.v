@@ -95,6 +95,8 @@ module itz_gnss #(
   wire                                  snap_busy;
   wire                                  snap_done;
   wire                                  snap_refused;
+  wire                                  snap_valid;
+  wire [                          13:0] snap_words;
   wire [                          31:0] snap_tag_epoch;
   wire [                    SIDX_W-1:0] snap_tag_sample;
   wire [                          31:0] snap_tag_phase;
@@ -615,6 +617,8 @@ module itz_gnss #(
       .snap_busy      (snap_busy),
       .snap_done      (snap_done),
       .snap_refused   (snap_refused),
+      .snap_valid     (snap_valid),
+      .snap_words     (snap_words),
       .snap_tag_epoch (snap_tag_epoch),
       .snap_tag_sample(snap_tag_sample),
       .snap_tag_phase (snap_tag_phase),
@@ -719,6 +723,8 @@ module itz_gnss #(
       .cmd_dedup       (srch_dedup),
       .cmd_fine_start  (srch_fine_start),
       .snap_busy       (snap_busy),
+      .snap_valid      (snap_valid),
+      .snap_words      (snap_words),
       .snap_tag_epoch  (snap_tag_epoch),
       .snap_tag_sample (snap_tag_sample),
       .snap_tag_phase  (snap_tag_phase),

@@ -41,6 +41,11 @@ The port list is fixed by the top level.
      - Capture in progress, and the tag of the snapshot. The tag is sampled
        with the command. ``snap_tag_epoch`` is not used, because the
        candidate record carries no epoch count.
+   * - ``snap_valid``, ``snap_words``
+     - in
+     - From ``itz_rsmp``: the last capture has ended, and the words it
+       wrote (1 to 8,192). Both are levels that change only when a capture
+       starts or ends.
    * - ``busy``, ``done``, ``aborted``, ``refused``
      - out
      - Status, see `Status`_.
@@ -90,10 +95,24 @@ Status
        candidate entered the queue, or to the cycle before ``done`` when
        there is no candidate.
 
-A command is refused when a search is busy, when ``snap_busy`` is high, or
-when a field is outside its range: log2 N outside 6 to 14, K of 0, a
-hypothesis count of 0 or above 128, or a mask count of 0 or above 4. A
-refused command changes nothing.
+A command is refused when a search is busy, when ``snap_busy`` is high, when
+a field is outside its range (log2 N outside 6 to 14, K of 0, a hypothesis
+count of 0 or above 128, or a mask count of 0 or above 4), when
+``snap_valid`` is low, or when K times N exceeds ``8 * snap_words``. The
+last rule also refuses K times N above the 65,536 samples of the snapshot.
+A refused command changes nothing.
+
+The snapshot check is a register (``snap_fits_reg`` in ``itz_cacq_seq``)
+that compares ``K << log2 N`` with ``8 * snap_words`` in every cycle, so the
+shifter and the compare stay off the accept path. It uses the fields and the
+snapshot inputs of the cycle before ``cmd_valid``. The host meets this,
+because a ``SRCH_CFG`` write and the go of the next ``SRCH_CTRL`` write are
+at least three cycles apart, and ``snap_valid`` falls only together with a
+rising ``snap_busy``. When a capture ends, the register rises one cycle
+after ``snap_valid``, together with ``SNAP_STATUS[1]``, so a go in the
+cycle between is refused as the specification requires. Reset clears the
+register, so a command at the first rising edge with ``rst_n`` high is
+refused as well.
 
 Search sequence
 ---------------
@@ -135,8 +154,9 @@ The snapshot feeder (``itz_cacq_snap_feed``) reads the four words of samples
 beats from the other, so one beat per cycle leaves it. The wipe-off runs
 four NCO phases in parallel. Lane ``k`` adds ``(k * f_h) << 14`` to the phase
 of lane 0, which is ``phi`` of ``n + k*N/4`` for every N. The table is
-``itz_wipe_table`` of the front end. Snapshot word addresses wrap at 8,192,
-so you must keep ``K * N`` within the 65,536 samples of the snapshot.
+``itz_wipe_table`` of the front end. The feeder reads words 0 to
+``K*N/8 - 1``, which the snapshot check keeps within the words of the last
+capture.
 
 The product feeder (``itz_cacq_prod_feed``) reads the code spectrum at row
 ``n`` of every bank and the signal spectrum at row ``u mod N/4`` of every
@@ -244,7 +264,9 @@ and ``cand_count`` counts them. An abort in the last cycle of a search
 request until its ack, as the read service requires.
 
 A reset clears the search, the staging state and the candidate queue. A
-command in the first cycle after reset is accepted.
+command at the second rising edge with ``rst_n`` high is accepted when the
+snapshot inputs allow it, and one at the first edge is refused (see
+`Status`_). The host cannot issue a go that early.
 
 Reads before the first write
 ----------------------------
@@ -255,7 +277,9 @@ decision or record. The peak scan reads a plane only after its last job, and
 every job writes all N cells of its plane, so the scan reads only cells of
 the current search. The staging window reads only hypotheses below the
 count, which the search has written, and loads the absent upper neighbour of
-the last hypothesis as zero.
+the last hypothesis as zero. The snapshot RAM of ``itz_rsmp`` has no entry,
+because a search is refused unless the last capture wrote every word that
+it reads.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +317,7 @@ deduplication about 300 cycles.
      - Measured by
    * - Cycles from command to last candidate, C/A target
      - 2,000,000
-     - 1,476,615
+     - 1,476,613
      - ``make unit U=cacq`` (``MEASURE search_cycles``)
 
 The search holds its priority on the engine, so fine acquisition jobs add at
@@ -399,7 +423,10 @@ difference. Run it with ``make unit U=cacq``.
      - What it checks
    * - small
      - N = 256, K = 2, 5 hypotheses
-     - Candidates, a command refused during capture and while busy
+     - Candidates, a command refused without a valid snapshot, on a
+       snapshot one word short of K times N, with K times N of 81,920
+       samples, during capture and while busy, then accepted on a snapshot
+       of exactly K times N
    * - odd
      - N = 128, K = 3, BOC, sideband mode 3, two masks, 6 classes
      - Radix-2 first pass, masks, sidebands, one group per class
@@ -423,7 +450,7 @@ difference. Run it with ``make unit U=cacq``.
      - Candidates and the cycle budget
    * - reset
      - small search reset after 1,500 cycles
-     - Command in the first cycle after reset
+     - Command in the second cycle after reset
    * - abort_early
      - small search aborted two cycles after the command
      - Abort with a code read pending and the code transform open
@@ -466,7 +493,9 @@ difference. Run it with ``make unit U=cacq``.
 The bound checkers (``dv/sva/itz_cacq_sva.sv``) check the valid/ready and
 request/ack holds, the FFT input bound ``|I|, |Q| < 2^14``, that no input
 follows an abort, that no spectrum bank is read and written in one cycle,
-that no accumulator bank sees two accesses in one cycle, that the input
+that no accumulator bank sees two accesses in one cycle, that a command
+without a valid snapshot or with K times N above ``8 * snap_words`` is
+refused (``a_refuse_snapshot``), that the input
 FIFO never overflows, and the candidate queue order against a shadow queue.
 
 The candidate queue is proved with SymbiYosys (``dv/formal/cacq``) at a depth
@@ -479,5 +508,4 @@ The following are not covered by a test: a cell that saturates (it cannot
 be reached, see Arithmetic rules), two
 correlation jobs of one plane whose output beats follow each other without a
 gap (the exponent bypass in the accumulator, which the current engine never
-produces), fine acquisition jobs competing for the engine, and a snapshot
-longer than its 65,536 samples.
+produces), and fine acquisition jobs competing for the engine.

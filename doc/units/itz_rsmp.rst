@@ -111,6 +111,14 @@ A command while ``search_busy`` is high or while a capture runs is refused.
 registers keep the values of the last capture until the next capture starts.
 A reset ends a capture without ``snap_done``.
 
+``snap_valid`` is high from the ``snap_done`` cycle until the next accepted
+command, and reset clears it. ``snap_words`` holds the words of that capture
+(the command length, with 0 and values above 8,192 taken as 8,192). The
+coarse search refuses a go unless ``snap_valid`` is high and ``8 *
+snap_words`` covers its K times N samples, so it never reads a word that the
+last capture did not write. ``itz_host`` keeps its own ``SNAP_STATUS[1]``,
+which rises one cycle after ``snap_valid``.
+
 The read port (``snap_rd_en``, ``snap_rd_addr``, ``snap_rd_data``) belongs
 to the coarse search while ``snap_busy`` is low, with data in the cycle after
 the enable. A read during a capture is not allowed because a capture write in
@@ -124,8 +132,10 @@ Run the unit test with ``make unit U=rsmp``. ``dv/tb/rsmp/gen_vectors.py``
 is a Python model written from the interface specification. It gives the
 snapshot words and the tag of each case. The testbench drives the input
 samples directly, issues the commands, reads the whole snapshot back and
-compares it with the model. ``dv/sva/itz_rsmp_sva.sv`` is bound during the
-test.
+compares it with the model. After every capture it checks ``snap_valid``
+and ``snap_words`` against the length of the model, and that ``snap_valid``
+is low while a capture runs and after a reset. ``dv/sva/itz_rsmp_sva.sv`` is
+bound during the test.
 
 .. list-table::
    :header-rows: 1

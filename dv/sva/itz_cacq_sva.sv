@@ -9,6 +9,10 @@ module itz_cacq_sva (
     input logic         busy,
     input logic         done,
     input logic         refused,
+    input logic [  3:0] cmd_log2n,
+    input logic [  5:0] cmd_blocks,
+    input logic         snap_valid,
+    input logic [ 13:0] snap_words,
     input logic         aborting,
     input logic         fft_job_valid,
     input logic         fft_job_ready,
@@ -85,6 +89,10 @@ module itz_cacq_sva (
   // Status
   a_refuse_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && busy |=> refused);
+  wire [21:0] span_samples = 22'(cmd_blocks) << cmd_log2n;
+  a_refuse_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && (!snap_valid || span_samples > 22'({snap_words, 3'b000})) |=> refused);
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
   a_done_idle :
@@ -184,6 +192,10 @@ bind itz_cacq itz_cacq_sva u_itz_cacq_sva (
     .busy            (busy),
     .done            (done),
     .refused         (refused),
+    .cmd_log2n       (cmd_log2n),
+    .cmd_blocks      (cmd_blocks),
+    .snap_valid      (snap_valid),
+    .snap_words      (snap_words),
     .aborting        (aborting),
     .fft_job_valid   (fft_job_valid),
     .fft_job_ready   (fft_job_ready),

@@ -26,6 +26,8 @@ module itz_cacq (
     input wire [3:0] cmd_dedup,
     input wire [`ITZ_SIDX_W-1:0] cmd_fine_start,
     input wire snap_busy,
+    input wire snap_valid,
+    input wire [13:0] snap_words,
     // The candidate record carries no epoch count
     // verilator lint_off UNUSEDSIGNAL
     input wire [31:0] snap_tag_epoch,
@@ -163,6 +165,8 @@ module itz_cacq (
       .cmd_dop_step   (cmd_dop_step),
       .cmd_dop_count  (cmd_dop_count),
       .snap_busy      (snap_busy),
+      .snap_valid     (snap_valid),
+      .snap_words     (snap_words),
       .accept         (accept),
       .busy           (busy),
       .done           (done),

@@ -19,6 +19,8 @@ module itz_cacq_seq (
     input  wire [                31:0] cmd_dop_step,
     input  wire [                 7:0] cmd_dop_count,
     input  wire                        snap_busy,
+    input  wire                        snap_valid,
+    input  wire [                13:0] snap_words,
     output wire                        accept,
     output wire                        busy,
     output wire                        done,
@@ -123,8 +125,24 @@ module itz_cacq_seq (
   wire config_ok = (cmd_log2n >= MIN_LOG2N) && (cmd_log2n <= MAX_LOG2N) && (cmd_blocks != 6'd0) &&
       (cmd_dop_count != 8'd0) && (cmd_dop_count <= 8'd128) && (cmd_mask_count != 3'd0) &&
       (cmd_mask_count <= 3'd4);
+
+  // Check the span of the search against the last capture
+  // The compare is registered to keep the shifter off the accept path. The fields and the snapshot
+  // length are therefore taken from the cycle before cmd_valid, which the host always meets.
+  localparam integer SPAN_W = 6 + 16;
+  wire [SPAN_W-1:0] span_samples = {{(SPAN_W - 6) {1'b0}}, cmd_blocks} << cmd_log2n;
+  wire [SPAN_W-1:0] snap_samples = {{(SPAN_W - 17) {1'b0}}, snap_words, 3'b000};
+  reg snap_fits_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_fits_reg <= 1'b0;
+    end else begin
+      snap_fits_reg <= snap_valid && (span_samples <= snap_samples);
+    end
+  end
+
   wire idle = (state_reg == ST_IDLE);
-  assign accept = cmd_valid && idle && !snap_busy && config_ok;
+  assign accept = cmd_valid && idle && !snap_busy && config_ok && snap_fits_reg;
   wire refuse = cmd_valid && !accept;
   wire abort_now = cmd_abort && !idle && (state_reg != ST_ABORT) && (state_reg != ST_DONE);
 

@@ -19,6 +19,8 @@ module itz_rsmp (
     output wire                   snap_busy,
     output wire                   snap_done,
     output wire                   snap_refused,
+    output wire                   snap_valid,
+    output wire [           13:0] snap_words,
     output wire [           31:0] snap_tag_epoch,
     output wire [`ITZ_SIDX_W-1:0] snap_tag_sample,
     output wire [           31:0] snap_tag_phase,
@@ -80,6 +82,8 @@ module itz_rsmp (
   reg [OUT_COUNT_W-1:0] remaining_reg;
   reg refused_reg;
   reg done_reg;
+  reg valid_reg;
+  reg [13:0] words_reg;
   reg [31:0] tag_epoch_reg;
   reg [SIDX_W-1:0] tag_sample_reg;
   reg [PHASE_W-1:0] tag_phase_reg;
@@ -101,6 +105,8 @@ module itz_rsmp (
       remaining_reg  <= {OUT_COUNT_W{1'b0}};
       refused_reg    <= 1'b0;
       done_reg       <= 1'b0;
+      valid_reg      <= 1'b0;
+      words_reg      <= 14'd0;
       tag_epoch_reg  <= 32'd0;
       tag_sample_reg <= {SIDX_W{1'b0}};
       tag_phase_reg  <= {PHASE_W{1'b0}};
@@ -117,6 +123,8 @@ module itz_rsmp (
           if (command_taken) begin
             state_reg     <= ST_ARM;
             remaining_reg <= {command_words, 3'b000};
+            valid_reg     <= 1'b0;
+            words_reg     <= command_words;
           end
         end
         ST_ARM: begin
@@ -141,6 +149,7 @@ module itz_rsmp (
           if (write_last) begin
             state_reg <= ST_IDLE;
             done_reg  <= 1'b1;
+            valid_reg <= 1'b1;
           end
         end
       endcase
@@ -150,6 +159,8 @@ module itz_rsmp (
   assign snap_busy       = (state_reg != ST_IDLE);
   assign snap_done       = done_reg;
   assign snap_refused    = refused_reg;
+  assign snap_valid      = valid_reg;
+  assign snap_words      = words_reg;
   assign snap_tag_epoch  = tag_epoch_reg;
   assign snap_tag_sample = tag_sample_reg;
   assign snap_tag_phase  = tag_phase_reg;

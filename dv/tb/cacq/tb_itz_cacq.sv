@@ -41,6 +41,8 @@ module tb_itz_cacq;
   logic [3:0] cmd_dedup;
   logic [47:0] cmd_fine_start;
   logic snap_busy = 1'b0;
+  logic snap_valid = 1'b1;
+  logic [13:0] snap_words = 14'd8192;
   logic [31:0] snap_tag_epoch = 32'd7;
   logic [47:0] snap_tag_sample;
   logic [31:0] snap_tag_phase;
@@ -98,6 +100,8 @@ module tb_itz_cacq;
       .cmd_dedup       (cmd_dedup),
       .cmd_fine_start  (cmd_fine_start),
       .snap_busy       (snap_busy),
+      .snap_valid      (snap_valid),
+      .snap_words      (snap_words),
       .snap_tag_epoch  (snap_tag_epoch),
       .snap_tag_sample (snap_tag_sample),
       .snap_tag_phase  (snap_tag_phase),
@@ -322,6 +326,9 @@ module tb_itz_cacq;
     cmd_fine_start = {cfg_words[23][15:0], cfg_words[22]};
     snap_tag_sample = {cfg_words[25][15:0], cfg_words[24]};
     snap_tag_phase = cfg_words[26];
+    snap_valid = 1'b1;
+    snap_words = cfg_words[32][13:0];
+    wait_cycles(2);
   endtask
 
   task automatic pulse_command();
@@ -346,6 +353,31 @@ module tb_itz_cacq;
     if (!seen) $fatal(1, "command %s was not refused", why);
     if (search_id !== id_before) $fatal(1, "refused command %s changed the search id", why);
     $display("[cacq] case %0d: command %s refused", case_index, why);
+  endtask
+
+  // Refuse a go without a snapshot, on a snapshot shorter than K times N, and above 65,536 samples
+  task automatic snap_refusals();
+    logic [13:0] words = cfg_words[32][13:0];
+    logic [3:0] log2n = cmd_log2n;
+    logic [5:0] blocks = cmd_blocks;
+    if (32'(blocks) << log2n != 32'(words) * 8) $fatal(1, "case %0d: snapshot is not K times N", case_index);
+    snap_valid = 1'b0;
+    wait_cycles(2);
+    expect_refused("without a valid snapshot");
+    snap_valid = 1'b1;
+    snap_words = words - 14'd1;
+    wait_cycles(2);
+    expect_refused("on a snapshot one word short of K times N");
+    snap_words = 14'd8192;
+    cmd_log2n = 4'd14;
+    cmd_blocks = 6'd5;
+    wait_cycles(2);
+    expect_refused("with K times N of 81,920 samples");
+    cmd_log2n = log2n;
+    cmd_blocks = blocks;
+    snap_words = words;
+    wait_cycles(2);
+    if (busy) $fatal(1, "refused command started a search");
   endtask
 
   // ---------------------------------------------------------------- requests that meet
@@ -570,6 +602,7 @@ module tb_itz_cacq;
     end
 
     if (mode == MODE_REFUSE) begin
+      snap_refusals();
       snap_busy = 1'b1;
       expect_refused("during capture");
       snap_busy = 1'b0;
@@ -577,7 +610,7 @@ module tb_itz_cacq;
     end
 
     if (mode == MODE_RESET) begin
-      // Reset in mid-search, and command in the first cycle after the reset
+      // Reset in mid-search, and command in the second cycle after the reset
       pulse_command();
       wait_cycles(1500);
       if (!busy) $fatal(1, "search not running at the reset");
@@ -586,7 +619,7 @@ module tb_itz_cacq;
       wait_cycles(3);
       @(negedge clk);
       rst_n = 1'b1;
-      $display("[cacq] case %0d: reset during a search, command in the first cycle after it",
+      $display("[cacq] case %0d: reset during a search, command in the second cycle after it",
                index);
     end
 

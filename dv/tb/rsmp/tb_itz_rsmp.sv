@@ -28,6 +28,8 @@ module tb_itz_rsmp;
   wire         snap_busy;
   wire         snap_done;
   wire         snap_refused;
+  wire         snap_valid;
+  wire  [13:0] snap_words;
   wire  [31:0] snap_tag_epoch;
   wire  [47:0] snap_tag_sample;
   wire  [31:0] snap_tag_phase;
@@ -52,6 +54,8 @@ module tb_itz_rsmp;
       .snap_busy      (snap_busy),
       .snap_done      (snap_done),
       .snap_refused   (snap_refused),
+      .snap_valid     (snap_valid),
+      .snap_words     (snap_words),
       .snap_tag_epoch (snap_tag_epoch),
       .snap_tag_sample(snap_tag_sample),
       .snap_tag_phase (snap_tag_phase),
@@ -101,6 +105,7 @@ module tb_itz_rsmp;
     if (snap_refused !== expect_refused) $fatal(1, "command: snap_refused %0b", snap_refused);
     if (expect_refused && snap_busy !== busy_before) $fatal(1, "refused command changed snap_busy");
     if (!expect_refused && !snap_busy) $fatal(1, "accepted command without snap_busy");
+    if (!expect_refused && snap_valid) $fatal(1, "snapshot still valid after the capture started");
     tick();
     if (snap_refused) $fatal(1, "snap_refused longer than one cycle");
   endtask
@@ -169,7 +174,7 @@ module tb_itz_rsmp;
         rst_n = 1'b0;
         repeat (10) begin
           tick();
-          if (snap_busy || snap_refused) $fatal(1, "capture state left after reset");
+          if (snap_busy || snap_refused || snap_valid) $fatal(1, "capture state left after reset");
         end
         if (done_count != 0) $fatal(1, "done pulse for a capture cut by reset");
         $display("[rsmp] case %0d: reset during the capture ends it without done", number);
@@ -183,6 +188,9 @@ module tb_itz_rsmp;
     if (done_sample != last_sample)
       $fatal(1, "case %0d: done after sample %0d, expected %0d", number, done_sample, last_sample);
     if (snap_busy) $fatal(1, "case %0d: still busy", number);
+    if (snap_valid !== 1'b1 || snap_words !== 14'(words))
+      $fatal(1, "case %0d: snapshot valid %0b with %0d words, expected valid with %0d", number, snap_valid,
+             snap_words, words);
 
     // Tag
     if (snap_tag_epoch !== case_mem[base+12] || snap_tag_sample !== {case_mem[base+14][15:0], case_mem[base+13]}

@@ -183,6 +183,19 @@
     if (!data[3] || data[0]) fail($sformatf("go with byte 0 and log2 N of 0 not refused, SRCH_STATUS %h", data));
     if (data[31:16] != 0) fail($sformatf("refused search counted, search id %0d", data[31:16]));
 
+    // Every field is in range, but no snapshot has been captured since reset
+    apb_write(REG_SRCH_CFG, 32'd8 << 6 | 32'd2 << 10 | 32'd1 << 18);
+    apb_write(16'h06C, 32'd4);
+    apb_access(1'b1, REG_SRCH_CTRL, 32'h0000_0001, 4'hF, data, err);
+    if (err) fail("SRCH_CTRL go without a snapshot answered with pslverr");
+    repeat (4) @(posedge clk);
+    apb_read(REG_SRCH_STATUS, data);
+    if (!data[3] || data[0] || data[31:16] != 0)
+      fail($sformatf("go without a snapshot not refused, SRCH_STATUS %h", data));
+    apb_read(REG_IRQ_RAW, data);
+    if (data[5]) fail($sformatf("go without a snapshot raised the search interrupt, raw %h", data));
+    $display("[%0t] go without a snapshot refused", $time);
+
     apb_access(1'b1, REG_SNAP_CTRL, 32'h8000_0001, 4'b0111, data, err);
     if (err) fail("SNAP_CTRL write without byte 3 answered with pslverr");
     repeat (4) @(posedge clk);
