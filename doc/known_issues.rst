@@ -108,9 +108,10 @@ Targets and tests not met
   for ``itz_fe`` and ``itz_rsmp``, where up to clock tree synthesis they
   save 325 and 57 hold buffers. ``itz_sync`` keeps the stock tree, because
   its packed register files leave no room near their clock pins and the
-  drivers cost it 448 more buffers, and ``itz_host``, ``itz_loop``,
-  ``itz_trk`` and the other reduced units have not been run with them
-  (``doc/units/timing.rst``, Macro clock drivers in the other units).
+  drivers cost it 448 more buffers, and so does the reduced ``itz_trk``,
+  where they cost 134. ``itz_host``, ``itz_loop`` and the other reduced
+  units have not been run with them (``doc/units/timing.rst``, Macro clock
+  drivers in the other units).
   Detailed routing and the timing of a routed unit have not been run with
   the drivers in any unit. OpenSTA with placement parasitics on the clock
   tree database of ``itz_sync`` gives -0.2 ps of hold slack at BC on the

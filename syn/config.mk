@@ -65,8 +65,9 @@ export TNS_END_PERCENT ?= 100
 # flip-flops that launch their data at BC, and itz_fe and itz_rsmp need 325 and 57 more hold
 # buffers. itz_sync keeps the stock tree, because its macros are packed so closely that the
 # nearest free point lies up to 48 um from their clock pins, where a driver leaves the long wire
-# in place and adds its own delay (448 more hold buffers). A unit without a line here, with or
-# without macros, gets the stock clock tree stage.
+# in place and adds its own delay (448 more hold buffers). The reduced itz_trk keeps it too,
+# where the drivers cost 134 hold buffers. A unit without a line here, with or without macros,
+# gets the stock clock tree stage.
 MACRO_CLOCK_DRIVERS_itz_code = 1
 MACRO_CLOCK_DRIVERS_itz_fe = 1
 MACRO_CLOCK_DRIVERS_itz_rsmp = 1

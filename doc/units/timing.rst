@@ -1071,9 +1071,11 @@ Macro clock drivers in the other units
 The drivers are switched on per unit in ``syn/config.mk``
 (``MACRO_CLOCK_DRIVERS_itz_code``, ``_itz_fe`` and ``_itz_rsmp``). A unit
 without a line, with or without macros, gets the stock clock tree stage.
-``itz_sync`` keeps the stock tree, because there the drivers cost hold
-buffers, and ``itz_host``, ``itz_loop``, ``itz_trk`` and the other reduced
-units have not been run with them.
+``itz_sync`` and the reduced ``itz_trk`` keep the stock tree, because there
+the drivers cost hold buffers, and ``itz_host``, ``itz_loop`` and the other
+reduced units have not been run with them. You get the stock stage of a
+listed unit with its switch set to 0 on the command line (for example
+``MACRO_CLOCK_DRIVERS_itz_fe=0``).
 
 The three full-size units were run up to clock tree synthesis with the
 ``make`` line of ``scripts/pnr.sh``, for example::
@@ -1085,7 +1087,11 @@ The three full-size units were run up to clock tree synthesis with the
 
 without the drivers, and the clock tree stage was repeated on a copy of the
 placed design with the switch of the unit on the command line
-(``MACRO_CLOCK_DRIVERS_itz_fe=1``). The clock pins were then timed with::
+(``MACRO_CLOCK_DRIVERS_itz_fe=1``). ``itz_trk`` was run the same way with
+``REDUCED=1`` at the layout size of four channels and one lane with a
+two-record dump FIFO (``ITZ_NUM_CH=4``, ``ITZ_CH_W=2``, ``ITZ_NUM_LANES=1``,
+``ITZ_LANE_W=1``, ``ITZ_TRK_DUMP_DEPTH_LOG2=1``), in a copy of the tree with
+the RTL changes that this size needs. The clock pins were then timed with::
 
    scripts/clock_arrival.sh build/pnr/itz_fe itz_fe
 
@@ -1140,6 +1146,18 @@ repair in the clock tree stage.
      - 148.0 / 162.5
      - 206.8 / 60.2
      - 3.3
+   * - ``itz_trk`` reduced, 32 x ``fakeregfile_32x46``
+     - none
+     - 5,723
+     - 20.0 / 50.4
+     - 453.3 / 56.9
+     - 3.5
+   * -
+     - 32
+     - 5,857
+     - 40.3 / 62.5
+     - 453.3 / 43.2
+     - 3.7
 
 In ``itz_fe`` and ``itz_rsmp`` the drivers do what they do in ``itz_code``.
 The four register files of ``itz_fe`` hang on two buffers of the macro tree,
@@ -1158,7 +1176,10 @@ up to 48 um away in both directions, so the long wire stayed and the driver
 added its delay. The header RAM of the navigation FIFO
 (``u_fifo.u_header_ram.g_row[0].g_col[0]``) was clocked 46 ps later at BC,
 and hold repair added 448 more buffers. The late clock pins of those register
-files come from the macro placement, which the drivers cannot change.
+files come from the macro placement, which the drivers cannot change. In the
+reduced ``itz_trk`` the 32 register files sit on a tree whose macro clock
+pins already arrive at most 50.4 ps after the earliest flip-flop at BC, and
+the drivers made them later (62.5 ps) and added 134 hold buffers.
 
 Two limits in the script were tried to make one rule for every unit, and
 neither is kept. With a driver only where a clear point lies within 16 um of
