@@ -1120,7 +1120,7 @@ The layout settings in ``syn/config.mk`` are these.
        ``itz_rsmp`` (``HOLD_SLACK_MARGIN_itz_rsmp``)
    * - Macro clock drivers
      - one buffer next to the clock pins of every macro after clock tree
-       synthesis, ``itz_code``, ``itz_fe`` and ``itz_rsmp`` only
+       synthesis, ``itz_code`` and ``itz_fe`` only
        (``MACRO_CLOCK_DRIVERS_<design>``, ``syn/cts_macro_clock.tcl``)
 
 The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
@@ -1354,8 +1354,10 @@ Macro clock drivers in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The drivers are switched on per unit in ``syn/config.mk``
-(``MACRO_CLOCK_DRIVERS_itz_code``, ``_itz_fe`` and ``_itz_rsmp``). A unit
-without a line, with or without macros, gets the stock clock tree stage.
+(``MACRO_CLOCK_DRIVERS_itz_code`` and ``_itz_fe``). A unit without a line,
+with or without macros, gets the stock clock tree stage. ``itz_rsmp`` keeps
+the stock tree with which its layout passes, although the drivers save it 57
+hold buffers up to clock tree synthesis.
 ``itz_sync`` and the reduced ``itz_trk`` keep the stock tree, because there
 the drivers cost hold buffers, and ``itz_host``, ``itz_loop`` and the other
 reduced units have not been run with them. You get the stock stage of a
