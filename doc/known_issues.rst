@@ -76,75 +76,45 @@ Targets and tests not met
   ``top:boc_ca_r8_short`` collects the same 21 dumps at 8.184 Msps and
   stays under the aim (2,428,468 cycles, 247 CPU seconds with coverage,
   ``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r8_short``).
-- The per-unit table of ``doc/units/timing.rst`` is from the full-size run
-  on the RTL of ``0ebfd74``. The run on the final RTL gave the totals and
-  the worst paths of the README (high-dynamic 848,835 cells, WC setup 417
-  ps, terrestrial 804,750 cells, 437 ps), and its per-unit figures are in
-  its log only.
 - The slack of the same logic varies by up to about 300 ps between
   synthesis runs (the ``itz_facq`` intake path moved between -58 and +251
   ps), so a unit figure is not a bound.
-- ``make synth`` has not been timed on an idle machine. The run on the
-  final RTL took 2,526 s for the high-dynamic build at a lower priority
-  beside other jobs, and an earlier one 90 minutes at a load average of 25
-  to 48 (2,808 s of CPU time, 1,850 s of it in ABC). Its longest units
-  (``itz_trk`` and ``itz_facq``, 679 CPU seconds each) would bound it at
-  about 20 minutes on idle cores. The unit netlists are not optimized across unit
-  boundaries, which gives about 7 % more cells than a flat run.
-- Of the units below 40,000 cells ``itz_meas`` and ``itz_fe`` have been laid
-  out and pass (``make pnr U=meas`` and ``make pnr U=fe``: every net routed,
-  no router DRC violation, setup and hold slack positive at both corners),
-  with the port delays of the earlier constraint against the ideal clock.
-  Their hold slack at BC is 4.7 and 4.4 ps, a little under the 5 ps margin
-  that hold repair aims for. The ``itz_meas`` layout was made before the
-  lock and C/N0 register of design-review row C31 and has not been
-  repeated. With the register the unit has 9,180 cells in synthesis, where
-  the earlier run of the timing table gave 7,577. With the port delays referred to a flip-flop
-  clock pin, ``make pnr U=sync`` passes clock tree synthesis (3,470 hold
-  buffers, 5.0 ps of hold slack left, no setup violation). Its detailed
-  router left 9,540 violations after the first iteration, at 13,088 MB,
-  and 3,258 when the run ended, 90 % through the second, without a routed
-  database. It has not been run again, so it has no routed result, and the
-  layout report reader has not read a routed unit of it. ``itz_rsmp``
-  passes with a 20 ps hold margin (``make pnr U=rsmp``: every net routed,
-  no DRC violation, WC setup and hold 367.9 and 78.4 ps, BC 936.2 and 9.4
-  ps). ``itz_code`` has not been laid out to the end. Its macro clock pins
-  arrived up to 220 ps after the flip-flops at BC, because the separate
-  macro tree of clock tree synthesis drove them over long star wires, and
-  hold repair needed 2,468 buffers with the 5 ps margin and stopped at its
-  buffer limit with 20 ps. With a buffer next to the clock pins of every
-  macro (``MACRO_CLOCK_DRIVERS_itz_code``), clock tree synthesis passes with
-  960 hold buffers and 4.0 ps of hold slack, and global routing ends with
-  no overflow, 5.0 ps of hold and 245.3 ps of setup slack
-  (``doc/units/timing.rst``, Macro clock pins). The drivers are also on
-  for ``itz_fe`` and ``itz_rsmp``, where up to clock tree synthesis they
-  save 325 and 57 hold buffers. ``itz_sync`` keeps the stock tree, because
-  its packed register files leave no room near their clock pins and the
-  drivers cost it 448 more buffers, and so does the reduced ``itz_trk``,
-  where they cost 134. ``itz_host``, ``itz_loop`` and the other reduced
-  units have not been run with them (``doc/units/timing.rst``, Macro clock
-  drivers in the other units).
-  Detailed routing and the timing of a routed unit have not been run with
-  the drivers in any unit. OpenSTA with placement parasitics on the clock
-  tree database of ``itz_sync`` gives -0.2 ps of hold slack at BC on the
-  write data of ``u_mask_ram``, after the detailed placement that follows
-  hold repair moved cells by up to 48 um, and the routed unit has not been
-  timed.
-- The units past 40,000 cells have not been laid out. ``make pnr`` lays out
-  ``itz_host``, ``itz_loop``, ``itz_facq`` and ``itz_trk`` at the reduced
-  sizes of ``syn/config.mk``, and ``make pnr U=fft`` and ``make pnr U=cacq``
-  lay out ``itz_fft`` and ``itz_cacq`` with a largest transform of 256
-  points and a working width of 12 and 10 bits, but none of those runs was made. The reduced RTL has not been
-  simulated. Every reduced size has been synthesized (``REDUCED=1
-  scripts/synth.sh``) and passes the layout-size pass of ``make elab``. Only
-  ``itz_trk`` comes below 40,000 cells, with 31,677 cells at one lane of
-  four channels and a dump FIFO of two records (``REDUCED=1 scripts/synth.sh
-  itz_trk rtl/trk/trk.f "" red_trk_l1c4f1``). With one lane, the
-  multiplexers between lanes are not in its layout. The bound checkers of
-  ``itz_trk`` and ``itz_loop`` keep the full channel and lane widths, so
-  they do not apply at a reduced size. At two fine slots, Verilator reports
-  74 places in ``itz_facq`` where a 3-bit slot number indexes a two-entry
-  array, and whether a slot number can exceed 1 there has not been checked.
+- ``make synth`` has not been timed on an idle machine. On the final RTL
+  the high-dynamic units took 1,132 s of wall time three at a time beside a
+  layout and other jobs (load average 17 to 22), 2,163 CPU seconds in all and
+  1,892 of them in ABC. The longest unit (``itz_trk``, 546 CPU seconds)
+  bounds a run on idle cores at about 20 minutes, which is an estimate. Three
+  units changed after that run and were synthesized again by the same target.
+  The unit netlists are not optimized across unit boundaries, which gives
+  about 7 % more cells than a flat run.
+- ``itz_meas``, ``itz_rsmp``, ``itz_fe``, ``itz_code`` and ``itz_sync`` pass
+  their layouts (``make pnr U=<unit>``, ``doc/units/timing.rst``, Layout
+  results), each with at most 10 ps of hold slack at BC, because hold repair
+  stops at its 5 ps margin (20 ps for ``itz_rsmp``) and the routed wires
+  take part of it. ``itz_sync`` routed in a resumed run: its detailed router
+  was started again on the global-routing database of the run whose clock
+  tree stage passed. The ``itz_rsmp`` layout is that of the RTL before its
+  snapshot-valid and word-count outputs were added for the search refusal of
+  ``itz_cacq``, and it has not been laid out again. ``itz_code`` and
+  ``itz_fe`` take the macro clock drivers, which no routed layout of the
+  other units has used. ``itz_sync`` and the reduced ``itz_trk`` keep the
+  stock tree, because there the drivers cost 448 and 134 hold buffers, and
+  ``itz_host`` and ``itz_loop`` have not been run with them.
+- No unit past 40,000 cells has been laid out. ``make pnr`` lays out
+  ``itz_trk`` and ``itz_fft`` at the reduced sizes of ``syn/config.mk``
+  (31,677 cells at one lane of four channels and a dump FIFO of two records,
+  and 34,373 cells at 256 points and a working width of 12 bits), but
+  neither run was made, because the layouts of the full-size units took the
+  time. The reduced RTL has not been simulated. Every reduced size has been
+  synthesized (``REDUCED=1 scripts/synth.sh``) and passes the layout-size
+  pass of ``make elab``. With one lane, the multiplexers between lanes are
+  not in the ``itz_trk`` layout. The bound checkers of ``itz_trk`` and
+  ``itz_loop`` keep the full channel and lane widths, so they do not apply
+  at a reduced size. At two fine slots, Verilator reports 74 places in
+  ``itz_facq`` where a 3-bit slot number indexes a two-entry array, and
+  whether a slot number can exceed 1 there has not been checked. A reduced
+  width shortens the multipliers of ``itz_fft``, so its layout would not
+  show the timing of the full-width datapath after routing.
 - ``itz_loop``, ``itz_host`` and ``itz_facq`` stay above 40,000 cells at
   their reduced sizes, so they cannot be laid out in the memory that one run
   can have on the build machine. ``itz_loop`` has 58,635 cells at 16
