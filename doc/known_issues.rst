@@ -284,6 +284,10 @@ Targets and tests not met
   epoch already comes before the lock that the loop model holds in most
   seeds (``e2e_ca_short`` in the end-to-end item below). The whole run took
   1,492 s on eight cores, so the longest case bounds it, not the total.
+  Since that run the release of ``e2e_ca_short`` waits for a third symbol,
+  because the navigation check now compares only symbols that start after
+  PLL lock. That adds 163,680 input samples (about 2 million cycles) to both
+  builds, and no CI run of the longer case has been made.
 - The top-level testbench simulates about 10,000 cycles per CPU second with
   coverage and about 15,400 without (``top:acq_r8``, section Simulation
   speed of ``doc/verification.rst``). The build options gain about 5 %,
@@ -418,6 +422,16 @@ Weaknesses found by reasoning or probes
   handover.
 - The jerk estimate of the high-dynamic loop settles in about 0.5 s and
   saturates near 119 Hz/s^2 at 16.368 Msps.
+- The interface specification gives the navigation record no PLL-lock flag
+  and does not say what the sign of a symbol formed before PLL lock means,
+  although the carrier phase can still move by half a cycle in the pull-in
+  after a handover (``top:e2e_ca_edge``). Software can only tell such a
+  symbol from the start sample of its record and the time at which it read
+  ``CH_STATUS[8]``. The end-to-end testbench compares the signs of symbols
+  that start after the first lock it reads and checks earlier symbols only
+  for their place in the records (rule in section End-to-end tests of
+  ``doc/verification.rst``), so a sign change before lock is not caught
+  there.
 - The false-loss rates of bit and secondary-code sync at 25 and 30 dB-Hz
   are known from the sync model only (``dv/tb/sync/false_loss.py``, table
   in the unit document of ``itz_sync``), and the requirements give none to

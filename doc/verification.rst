@@ -105,15 +105,16 @@ from the same generators and models as the long case (``gen_e2e.py``,
        the release with its navigation record. One epoch 40 ms after the
        collection instead of three at 100 to 124 ms, checked against the
        truth within the bounds for that time (0.192 chip, 15.5 Hz), and the
-       release three periods after the channel's second complete symbol (49
-       periods after the collection instead of 128), with at least two
-       symbols that follow the generated bits. The generator runs the loop
+       release three periods after the channel's third complete symbol (67
+       periods after the collection instead of 128), so that two symbols
+       start after a PLL lock within the first symbol and follow the
+       generated bits under the rule of section End-to-end tests. The generator runs the loop
        model of ``gen_boc.py`` from each build's handover and fails when
        the model's errors at the epoch leave the bounds (10.1 Hz and 0.032
        chip at most over 12 seeds). It prints the model's lock and does not
        check it for this case, because at 40 ms the model holds lock in
        about a third of its seeds (known issues)
-     - 1,027,528 against 1,690,432 input samples, about 12.3 against 20.3
+     - 1,191,208 against 1,690,432 input samples, about 14.3 against 20.3
        million cycles
    * - ``top:e2e_ca_noise``, ``top_terr:e2e_ca_noise``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
@@ -1066,13 +1067,34 @@ million cycles, however narrow its search. ``boc_ca_r8_short`` (a one-block
 search and 21 dumps) took 2,428,468 cycles and 247 CPU seconds with coverage
 (``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r8_short``). In the last CI run
 with coverage ``e2e_ca_short`` (59 dumps and 47 periods of tracking for two
-symbols) took about 1,100 CPU seconds in each build, ``e2e_noise`` 717 (59
+symbols, before its release moved to the third symbol) took about 1,100 CPU
+seconds in each build, ``e2e_noise`` 717 (59
 dumps), ``e2e_search_fine`` 411 (the target search of 1.75 million cycles
 follows a 21-dump collection) and ``e2e_repeat_fast`` 288. ``e2e_ca`` drives
 about 20 million cycles (59 ms of fine collection and 130 ms of tracking).
 Records reach memory through 20 % AXI backpressure on every channel. The
 channel field of a processed record is not compared, because the
 specification does not say which free channel a claim is granted.
+
+Navigation symbols are checked against the generated bits after the release
+of the tracked channel. The interface specification gives a navigation
+record no lock flag and does not say how the sign of a symbol relates to
+the data bit before PLL lock, where the carrier phase can still move by half
+a cycle. The end-to-end cases therefore apply the rule a receiver relies on,
+which resolves the polarity once after lock. A symbol whose start sample
+(word 1 plus 20 periods per symbol) lies before the first sample at which
+the testbench read ``CH_STATUS[8]`` set in track mode is checked only for its
+place in the records. Every later symbol must share one sign relation with
+the generated bit at its centre, and at least two symbols must start after
+lock. The testbench polls ``CH_STATUS`` every 5,000 cycles, so its lock
+sample can lie up to about 420 samples after the lock itself, which only
+moves a symbol to the unchecked side. Every record must be of the tracked
+channel, carry the fine-acquisition edge flag, hold 1 to 8 symbols and
+continue the symbol numbers of the one before it, and every symbol must lie
+inside the generated bits. With ``RUN_ARGS=+nav_flip_locked=<n>`` the
+testbench also checks a copy of the records in which symbol ``n`` after
+lock (0 first) is inverted, as a deliberate test bug, and fails unless the
+check rejects that copy.
 
 The generators choose the epochs of a tracking case from a behavioral loop
 model (``predict_tracking`` of ``dv/tb/top/gen_boc.py``). It runs the loop
@@ -1138,14 +1160,17 @@ fail.
        the bounds of the measurement accuracy table (0.111 chip, including a
        start error of 0.25 chip decayed over 100 ms, and 15.5 Hz). A release of the channel closes its symbol group, and the
        navigation record carries the fine-acquisition edge flag and symbols
-       whose signs follow the generated bits up to one common sign
+       that follow the generated bits under the rule of section End-to-end
+       tests
      - requirement of bit-identical acquisition results, closed-loop
        tracking, records of all three rings
      - acquisition and tracking pass in the high-dynamic build: PLL lock
        21.1 ms after the collection, code error 0.0012, 0.0018 and 0.0007
        chip and Doppler error -0.12, 2.20 and 2.47 Hz at the epochs, C/N0
        42 dB-Hz, and after the release a navigation record of 6 symbols
-       that follow the generated bits. Passes in the high-dynamic build. The
+       that follow the generated bits with one sign for all of them (run
+       before the rule compared only symbols after lock, and not run again
+       since). Passes in the high-dynamic build. The
        terrestrial run was ended by the wall-clock guard after PLL lock and
        a passing first epoch. In ``make test-long`` since this release, with
        ``e2e_ca_short`` as its CI twin (section CI and release sets)

@@ -41,7 +41,7 @@ SCENARIOS = {
     "e2e_ca": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=130, noise_signals=1),
     "e2e_noise": dict(seed=12, cn0=45.0, threshold=None, blocks=4, log2n=11, track=0, noise_signals=0),
     # The CI twin of e2e_ca (which runs in make test-long): the same signal, search, record and handover, with
-    # one early epoch and the release after two symbols, so it drives about a third of the cycles. At 40 ms the
+    # one early epoch and the release after three symbols, so it drives about two fifths of the cycles. At 40 ms the
     # loop model has not yet pulled in the 394 Hz/s rate error of the record in most seeds, so the lock of the
     # model is printed and not checked there.
     "e2e_ca_short": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=None, noise_signals=1,
@@ -106,18 +106,23 @@ def bit_edge_truth(signal, reference, nb):
     return (-(period + signal.bit_offset_periods)) % nb, period
 
 
-# Margin of the short case's release after its second complete symbol, in ms
+# Margin of the short case's release after its last complete symbol, in ms
 RELEASE_MARGIN_MS = 3.0
+
+# Symbols that a short case completes before its release. The navigation check compares only symbols that
+# start after PLL lock, and a lock within the first symbol leaves two of three.
+RELEASE_SYMBOLS = 3
 
 
 def short_track_periods(settings, signal, fine_start, depth):
     """Periods after the collection to the release of a case with early epochs: after its last epoch, and after
-    the second symbol that the channel completes from the first bit edge after the switch, with a margin."""
+    the last of RELEASE_SYMBOLS symbols that the channel completes from the first bit edge after the switch, with
+    a margin."""
     collect_end = fine_start + (depth + 1) * PERIOD
     chips, _ = signal_truth(signal, collect_end + 3 * PERIOD)
     period = int(math.floor(chips / siggen.CA_LEN))
     to_edge = (-(period + signal.bit_offset_periods)) % siggen.BIT_PERIODS
-    symbols_end = 3 + to_edge + 2 * siggen.BIT_PERIODS + RELEASE_MARGIN_MS
+    symbols_end = 3 + to_edge + RELEASE_SYMBOLS * siggen.BIT_PERIODS + RELEASE_MARGIN_MS
     return int(math.ceil(max(max(settings["ticks_ms"]) + 2, symbols_end))) + 2
 
 

@@ -224,46 +224,111 @@
   endtask
 
   // Navigation after the release of the handed-over channel
+  int e2e_nav_problems;
+  bit e2e_nav_copy;
+
   task automatic e2e_nav_fail(input string msg);
-    fail({"navigation after the release: ", msg});
+    e2e_nav_problems++;
+    if (e2e_nav_copy) $display("[%0t] deliberate test bug detected: %s", $time, msg);
+    else fail({"navigation after the release: ", msg});
   endtask
 
   // Navigation records of the tracked channel against the generated bits
-  task automatic e2e_check_navigation(input int records, input int channel);
+  // A symbol that starts before the first PLL lock read from CH_STATUS is checked for its place in the
+  // records only, because the carrier phase may still move by half a cycle during the pull-in. The
+  // locked symbols share one sign against the bits, taken from the first of them.
+  task automatic e2e_nav_verdict(input logic [255:0] nav[int], input int channel, input longint lock_sample);
     int symbols = 0;
+    int locked = 0;
     int agreeing = 0;
-    int polarity = 0;
-    for (int k = 0; k < records; k++) begin
-      logic [255:0] record = ring_record(E2eNavBase, k);
+    int polarity = -1;
+    longint next_number = 0;
+    int min_symbols = e2e_value.exists("min_symbols") ? int'(e2e("min_symbols")) : 2;
+    e2e_nav_problems = 0;
+    for (int k = 0; k < nav.size(); k++) begin
+      logic [255:0] record = nav[k];
       int count = int'(record[19:16]);
       longint start = longint'(record[64+:48]);
+      longint number = longint'(record[63:32]);
       if (record[7:0] != 8'h04 || int'(record[13:8]) != channel) begin
         e2e_nav_fail($sformatf("navigation record %0d: %h, expected type 04 for channel %0d", k, record, channel));
         continue;
       end
       if (!record[20]) e2e_nav_fail($sformatf("navigation record %0d does not carry the fine-acquisition bit_edge flag", k));
+      if (count < 1 || count > 8) e2e_nav_fail($sformatf("navigation record %0d has symbol count %0d", k, count));
+      if (number != next_number)
+        e2e_nav_fail($sformatf("navigation record %0d starts at symbol %0d, expected %0d", k, number, next_number));
+      next_number = number + count;
       $display("[%0t] navigation record %0d: %0d symbols from symbol %0d, start sample %0d", $time, k, count,
-               record[63:32], start);
+               number, start);
       for (int s = 0; s < count && s < 8; s++) begin
         logic signed [15:0] symbol_value = record[128 + 16 * s +: 16];
-        int truth = e2e_bit_at(start + longint'(real'(s) * 20.0 * E2ePeriod + 10.0 * E2ePeriod));
+        longint symbol_start = start + longint'(real'(s) * 20.0 * E2ePeriod);
+        int truth = e2e_bit_at(symbol_start + longint'(10.0 * E2ePeriod));
         int sign = symbol_value < 0 ? 1 : 0;
         if (truth < 0) begin
           e2e_nav_fail($sformatf("symbol %0d of record %0d lies outside the generated bits", s, k));
           continue;
         end
-        if (symbols == 0) polarity = sign ^ truth;
         symbols++;
+        if (lock_sample < 0 || symbol_start < lock_sample) begin
+          $display("[%0t]   symbol %0d: %0d, generated bit %0d, starts before PLL lock (sign not compared)", $time, s,
+                   symbol_value, truth);
+          continue;
+        end
+        if (polarity < 0) polarity = sign ^ truth;
+        locked++;
         if ((sign ^ truth) == polarity) agreeing++;
-        $display("[%0t]   symbol %0d: %0d, generated bit %0d", $time, s, symbol_value, truth);
+        $display("[%0t]   symbol %0d: %0d, generated bit %0d%s", $time, s, symbol_value, truth,
+                 (sign ^ truth) == polarity ? "" : ", other sign");
       end
     end
-    $display("MEASURE nav_symbols %0d", symbols);
-    if (symbols < (e2e_value.exists("min_symbols") ? int'(e2e("min_symbols")) : 2))
-      e2e_nav_fail($sformatf("%0d navigation symbols, expected at least %0d", symbols,
-                             e2e_value.exists("min_symbols") ? e2e("min_symbols") : 2));
-    if (agreeing != symbols)
-      e2e_nav_fail($sformatf("%0d of %0d symbols agree with the generated bits (one common sign allowed)", agreeing, symbols));
+    if (!e2e_nav_copy) begin
+      $display("MEASURE nav_symbols %0d", symbols);
+      $display("MEASURE nav_symbols_locked %0d", locked);
+    end
+    if (locked < min_symbols)
+      e2e_nav_fail($sformatf("%0d of %0d navigation symbols start after PLL lock, expected at least %0d", locked,
+                             symbols, min_symbols));
+    if (agreeing != locked)
+      e2e_nav_fail($sformatf("%0d of %0d symbols after PLL lock agree with the generated bits (one common sign allowed)",
+                             agreeing, locked));
+  endtask
+
+  // Check the ring's records, then a copy with one symbol inverted when +nav_flip_locked=<n> asks for it
+  // The copy is a deliberate test bug that shows the check fails on a wrong stream. Symbol n counts from the
+  // first symbol that starts after PLL lock.
+  task automatic e2e_check_navigation(input int records, input int channel, input longint lock_sample);
+    logic [255:0] nav[int];
+    int flip;
+    int seen = 0;
+    bit flipped = 1'b0;
+    for (int k = 0; k < records; k++) nav[k] = ring_record(E2eNavBase, k);
+    e2e_nav_copy = 1'b0;
+    e2e_nav_verdict(nav, channel, lock_sample);
+    if (!$value$plusargs("nav_flip_locked=%d", flip)) return;
+
+    // Invert the chosen symbol of a copy
+    for (int k = 0; k < records && !flipped; k++) begin
+      for (int s = 0; s < int'(nav[k][19:16]) && s < 8 && !flipped; s++) begin
+        longint symbol_start = longint'(nav[k][64+:48]) + longint'(real'(s) * 20.0 * E2ePeriod);
+        if (lock_sample < 0 || symbol_start < lock_sample) continue;
+        if (seen++ == flip) begin
+          nav[k][128 + 16 * s +: 16] = ~nav[k][128 + 16 * s +: 16];
+          $display("[%0t] deliberate test bug: symbol %0d of navigation record %0d inverted in a copy", $time, s, k);
+          flipped = 1'b1;
+        end
+      end
+    end
+    if (!flipped) begin
+      fail($sformatf("no symbol %0d after PLL lock to invert for the deliberate test bug", flip));
+      return;
+    end
+    e2e_nav_copy = 1'b1;
+    e2e_nav_verdict(nav, channel, lock_sample);
+    e2e_nav_copy = 1'b0;
+    if (e2e_nav_problems == 0) fail("the navigation check passed the copy with an inverted symbol");
+    else $display("[%0t] the navigation check failed the copy with an inverted symbol, as it must", $time);
   endtask
 
   // Generated signal through acquisition, handover, tracking and every record ring
@@ -329,7 +394,7 @@
           $display("[%0t] CH_STATUS of channel %0d after the release: %h, owner %0d, active %0d", $time, channel, data,
                    data[1:0], data[5]);
           if (index[16:0] == 0) e2e_nav_fail("no navigation record");
-          else e2e_check_navigation(int'(index[16:0]), channel);
+          else e2e_check_navigation(int'(index[16:0]), channel, lock_sample);
           apb_read(REG_IRQ_RAW, data);
           $display("[%0t] IRQ_RAW %h", $time, data);
           if (data[IRQ_OVERRUN] || data[IRQ_FE_ERROR] || data[IRQ_ACQ_HALT] || data[IRQ_MEAS_HALT])
