@@ -369,27 +369,39 @@ Targets and tests not met
   (``scripts/run_tests.sh top:e2e_ca_noise``, 16.5 million cycles, lock 11.1
   ms after the collection, -0.0004 chip, -0.77 Hz, four symbols).
   ``top:e2e_ca_edge`` locks at 42.0 ms and passes its epoch (-0.0005 chip,
-  0.80 Hz) but fails the navigation check, because its first symbol, which
-  begins one period after the switch and ends before lock, has the other
-  sign than the three after it. The replay on its samples gives that sign
-  change for half of the start phases, a half-cycle change of the carrier
-  during the pull-in, so the RTL follows the models here too. The check
-  takes one common sign for every symbol of the record, which a symbol
-  formed before PLL lock need not share, and the case stays failing as it
-  is. Both pass in the terrestrial build (``scripts/run_tests.sh
+  0.80 Hz). Its first symbol, which begins one period after the switch and
+  ends before lock, has the other sign than the three after it. The replay
+  on its samples gives that sign change for half of the start phases, a
+  half-cycle change of the carrier during the pull-in, so the RTL follows
+  the models here too. The navigation check took one common sign for every
+  symbol of the record and failed the case. It now compares only the
+  symbols that start after the first PLL lock that the testbench reads (a
+  rule of the testbench, because the specification is silent, see the
+  weaknesses below), and the case passes with two such symbols
+  (``RUN_ARGS=+nav_flip_locked=1 scripts/run_tests.sh top:e2e_ca_edge``,
+  938 CPU seconds, whose inverted copy of the fourth symbol the check
+  rejected). Both pass in the terrestrial build (``scripts/run_tests.sh
   top_terr:e2e_ca_noise top_terr:e2e_ca_edge``, lock 12.1 ms, -0.0002 and
   -0.0003 chip, 0.49 and 0.59 Hz, four symbols each), the second of which is
-  not in the release set.
+  not in the release set. These runs and the high-dynamic run of
+  ``e2e_ca_noise`` were made under the former check and not repeated.
 - The CI case ``top:e2e_ca_short`` keeps its epoch 40 ms after the
   collection for its CI time, and its generator prints that the model's lock
-  is not checked there. The behavioral loop model leaves 141 of 200 seeds
-  without lock at that epoch, and the replay on the case's samples locks
-  before it at half of the start phases (``python3 dv/tb/top/loop_trials.py
-  e2e_ca_short --replay 8``). Its last recorded run locked 21.1 ms after the
-  collection, so the case passes on the carrier phase that its record hands
-  over, and a change of the fine record can make it fail without a fault in
-  the tracking. Moving the epoch to 100 ms would add about 5 million
-  cycles to it in each build.
+  is not checked there. Its release now waits for a third symbol, which
+  changed its sample file and its handover records. On the new samples the
+  behavioral loop model leaves 141 (switch at 2 periods) and 145 (3
+  periods) of 200 seeds without lock at that epoch, and the replay locks
+  16 to 17 ms after the collection at half of the start phases and not
+  before the epoch at the others (``python3 dv/tb/top/loop_trials.py
+  e2e_ca_short --replay 8``). The RTL run locked 21.1 ms after the
+  collection (``RUN_ARGS=+nav_flip_locked=0 scripts/run_tests.sh
+  top:e2e_ca_short``), so the case passes on the carrier phase that its
+  record hands over, and a change of the fine record can make it fail
+  without a fault in the tracking. The same holds for its navigation check.
+  Its symbols start 4, 24 and 44 ms after the collection, and a lock later
+  than 24 ms leaves one symbol after lock, fewer than the two the check
+  needs. Moving the epoch to 100 ms would add about 5 million cycles to it
+  in each build.
 
 Interface specification
 -----------------------

@@ -115,7 +115,10 @@ from the same generators and models as the long case (``gen_e2e.py``,
        check it for this case, because at 40 ms the model holds lock in
        about a third of its seeds (known issues)
      - 1,191,208 against 1,690,432 input samples, about 14.3 against 20.3
-       million cycles
+       million cycles. High-dynamic: passes (``RUN_ARGS=+nav_flip_locked=0
+       scripts/run_tests.sh top:e2e_ca_short``, 781 CPU seconds without
+       coverage, PLL lock 21.1 ms after the collection, three symbols of
+       which the last two start after lock, inverted copy rejected)
    * - ``top:e2e_ca_noise``, ``top_terr:e2e_ca_noise``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` is ``e2e_ca_short`` searched over five hypotheses
@@ -132,20 +135,25 @@ from the same generators and models as the long case (``gen_e2e.py``,
        seconds without coverage, PLL lock 11.1 ms after the collection,
        code error -0.0004 chip, Doppler error -0.77 Hz, four symbols).
        Terrestrial: passes (920 CPU seconds, lock 12.1 ms, -0.0002 chip,
-       0.49 Hz, four symbols)
+       0.49 Hz, four symbols). Both runs took one sign for all four
+       symbols and have not been made under the rule for symbols after lock
    * - ``top:e2e_ca_edge``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` with the data bit edges moved one period after the
        switch. Its record takes the -500 Hz/s bin, and its epoch lies 100 ms
        after the collection, after the model's lock at 85 ms (high-dynamic)
        and 53 ms (terrestrial)
-     - 16.5 million cycles in each build. High-dynamic: PLL lock 42.0 ms
-       after the collection, the epoch passes (code error -0.0005 chip,
-       Doppler error 0.80 Hz), and the navigation check fails because the
-       first symbol, formed before lock, has the other sign (known issues,
-       900 CPU seconds without coverage). ``top_terr:e2e_ca_edge``, which is
-       not in the release set, passes when run on its own (928 CPU seconds,
-       lock 12.1 ms, -0.0003 chip, 0.59 Hz, four symbols)
+     - 16.5 million cycles in each build. High-dynamic: passes
+       (``RUN_ARGS=+nav_flip_locked=1 scripts/run_tests.sh top:e2e_ca_edge``,
+       938 CPU seconds without coverage, PLL lock 42.0 ms after the
+       collection, code error -0.0005 chip, Doppler error 0.80 Hz, four
+       symbols of which the last two start after lock, inverted copy
+       rejected). Its first symbol, formed before
+       lock, has the other sign than the three after it and is not compared
+       (known issues). ``top_terr:e2e_ca_edge``, which is not in the release
+       set, passed when run on its own with one sign for all four symbols
+       (928 CPU seconds, lock 12.1 ms, -0.0003 chip, 0.59 Hz), and has not
+       been run under the rule for symbols after lock
    * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``,
        ``top:boc_rate_neg_long`` and their terrestrial runs
      - ``top:boc_rate_pos``, ``top:boc_rate_neg``, ``top_terr:boc_rate_pos``
