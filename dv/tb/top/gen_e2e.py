@@ -41,7 +41,7 @@ SCENARIOS = {
     "e2e_ca": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=130, noise_signals=1),
     "e2e_noise": dict(seed=12, cn0=45.0, threshold=None, blocks=4, log2n=11, track=0, noise_signals=0),
     # The CI twin of e2e_ca (which runs in make test-long): the same signal, search, record and handover, with
-    # one early epoch and the release after three symbols, so it drives about two fifths of the cycles. At 40 ms the
+    # one early epoch and the release after three symbols, so it tracks for about half the periods. At 40 ms the
     # loop model has not yet pulled in the 394 Hz/s rate error of the record in most seeds, so the lock of the
     # model is printed and not checked there.
     "e2e_ca_short": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=None, noise_signals=1,
