@@ -118,7 +118,10 @@ from the same generators and models as the long case (``gen_e2e.py``,
        million cycles. High-dynamic: passes (``RUN_ARGS=+nav_flip_locked=0
        scripts/run_tests.sh top:e2e_ca_short``, 781 CPU seconds without
        coverage, PLL lock 21.1 ms after the collection, three symbols of
-       which the last two start after lock, inverted copy rejected)
+       which the last two start after lock, inverted copy rejected).
+       Terrestrial: passes (``scripts/run_tests.sh top_terr:e2e_ca_short``,
+       770 CPU seconds without coverage, lock 16.1 ms, the same three
+       symbols and two after lock)
    * - ``top:e2e_ca_noise``, ``top_terr:e2e_ca_noise``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` is ``e2e_ca_short`` searched over five hypotheses
