@@ -264,6 +264,10 @@ Targets and tests not met
   epoch already comes before the lock that the loop model holds in most
   seeds (``e2e_ca_short`` in the end-to-end item below). The whole run took
   1,492 s on eight cores, so the longest case bounds it, not the total.
+  Since that run the release of ``e2e_ca_short`` waits for a third symbol,
+  because the navigation check now compares only symbols that start after
+  PLL lock. That adds 163,680 input samples (about 2 million cycles) to both
+  builds, and no CI run of the longer case has been made.
 - The top-level testbench simulates about 10,000 cycles per CPU second with
   coverage and about 15,400 without (``top:acq_r8``, section Simulation
   speed of ``doc/verification.rst``). The build options gain about 5 %,
@@ -345,27 +349,39 @@ Targets and tests not met
   (``scripts/run_tests.sh top:e2e_ca_noise``, 16.5 million cycles, lock 11.1
   ms after the collection, -0.0004 chip, -0.77 Hz, four symbols).
   ``top:e2e_ca_edge`` locks at 42.0 ms and passes its epoch (-0.0005 chip,
-  0.80 Hz) but fails the navigation check, because its first symbol, which
-  begins one period after the switch and ends before lock, has the other
-  sign than the three after it. The replay on its samples gives that sign
-  change for half of the start phases, a half-cycle change of the carrier
-  during the pull-in, so the RTL follows the models here too. The check
-  takes one common sign for every symbol of the record, which a symbol
-  formed before PLL lock need not share, and the case stays failing as it
-  is. Both pass in the terrestrial build (``scripts/run_tests.sh
+  0.80 Hz). Its first symbol, which begins one period after the switch and
+  ends before lock, has the other sign than the three after it. The replay
+  on its samples gives that sign change for half of the start phases, a
+  half-cycle change of the carrier during the pull-in, so the RTL follows
+  the models here too. The navigation check took one common sign for every
+  symbol of the record and failed the case. It now compares only the
+  symbols that start after the first PLL lock that the testbench reads (a
+  rule of the testbench, because the specification is silent, see the
+  weaknesses below), and the case passes with two such symbols
+  (``RUN_ARGS=+nav_flip_locked=1 scripts/run_tests.sh top:e2e_ca_edge``,
+  938 CPU seconds, whose inverted copy of the fourth symbol the check
+  rejected). Both pass in the terrestrial build (``scripts/run_tests.sh
   top_terr:e2e_ca_noise top_terr:e2e_ca_edge``, lock 12.1 ms, -0.0002 and
   -0.0003 chip, 0.49 and 0.59 Hz, four symbols each), the second of which is
-  not in the release set.
+  not in the release set. These runs and the high-dynamic run of
+  ``e2e_ca_noise`` were made under the former check and not repeated.
 - The CI case ``top:e2e_ca_short`` keeps its epoch 40 ms after the
   collection for its CI time, and its generator prints that the model's lock
-  is not checked there. The behavioral loop model leaves 141 of 200 seeds
-  without lock at that epoch, and the replay on the case's samples locks
-  before it at half of the start phases (``python3 dv/tb/top/loop_trials.py
-  e2e_ca_short --replay 8``). Its last recorded run locked 21.1 ms after the
-  collection, so the case passes on the carrier phase that its record hands
-  over, and a change of the fine record can make it fail without a fault in
-  the tracking. Moving the epoch to 100 ms would add about 5 million
-  cycles to it in each build.
+  is not checked there. Its release now waits for a third symbol, which
+  changed its sample file and its handover records. On the new samples the
+  behavioral loop model leaves 141 (switch at 2 periods) and 145 (3
+  periods) of 200 seeds without lock at that epoch, and the replay locks
+  16 to 17 ms after the collection at half of the start phases and not
+  before the epoch at the others (``python3 dv/tb/top/loop_trials.py
+  e2e_ca_short --replay 8``). The RTL run locked 21.1 ms after the
+  collection (``RUN_ARGS=+nav_flip_locked=0 scripts/run_tests.sh
+  top:e2e_ca_short``), so the case passes on the carrier phase that its
+  record hands over, and a change of the fine record can make it fail
+  without a fault in the tracking. The same holds for its navigation check.
+  Its symbols start 4, 24 and 44 ms after the collection, and a lock later
+  than 24 ms leaves one symbol after lock, fewer than the two the check
+  needs. Moving the epoch to 100 ms would add about 5 million cycles to it
+  in each build.
 
 Interface specification
 -----------------------
@@ -398,6 +414,16 @@ Weaknesses found by reasoning or probes
   handover.
 - The jerk estimate of the high-dynamic loop settles in about 0.5 s and
   saturates near 119 Hz/s^2 at 16.368 Msps.
+- The interface specification gives the navigation record no PLL-lock flag
+  and does not say what the sign of a symbol formed before PLL lock means,
+  although the carrier phase can still move by half a cycle in the pull-in
+  after a handover (``top:e2e_ca_edge``). Software can only tell such a
+  symbol from the start sample of its record and the time at which it read
+  ``CH_STATUS[8]``. The end-to-end testbench compares the signs of symbols
+  that start after the first lock it reads and checks earlier symbols only
+  for their place in the records (rule in section End-to-end tests of
+  ``doc/verification.rst``), so a sign change before lock is not caught
+  there.
 - The false-loss rates of bit and secondary-code sync at 25 and 30 dB-Hz
   are known from the sync model only (``dv/tb/sync/false_loss.py``, table
   in the unit document of ``itz_sync``), and the requirements give none to
