@@ -676,10 +676,11 @@ out one unit with::
 
    make pnr U=meas
 
-and every unit except ``itz_fft`` and ``itz_cacq`` with ``make pnr``
-(``meas``, ``rsmp``, ``fe``, ``code``, ``sync``, then ``host``, ``loop``,
-``facq`` and ``trk`` at reduced size). ``make pnr U=fft`` and ``make pnr
-U=cacq`` lay out those two at their reduced sizes. The script
+and the units that fit the build machine with ``make pnr`` (``meas``,
+``rsmp``, ``fe``, ``code`` and ``sync`` at full size, then ``trk`` and
+``fft`` at reduced size). ``itz_cacq``, ``itz_facq``, ``itz_loop`` and
+``itz_host`` stay past 40,000 cells at their reduced sizes, and ``make pnr
+U=<unit>`` still lays one of them out at that size. The script
 ``scripts/pnr.sh`` runs synthesis, floorplan, placement, clock tree synthesis and detailed routing in
 ``build/pnr/itz_<unit>/``. It then loads the routed database in OpenROAD
 (``syn/pnr_check.tcl``), counts the signal nets that have no wire, checks that
@@ -1123,21 +1124,15 @@ The layout settings in ``syn/config.mk`` are these.
        synthesis, ``itz_code`` and ``itz_fe`` only
        (``MACRO_CLOCK_DRIVERS_<design>``, ``syn/cts_macro_clock.tcl``)
 
-The figures of ``itz_meas`` and ``itz_fe`` below were measured with the port
-delays against the ideal clock at the ``clk`` port, before the reference pin
-was introduced. The 5 % minimum input delay was then short of the hold
-requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
-clock tree synthesis), and hold repair put delay buffers on them.
-
 Layout results
 ~~~~~~~~~~~~~~
 
 Every figure in the table comes from ``make pnr U=<unit>`` in the row, after
-detailed routing, with parasitics extracted from the routed wires. Cells are
-counted without fill and tap cells, and include the buffers added in the
-layout. Wall time and peak memory are those of the flow run, on an 8-core
-machine that was also running synthesis and simulation jobs with a load
-average of about 25.
+detailed routing, with parasitics extracted from the routed wires and the
+settings and SDC above. Cells are counted without fill and tap cells, and
+include the buffers added in the layout. Wall time and peak memory are those
+of the flow run (``/usr/bin/time -v``), on an 8-core machine that was also
+running synthesis and simulation jobs with a load average of 15 to 22.
 
 .. list-table::
    :header-rows: 1
@@ -1150,136 +1145,116 @@ average of about 25.
      - WC setup / hold slack (ps)
      - BC setup / hold slack (ps)
      - Wall time, peak memory
-     - Command
    * - ``itz_meas``
-     - 9,688
-     - 2,668
-     - yes, 0 unrouted nets
+     - 10,865
+     - 3,348
+     - 0 unrouted nets of 11,648
      - 0
-     - 1,015.9 / 24.9
-     - 1,308.0 / 4.7
-     - 56 min, 7,228 MB
-     - ``make pnr U=meas``
+     - 781.3 / 58.9
+     - 1,174.6 / 4.1
+     - 21 min, 6,899 MB
    * - ``itz_rsmp``
      - 6,753 and 8 macros
      - 69,357
-     - yes, 0 unrouted nets of 7,166
+     - 0 unrouted nets of 7,166
      - 0
      - 367.9 / 78.4
      - 936.2 / 9.4
      - 18 min from clock tree synthesis on, 13,868 MB
-     - ``make pnr U=rsmp``
    * - ``itz_fe``
-     - 11,130
+     - 10,386 and 4 macros
      - 6,051
-     - yes, 0 unrouted nets
+     - 0 unrouted nets of 10,653
      - 0
-     - 742.2 / 58.8
-     - 1,149.0 / 4.4
-     - 84 min, 5,835 MB
-     - ``make pnr U=fe``
-   * - ``itz_sync``
-     - stopped in detailed routing (clock tree synthesis passed)
-     - 27,600
-     - not yet
-     -
-     -
-     -
-     -
-     - ``make pnr U=sync``
+     - 584.3 / 58.8
+     - 1,096.1 / 3.9
+     - 13 min, 5,400 MB
    * - ``itz_code``
-     - stopped in detailed routing
+     - 18,451 and 6 macros
      - 40,516
-     - no
-     -
-     -
-     -
-     - 66 min, 13,114 MB
-     - ``make pnr U=code``
+     - 0 unrouted nets of 18,876
+     - 0
+     - 307.1 / 41.0
+     - 938.3 / 4.1
+     - 36 min, 12,132 MB
+   * - ``itz_sync``
+     - 33,084 and 13 macros
+     - 27,600
+     - 0 unrouted nets of 34,352
+     - 0
+     - 175.3 / 48.0
+     - 1,071.8 / 4.5
+     - 58 min of detailed routing, 14,532 MB
 
-``itz_rsmp`` passes every check with the 20 ps hold margin. Its first run
-(5 ps margin, 51 minutes from synthesis at a load average near 25, 14,704
-MB) routed every net with no DRC violation and met setup at both corners
-(370.5 ps at WC, 942.4 ps at BC) and hold at WC (52.4 ps), but missed hold
-at BC by 7.2 ps on the write data of the snapshot RAM
-(``u_snapshot.g_row[1].g_col[0].g_m.u_macro/wd_in[16]``). The macro asks
-for 50 ps of hold on top of the 50 ps clock uncertainty, and the routed
-wires took about 12 ps of the margin that repair had left. The second run
-repeated clock tree synthesis and routing with a 20 ps margin on the placed
-design of the first (742 and 49 hold buffers in the two repair passes), and
-detailed routing ended with no violation after its fourth iteration (1,465, 113, 80, 0).
+Every data port of these units carries a minimum and a maximum delay (1,430
+ports of ``itz_meas``, 655 of ``itz_fe``, 576 of ``itz_code`` and 1,861 of
+``itz_sync``), and
+the only timing exception is the false path from ``time_mark`` of
+``itz_meas``. The least
+hold slack of every unit lies at BC, within 10 ps of zero, because hold
+repair stops at its margin. The router log shows the violations after each
+iteration of the detailed router, and every unit ends with none.
 
-``itz_meas`` passes every check. With no hold margin, a first run missed
-hold at the fast corner by 0.2 ps, from ``mark_settle_reg[1]`` through one
-AND gate to ``mark_low_reg`` of the time mark edge detector, because hold
-repair works on estimated parasitics and the extracted wires of the routed
-unit took the last fraction of a picosecond. A margin of 20 ps made clock
-tree synthesis stop at its buffer limit (1,755 buffers and -11 ps left on the
-``slip_seen_reg`` inputs), and the 5 ps margin of the table run leaves 4.7
-ps. The unit has 1,430 ports, and hold repair puts its delay buffers mostly
-on input-to-flop paths.
+.. list-table::
+   :header-rows: 1
 
-``itz_fe`` also passes every check. The four sample ring banks
-(``fakeregfile_128x64``) are placed by the macro placer, and hold repair after
-clock tree synthesis adds 906 buffers. The least hold slack, 4.4 ps at BC, is
-on the AGC histogram counter ``u_agc.agc_i_hist[10]``, which feeds itself
-through two gates. The worst setup path at WC runs from the ``cfg_shift``
-input to the ``smp_i`` register. Detailed routing took 63 of the 84 minutes,
-with 2,360 violations after its first iteration and none after its fourth.
+   * - Unit
+     - Hold buffers (clock tree, global routing)
+     - Router violations per iteration
+   * - ``itz_meas``
+     - 1,067, 0
+     - 2,157, 229, 74, 4, 4, 0
+   * - ``itz_fe``
+     - 192, 0
+     - 2,309, 205, 119, 20, 0
+   * - ``itz_code``
+     - 960, 1
+     - 5,397, 676, 432, 8, 0
+   * - ``itz_sync``
+     - 3,470, 4
+     - 9,540, 1,538, 1,106, 48, 0
 
-With the port delays against the ideal clock, ``itz_sync`` failed in clock
-tree synthesis. After the tree was built, hold repair found 3,114 failing
-endpoints, led by the write data of the secondary mask RAM (-301.9 ps at
-``u_mask_ram``), which comes straight from ``code_rd_sec_mask`` and
-``code_rd_sec_len``, and by the event queue ``u_events``, written straight
-from the ``prompt`` and ``bitsync`` inputs (-248.9 ps). Repair added 6,396
-buffers and stopped at its buffer limit (RSZ-0060) with -103.0 ps left.
+``itz_code`` and ``itz_fe`` pass with the macro clock drivers (Macro clock
+pins below).
+Without them its clock tree stage needed 2,468 hold buffers at the 5 ps
+margin and stopped at the buffer limit of hold repair twice with 20 ps, at
+best with -86.1 ps left on the write data of the secondary mask register
+file. An earlier run with the stock tree and the port delays against the
+ideal clock was stopped in detailed routing at 13,114 MB, to free the
+machine for a CI run.
 
-With the port delays referred to a flip-flop clock pin (commit ``6b4da32``,
-run in a copy of the tree at that commit with ``NUM_CORES=3 nice -n 5 make
-pnr U=sync``), clock tree synthesis of ``itz_sync`` passes. Hold repair
-found 1,967 failing endpoints, led by the write data of the header RAM of the
-navigation FIFO (-184.9 ps at ``u_fifo.u_header_ram``), added 3,470 buffers and left 5.0 ps of hold slack,
-with no setup violation. Global routing added 4 more hold buffers. The first
-iteration of the detailed router took 32 minutes and left 9,540 violations,
-at 13,088 MB. The second iteration was at 3,258 violations, 90 % through,
-when the run ended without a routed database (the flow process was gone and
-the router log was never closed), so the table has no routed figures for it.
-It has not been run again.
+``itz_sync`` passes with the stock clock tree. Its clock tree stage and global
+routing ran in one flow run, and detailed routing was resumed from the
+global-routing database of that run after the first run of the router had
+ended with its process gone, 90 % through its second iteration. The resumed
+router took 58 minutes, most of it in the first two iterations. With the port
+delays against the ideal clock, hold repair had stopped at its buffer limit
+with -103.0 ps left (6,396 buffers), led by the write data of the secondary
+mask RAM, which comes straight from ``code_rd_sec_mask``.
 
-The route section of ``syn/pnr_check.tcl`` and ``scripts/pnr_report.py``
-were tried on the clock tree database of that run (``4_1_cts.odb``). They
-read 33,074 cells, 13 macros, 1,861 ports with no port delay missing, and
-34,342 nets without wires (no routing yet), and the reader failed on the
-missing timing reports and router log, as it should. They have not yet read
-a routed unit.
+``itz_rsmp`` passes with a 20 ps hold margin. Its first run with 5 ps missed
+hold at BC by 7.2 ps on the write data of the snapshot RAM
+(``u_snapshot.g_row[1].g_col[0].g_m.u_macro/wd_in[16]``), because the
+routed wires took about 12 ps of the margin that repair had left. The
+second run repeated clock tree synthesis and routing on the placed design of
+the first. Note that the layout is that of the RTL before ``itz_rsmp``
+gained its snapshot-valid and word-count outputs for the search refusal of
+``itz_cacq`` (a flag and a 14-bit register), and the unit has not been laid
+out again since.
 
-The first layout of ``itz_meas`` took 86 minutes at this load, most of it in the
-pin access of global and detailed routing and in the first two iterations
-of the router. In ``itz_rsmp`` the eight snapshot macros were placed, hold
-repair added 1,721 buffers and global routing finished, but the detailed
-router was stopped by the out-of-memory killer of the machine at 9,558 MB
-in its first iteration. It was not run again.
+``itz_meas`` and ``itz_fe`` had passed before with the port delays against
+the ``clk`` port. The 5 % minimum input delay was then short of the hold
+requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
+clock tree synthesis), and hold repair put delay buffers on them (``itz_meas``
+9,688 cells, 56 minutes, ``itz_fe`` 11,130 cells, 84 minutes). With a 20 ps
+margin the clock tree stage of ``itz_meas`` stopped at the buffer limit, which
+is why the margin is 5 ps.
 
-``itz_code`` passed clock tree synthesis with 4,360 hold buffers and no setup
-violation, and global routing added 296 more hold buffers. The detailed
-router left 6,061 violations after its first iteration, which took 21
-minutes. It was stopped 37 minutes in, at 40 % of its second iteration
-with 4,563 violations and a peak of 13,114 MB, to free memory and CPU for
-the CI run on the same machine, and the unit has not been laid out to the
-end.
-
-Two later runs of ``itz_code`` with the port delays against a flip-flop
-clock pin and a 20 ps hold margin stopped in clock tree synthesis. Hold
-repair found 2,696 failing endpoints, led by the write data of the
-secondary mask register file (``u_mask_ram.g_row[0].g_col[1].g_m.u_macro``,
--204.7 ps), added 4,384 buffers and stopped at its buffer limit (RSZ-0060)
-with -86.1 ps left. The write data of that register file comes from its own
-read port through the merge multiplexer. The second run registered the
-merged row in front of the write port, which did not help (4,410 buffers,
--163.0 ps left), so that change was taken back. The earlier run above passed
-clock tree synthesis with the 5 ps margin, which is why the margin of 20 ps
-is kept for ``itz_rsmp`` alone.
+``itz_trk`` and ``itz_fft`` have not been laid out at their reduced sizes
+(31,677 and 34,373 cells after synthesis), because the layouts of the full-size
+units took the time. ``itz_cacq``, ``itz_facq``, ``itz_loop`` and ``itz_host``
+stay past 40,000 cells at their reduced sizes (Reduced sizes above) and are
+not laid out.
 
 Macro clock pins
 ~~~~~~~~~~~~~~~~
