@@ -81,9 +81,9 @@ Targets and tests not met
   ps), so a unit figure is not a bound.
 - ``make synth`` has not been timed on an idle machine. On the final RTL
   the high-dynamic units took 1,132 s of wall time three at a time beside a
-  layout and other jobs (load average 17 to 22), 2,163 CPU seconds in all and
-  1,892 of them in ABC. The longest unit (``itz_trk``, 546 CPU seconds)
-  bounds a run on idle cores at about 20 minutes, which is an estimate. Three
+  layout and other jobs (load average 17 to 22), 2,147 CPU seconds in all and
+  1,879 of them in ABC. The longest unit (``itz_trk``, 546 CPU seconds)
+  bounds a run on idle cores at about 20 minutes, which is an estimate. Four
   units changed after that run and were synthesized again by the same target.
   The unit netlists are not optimized across unit boundaries, which gives
   about 7 % more cells than a flat run.

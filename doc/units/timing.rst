@@ -79,14 +79,14 @@ The figures below come from ``make synth`` on the landed RTL (``SYNTH_JOBS=3``),
 in a clean clone of the tree. The eleven units of the high-dynamic build were
 first synthesized together in 1,132 s of wall time (units and top, before
 timing), on a machine that was also running a layout, two other synthesis
-jobs and simulations, with a load average of 17 to 22 on its 8 cores. Three
+jobs and simulations, with a load average of 17 to 22 on its 8 cores. Four
 units changed after that run and were synthesized again by the same target
-(``itz_trk``, ``itz_fft`` and ``itz_cacq``), and the other units were up to
-date. The terrestrial build reuses the seven units that do not take
+(``itz_trk``, ``itz_fft``, ``itz_cacq`` and ``itz_rsmp``), and the other
+units were up to date. The terrestrial build reuses the seven units that do not take
 ``HIGH_DYNAMIC`` and synthesized its four own units in 1,637 s with
 ``SYNTH_JOBS=1`` during the layout. No run has been made on an idle machine.
 The CPU time is the better measure of the work, and the high-dynamic units
-add up to 2,163 CPU seconds, of which 1,892 are in ABC. Three units side by
+add up to 2,147 CPU seconds, of which 1,879 are in ABC. Three units side by
 side therefore take about 20 minutes on idle cores, bounded by ``itz_trk``
 (546 CPU seconds), which is an estimate from the CPU times, not a measured run.
 Timing the stitched netlist in OpenSTA takes about 5 minutes per corner and
@@ -121,13 +121,13 @@ beside a detailed router of 14 GB.
      - 584
      - 959
    * - ``itz_cacq``
-     - 130,562
-     - 98,978
+     - 131,457
+     - 99,043
      - 35
-     - 363
-     - 331
-     - 355
-     - 705
+     - 348
+     - 319
+     - 356
+     - 707
    * - ``itz_fft``
      - 72,439
      - 62,795
@@ -185,12 +185,12 @@ beside a detailed router of 14 GB.
      - 51
      - 323
    * - ``itz_rsmp``
-     - 5,738
-     - 27,514
+     - 5,737
+     - 27,519
      - 8
-     - 23
+     - 22
      - 8
-     - 52
+     - 22
      - 307
    * - top (``itz_gnss``)
      - 15
@@ -201,11 +201,11 @@ beside a detailed router of 14 GB.
      - 83
      - 171
    * - whole design
-     - 850,296
-     - 336,474
+     - 851,190
+     - 336,544
      - 213
-     - 2,163
-     - 1,892
+     - 2,147
+     - 1,879
      -
      - 1,221
 
@@ -227,13 +227,13 @@ register is the 768-bit ``chan_status`` bus of ``itz_loop``.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``), 850,296 cells, 336,474 um2,
+   * - ``HIGH_DYNAMIC=1`` (``itz_gnss_hd``), 851,190 cells, 336,544 um2,
        213 macros
      - 417
      - -3
      - 1,135
      - -52
-   * - ``HIGH_DYNAMIC=0`` (``itz_gnss_terr``), 806,019 cells, 331,228 um2,
+   * - ``HIGH_DYNAMIC=0`` (``itz_gnss_terr``), 806,913 cells, 331,298 um2,
        213 macros
      - 437
      - -3
