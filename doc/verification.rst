@@ -2053,6 +2053,16 @@ were added, and rows of 29,196 cycles or more include them.
      - Netlists
      - Result
      - Run time
+   * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe rsmp cacq``
+     - ``itz_fe`` (10,092 cells), ``itz_rsmp`` (5,737) and ``itz_cacq``
+       (131,457) of the landed RTL, with the search refusal on a missing or
+       short snapshot, from ``make synth`` (its unit folders linked as
+       ``build/syn/itz_<unit>``)
+     - PASS. Control outputs known after the one reset cycle and after
+       each reset in traffic, ``SRCH_CYCLES`` 1,532 in both searches, both
+       acquisition records equal to the model.
+     - compile 12 s (1.5 GB), 29,196 cycles in 602 s (568 MB), beside the
+       CI run
    * - ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq``
      - ``itz_fe`` (10,092 cells), ``itz_cacq`` of the current RTL (131,169
        cells)
