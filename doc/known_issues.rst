@@ -553,21 +553,19 @@ Weaknesses found by reasoning or probes
   that return X while idle, ``scripts/gls.sh map 1`` still passes, so the
   gate-level test does not show whether any read depends on the read-data
   hold that ``syn/ram_map`` assumes.
-- The gate-level check (``make gls``) has not been run on a full-size
-  netlist, because no full-size netlist of the current RTL exists. The
-  unit netlists of ``make synth-unit`` stand in for it.
-  ``GLS_RESET_CYCLES=1 scripts/gls.sh units fe cacq`` passes with the
-  ``itz_fe`` and ``itz_cacq`` netlists of the current RTL, the resets in
-  traffic included. The runs with seven netlists (``units fe rsmp code fft
-  facq trk meas``) and with all eleven (``units all``) passed with
-  netlists of earlier RTL, before the resets in traffic were added, and
-  have not been repeated. The test tracks no channel, so the netlists of
-  ``itz_trk``, ``itz_loop`` and ``itz_sync`` see only reset, register
-  accesses and idle.
+- ``make gls`` passes on the stitched full-size netlists of both builds,
+  but of the RTL before the search refusal on a missing or short snapshot
+  (``itz_rsmp``, ``itz_cacq`` and the top changed). The landed netlists of
+  those units pass at gate level in ``GLS_RESET_CYCLES=1 scripts/gls.sh
+  units fe rsmp cacq``, with the other units as RTL, and the full-size run
+  of the landed high-dynamic netlist had not finished when the results were
+  written. The test tracks no channel, so the netlists of ``itz_trk``,
+  ``itz_loop`` and ``itz_sync`` see only reset, register accesses and idle.
 - The ``units`` mode of ``scripts/gls.sh`` runs the high-dynamic build
   only, because ``make synth-unit`` synthesizes every unit with
   ``HIGH_DYNAMIC`` 1 and the wrapper of a netlist stops on any other value.
-  No terrestrial netlist has been simulated.
+  The terrestrial build has been simulated at gate level only as the whole
+  stitched netlist of ``make gls GLS_NICKNAME=itz_gnss_terr``.
 - Icarus is pessimistic where synthesis forms the reset or a load of a
   register from the register's own old value (``p & !p``), so a unit
   netlist can fail the gate-level test from X although it matches the RTL,
@@ -583,9 +581,10 @@ Weaknesses found by reasoning or probes
   the RTL by ``make reset-x`` with idle inputs and by
   ``top:obs_reset_min`` at power-up and four points of traffic. At gate
   level the test resets from X at power-up and then for one cycle in a
-  search and in a record burst. The resets in traffic have been run with
-  the ``itz_fe`` and ``itz_cacq`` netlists only, every other unit as RTL,
-  and with netlists of the high-dynamic build only.
+  search and in a record burst. The resets in traffic have been run on the
+  full-size netlists of both builds (``make gls``) and on the landed
+  ``itz_fe``, ``itz_rsmp`` and ``itz_cacq`` netlists with the other units
+  as RTL.
 - The RTL line and branch figures of ``make ci`` come from the unit tests
   and the top-level cases on the line-coverage build. A line or branch that
   only a case of the cover-point build (``top+points``) reaches is counted

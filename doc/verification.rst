@@ -2036,7 +2036,8 @@ takes about 13 minutes to compile instead of half a minute.
 Results
 ^^^^^^^
 
-Every run below used the high-dynamic build. A ``units`` run uses the RTL
+Every run below used the high-dynamic build unless it names the terrestrial
+one. A ``units`` run uses the RTL
 for every unit that it does not name. The netlists are those of ``make
 synth-unit U=<unit>``, with the cell counts given. Run times are wall-clock
 times on a machine shared with other jobs, with the load named where it
@@ -2174,10 +2175,22 @@ were added, and rows of 29,196 cycles or more include them.
      - none (Verilator, both builds)
      - PASS, 15,779 cycles each
      - Verilator builds of 5 to 11 minutes
-   * - ``make gls``
-     - full-size netlist of ``make synth``
-     - Not run, because no full-size netlist of the current RTL exists.
-     -
+   * - ``make gls`` and ``make gls GLS_NICKNAME=itz_gnss_terr``
+     - stitched full-size netlists of ``make synth`` (``itz_gnss.v``),
+       high-dynamic 850,296 cells and terrestrial 806,019 cells, of the RTL
+       before the search refusal on a missing or short snapshot
+     - PASS in both builds. Control outputs known after the one reset cycle
+       and after each reset in traffic, ``SRCH_CYCLES`` 1,532 in both
+       searches, both acquisition records equal to the model, no ``ERROR``
+       line.
+     - compile 75 and 72 s (8.4 and 8.0 GB), 29,196 cycles in 4,170 and
+       3,563 s (3.0 and 2.9 GB), beside a layout and the CI run
+   * - ``BUILD=build2 scripts/gls.sh netlist itz_gnss_hd``
+     - stitched netlist of the landed RTL (851,190 cells), linked as
+       ``build2/syn/itz_gnss_hd/itz_gnss.v``
+     - started beside the CI run and not finished when these results were
+       written, so no result
+     - compile 74 s (8.5 GB)
 
 Three failures of ``itz_cacq`` netlists were traced to the same kind of
 X-pessimism, with ``GLS_WATCH_X=1`` and a VCD of ``u_cacq`` at the reset or
