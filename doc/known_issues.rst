@@ -256,18 +256,17 @@ Targets and tests not met
   threshold dropped lock in two of six seeds). At 35 dB-Hz the C/N0 field
   reads 33 dB-Hz.
 - Four top-level cases of CI run longer than the 5 minutes per case that
-  CI aims at. In the CI run of ``7de87a4`` (``.ci/run``, 8 cores) they took
-  1,102 CPU seconds (``top_terr:e2e_ca_short``), 793 (``top+points:e2e_ca_short``),
-  484 (``top+points:e2e_noise``) and 357 (``top_terr:boc_rate_pos``). The
-  chain cases need a fine record of 59 dumps and 47 ms of tracking for two
-  navigation symbols (about 11.7 million cycles each), and their 40 ms
-  epoch already comes before the lock that the loop model holds in most
-  seeds (``e2e_ca_short`` in the end-to-end item below). The whole run took
-  1,492 s on eight cores, so the longest case bounds it, not the total.
-  Since that run the release of ``e2e_ca_short`` waits for a third symbol,
-  because the navigation check now compares only symbols that start after
-  PLL lock. That adds 163,680 input samples (about 2 million cycles) to both
-  builds, and no CI run of the longer case has been made.
+  CI aims at. In the CI run of ``0f07d0f`` (``.ci/run``, 8 cores) they took
+  1,242 CPU seconds (``top_terr:e2e_ca_short``), 891
+  (``top+points:e2e_ca_short``), 467 (``top+points:e2e_noise``) and 357
+  (``top_terr:boc_rate_pos``). The chain cases need a fine record of 59
+  dumps and tracking up to a third navigation symbol (about 14.3 million
+  cycles each), because the navigation check compares only symbols that
+  start after PLL lock, and their 40 ms epoch already comes before the
+  lock that the loop model holds in most seeds (``e2e_ca_short`` in the
+  end-to-end item below). That run took 2,413 s beside three gate-level
+  runs. The longest case bounds it, and on an idle machine the earlier tree
+  with the shorter ``e2e_ca_short`` took 1,492 s.
 - The top-level testbench simulates about 10,000 cycles per CPU second with
   coverage and about 15,400 without (``top:acq_r8``, section Simulation
   speed of ``doc/verification.rst``). The build options gain about 5 %,
