@@ -409,6 +409,15 @@ HOME, 8 cores, no other job on the machine) gave these figures, from the
      - 98.0 % of lines and 91.2 % of branches (unit tests and the cases of
        ``top`` and ``top_terr``), 38 of 38 cover points
 
+The CI run of the landed tree (``0f07d0f``, clean clone, empty HOME, 8
+cores) passed every part in 2,413 s, beside three gate-level runs in
+Icarus and the start of a layout. It took 11,017 CPU seconds (builds
+1,921, runs 7,528, mutants 1,134 with 28 killed and 2 waived, proofs 221).
+Its longest cases were ``top_terr:e2e_ca_short`` (1,242 CPU seconds) and
+``top+points:e2e_ca_short`` (891), which now track up to a third symbol.
+Coverage gave 98.0 % of lines, 91.2 % of branches and 38 of 38 cover
+points.
+
 The same set under ``taskset -c 0,1`` (``a86fdee``, the same RTL and tests,
 ``nproc`` 2, so two jobs), beside ``make test-long`` on the other six cores,
 passed in 5,321 s with 10,592 CPU seconds (test builds 1,671, test runs
