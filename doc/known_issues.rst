@@ -100,21 +100,22 @@ Targets and tests not met
   other units has used. ``itz_sync`` and the reduced ``itz_trk`` keep the
   stock tree, because there the drivers cost 448 and 134 hold buffers, and
   ``itz_host`` and ``itz_loop`` have not been run with them.
-- No unit past 40,000 cells has been laid out. ``make pnr`` lays out
-  ``itz_trk`` and ``itz_fft`` at the reduced sizes of ``syn/config.mk``
-  (31,677 cells at one lane of four channels and a dump FIFO of two records,
-  and 34,373 cells at 256 points and a working width of 12 bits), but
-  neither run was made, because the layouts of the full-size units took the
-  time. The reduced RTL has not been simulated. Every reduced size has been
-  synthesized (``REDUCED=1 scripts/synth.sh``) and passes the layout-size
-  pass of ``make elab``. With one lane, the multiplexers between lanes are
-  not in the ``itz_trk`` layout. The bound checkers of ``itz_trk`` and
-  ``itz_loop`` keep the full channel and lane widths, so they do not apply
-  at a reduced size. At two fine slots, Verilator reports 74 places in
-  ``itz_facq`` where a 3-bit slot number indexes a two-entry array, and
-  whether a slot number can exceed 1 there has not been checked. A reduced
-  width shortens the multipliers of ``itz_fft``, so its layout would not
-  show the timing of the full-width datapath after routing.
+- Of the units past 40,000 cells only ``itz_trk`` has been laid out, at its
+  reduced size of one lane and four channels with a dump FIFO of two records
+  (``make pnr U=trk``: 39,762 cells and 32 macros, every net routed, no DRC,
+  0.9 ps of hold slack at BC). ``itz_fft`` has not been laid out at its
+  reduced size (34,373 cells at 256 points and a working width of 12 bits),
+  because the other layouts took the time. The reduced RTL has not been
+  simulated. Every reduced size has been synthesized (``REDUCED=1
+  scripts/synth.sh``) and passes the layout-size pass of ``make elab``.
+  With one lane, the multiplexers between lanes are not in the ``itz_trk``
+  layout. The bound checkers of ``itz_trk`` and ``itz_loop`` keep the full
+  channel and lane widths, so they do not apply at a reduced size. At two
+  fine slots, Verilator reports 74 places in ``itz_facq`` where a 3-bit
+  slot number indexes a two-entry array, and whether a slot number can
+  exceed 1 there has not been checked. A reduced width shortens the
+  multipliers of ``itz_fft``, so its layout would not show the timing of
+  the full-width datapath after routing.
 - ``itz_loop``, ``itz_host`` and ``itz_facq`` stay above 40,000 cells at
   their reduced sizes, so they cannot be laid out in the memory that one run
   can have on the build machine. ``itz_loop`` has 58,635 cells at 16
@@ -552,14 +553,12 @@ Weaknesses found by reasoning or probes
   that return X while idle, ``scripts/gls.sh map 1`` still passes, so the
   gate-level test does not show whether any read depends on the read-data
   hold that ``syn/ram_map`` assumes.
-- ``make gls`` passes on the stitched full-size netlists of both builds,
-  but of the RTL before the search refusal on a missing or short snapshot
-  (``itz_rsmp``, ``itz_cacq`` and the top changed). The landed netlists of
-  those units pass at gate level in ``GLS_RESET_CYCLES=1 scripts/gls.sh
-  units fe rsmp cacq``, with the other units as RTL, and the full-size run
-  of the landed high-dynamic netlist had not finished when the results were
-  written. The test tracks no channel, so the netlists of ``itz_trk``,
-  ``itz_loop`` and ``itz_sync`` see only reset, register accesses and idle.
+- ``make gls`` passes on the stitched full-size netlists of both builds.
+  The high-dynamic netlist of the landed RTL passes (851,190 cells), and the
+  terrestrial one was run on the RTL before the search refusal on a missing
+  or short snapshot (``itz_rsmp``, ``itz_cacq`` and the top changed). The
+  test tracks no channel, so the netlists of ``itz_trk``, ``itz_loop`` and
+  ``itz_sync`` see only reset, register accesses and idle.
 - The ``units`` mode of ``scripts/gls.sh`` runs the high-dynamic build
   only, because ``make synth-unit`` synthesizes every unit with
   ``HIGH_DYNAMIC`` 1 and the wrapper of a netlist stops on any other value.

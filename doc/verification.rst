@@ -2197,9 +2197,10 @@ were added, and rows of 29,196 cycles or more include them.
    * - ``BUILD=build2 scripts/gls.sh netlist itz_gnss_hd``
      - stitched netlist of the landed RTL (851,190 cells), linked as
        ``build2/syn/itz_gnss_hd/itz_gnss.v``
-     - started beside the CI run and not finished when these results were
-       written, so no result
-     - compile 74 s (8.5 GB)
+     - PASS. Control outputs known after the one reset cycle and after
+       each reset in traffic, ``SRCH_CYCLES`` 1,532 in both searches, both
+       acquisition records equal to the model.
+     - compile 74 s (8.5 GB), 29,196 cycles in 3,581 s (3.0 GB)
 
 Three failures of ``itz_cacq`` netlists were traced to the same kind of
 X-pessimism, with ``GLS_WATCH_X=1`` and a VCD of ``u_cacq`` at the reset or

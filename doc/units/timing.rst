@@ -1185,8 +1185,17 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 175.3 / 48.0
      - 1,071.8 / 4.5
      - 58 min of detailed routing, 14,532 MB
+   * - ``itz_trk``, reduced (one lane, four channels)
+     - 39,762 and 32 macros
+     - 18,695
+     - 0 unrouted nets of 41,778
+     - 0
+     - 473.7 / 57.6
+     - 677.8 / 0.9
+     - 31 min, 13,717 MB
 
-Every data port of these units carries a minimum and a maximum delay (1,430
+Every data port of these units carries a minimum and a maximum delay (1,736 of ``itz_trk``,
+1,430
 ports of ``itz_meas``, 655 of ``itz_fe``, 576 of ``itz_code`` and 1,861 of
 ``itz_sync``), and
 the only timing exception is the false path from ``time_mark`` of
@@ -1213,6 +1222,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_sync``
      - 3,470, 4
      - 9,540, 1,538, 1,106, 48, 0
+   * - ``itz_trk``, reduced
+     - 5,723, 0
+     - 9,826, 1,164, 660, 21, 5, 5, 0
 
 ``itz_code`` and ``itz_fe`` pass with the macro clock drivers (Macro clock
 pins below).
@@ -1250,9 +1262,10 @@ clock tree synthesis), and hold repair put delay buffers on them (``itz_meas``
 margin the clock tree stage of ``itz_meas`` stopped at the buffer limit, which
 is why the margin is 5 ps.
 
-``itz_trk`` and ``itz_fft`` have not been laid out at their reduced sizes
-(31,677 and 34,373 cells after synthesis), because the layouts of the full-size
-units took the time. ``itz_cacq``, ``itz_facq``, ``itz_loop`` and ``itz_host``
+``itz_trk`` passes at its reduced size with the stock clock tree, with
+0.9 ps of hold slack left at BC. ``itz_fft`` has not been laid out at its
+reduced size (34,373 cells after synthesis), because the other layouts took
+the time. ``itz_cacq``, ``itz_facq``, ``itz_loop`` and ``itz_host``
 stay past 40,000 cells at their reduced sizes (Reduced sizes above) and are
 not laid out.
 
