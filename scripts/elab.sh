@@ -7,13 +7,21 @@ out=${BUILD:-build}/elab
 mkdir -p "$out"
 mapfile -t files < <(scripts/filelist.sh rtl/itz_gnss.f)
 fail=0
+
+# Elaborate one design and check it (log, top, read_slang options and files)
+yosys_check() {
+  local log=$1 top=$2
+  shift 2
+  yosys -q -l "$log" -p "read_slang -Irtl $* --top $top; \
+      hierarchy -check -top $top; proc; flatten; opt_clean; \
+      check -assert; \
+      select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr" > /dev/null 2>&1
+}
+
 for hd in 1 0; do
   echo "== elab: Yosys read_slang, HIGH_DYNAMIC=$hd"
   log=$out/elab_hd$hd.log
-  if ! yosys -q -l "$log" -p "read_slang -Irtl -G HIGH_DYNAMIC=$hd --top itz_gnss ${files[*]}; \
-      hierarchy -check -top itz_gnss; proc; flatten; opt_clean; \
-      check -assert; \
-      select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr" > /dev/null 2>&1; then
+  if ! yosys_check "$log" itz_gnss -G HIGH_DYNAMIC=$hd "${files[@]}"; then
     echo "FAIL elab HIGH_DYNAMIC=$hd (see $log)"
     grep -iE "error|warning|assert" "$log" | head -20
     fail=1
@@ -37,10 +45,7 @@ while read -r design defines; do
     fail=1
     continue
   fi
-  if ! yosys -q -l "$log" -p "read_slang -Irtl $flags --top $design ${unit_files[*]}; \
-      hierarchy -check -top $design; proc; flatten; opt_clean; \
-      check -assert; \
-      select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr" > /dev/null 2>&1; then
+  if ! yosys_check "$log" "$design" $flags "${unit_files[@]}"; then
     echo "FAIL elab $design at layout size: Yosys (see $log)"
     grep -iE "error|warning|assert" "$log" | head -10
     fail=1
