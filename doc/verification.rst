@@ -724,11 +724,11 @@ Tests
      - Covers
      - Status
    * - ``regs``
-     - Access held open during reset, reads of ``ID`` and ``BUILD`` in the
-       first cycle after reset, reset values of every status and ring
-       register, read-back of every read-write register with two patterns,
-       ring size 0 to 16, code length range, all 16 byte-strobe patterns,
-       21 unmapped addresses (read and write), 27 read-only registers
+     - Access held open during reset, reads of ``ID``, ``BUILD`` and
+       ``VERSION`` from the first cycle after reset, reset values of every
+       status and ring register, read-back of every read-write register with
+       two patterns, ring size 0 to 16, code length range, all 16 byte-strobe
+       patterns, 20 unmapped addresses (read and write), 28 read-only registers
        (write refused, value unchanged), a go without its byte, a refused
        search, a search go with every field in range refused because no
        snapshot was captured since reset, interrupt raw, enable, status and write-one-to-clear through

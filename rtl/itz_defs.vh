@@ -3,6 +3,10 @@
 `ifndef ITZ_DEFS_VH
 `define ITZ_DEFS_VH
 
+// Block version
+`define ITZ_VERSION_MAJOR   8'd1
+`define ITZ_VERSION_MINOR   8'd0
+
 // Block sizes
 // The layout of the large units sets smaller channel and lane counts from the
 // command line, so each of these can be defined ahead of this file.

@@ -301,7 +301,7 @@ through APB and compares every record with the injected one. The checkers
    * - every RW register with full and random strobes, readback and
        configuration outputs
      - pass, three passes over every RW register
-   * - 26 unmapped addresses (read and write), 27 read-only registers
+   * - 25 unmapped addresses (read and write), 28 read-only registers
      - pass
    * - go pulses with and without their byte strobe, sticky status kept by
        a refused go and cleared by the start of a search or capture, IRQ

@@ -108,6 +108,7 @@ module itz_host_glob #(
   localparam [11:0] A_ID = 12'h000;
   localparam [11:0] A_BUILD = 12'h004;
   localparam [11:0] A_CTRL = 12'h008;
+  localparam [11:0] A_VERSION = 12'h00C;
   localparam [11:0] A_IRQ_RAW = 12'h010;
   localparam [11:0] A_IRQ_ENABLE = 12'h014;
   localparam [11:0] A_IRQ_STATUS = 12'h018;
@@ -343,6 +344,10 @@ module itz_host_glob #(
       end
       A_BUILD: begin
         glob_rdata = {8'd0, 8'd`ITZ_NUM_LANES, 8'd`ITZ_NUM_CH, 7'd0, (HIGH_DYNAMIC != 0)};
+        glob_ro = 1'b1;
+      end
+      A_VERSION: begin
+        glob_rdata = {16'd0, `ITZ_VERSION_MAJOR, `ITZ_VERSION_MINOR};
         glob_ro = 1'b1;
       end
       A_IRQ_RAW: glob_rdata = {{(32 - IRQ_W) {1'b0}}, irq_raw};

@@ -76,7 +76,7 @@ module tb_itz_host;
   localparam longint WATCHDOG = 800000;
 
   // Register offsets
-  localparam bit [15:0] R_ID = 16'h000, R_BUILD = 16'h004, R_CTRL = 16'h008;
+  localparam bit [15:0] R_ID = 16'h000, R_BUILD = 16'h004, R_CTRL = 16'h008, R_VERSION = 16'h00C;
   localparam bit [15:0] R_IRQ_RAW = 16'h010, R_IRQ_ENABLE = 16'h014, R_IRQ_STATUS = 16'h018;
   localparam bit [15:0] R_SAMPLE_LO = 16'h028, R_SAMPLE_HI = 16'h02C;
   localparam bit [15:0] R_SNAP_CTRL = 16'h040, R_SNAP_STATUS = 16'h044;
@@ -1035,6 +1035,7 @@ module tb_itz_host;
     $display("[%0d] reset values", cycle);
     rd_expect(R_ID, 32'h495A_4731, "ID");
     rd_expect(R_BUILD, 32'h0008_3001, "BUILD");
+    rd_expect(R_VERSION, 32'h0000_0100, "VERSION");
     foreach (rw_list[i]) rd_expect(rw_list[i].addr, 0, "reset value");
     rd_expect(R_IRQ_RAW, 0, "IRQ_RAW reset");
     rd_expect(R_AGC_CFG, 32'd16, "AGC_CFG reset");
@@ -1088,7 +1089,6 @@ module tb_itz_host;
 
   task automatic test_decode();
     bit [15:0] unmapped[] = '{
-        16'h00C,
         16'h01C,
         16'h058,
         16'h05C,
@@ -1118,6 +1118,7 @@ module tb_itz_host;
     bit [15:0] read_only[] = '{
         R_ID,
         R_BUILD,
+        R_VERSION,
         R_SAMPLE_LO,
         R_SAMPLE_HI,
         R_SNAP_STATUS,

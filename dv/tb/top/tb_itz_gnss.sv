@@ -126,6 +126,7 @@ module tb_itz_gnss;
   localparam logic [15:0] REG_ID = 16'h000;
   localparam logic [15:0] REG_BUILD = 16'h004;
   localparam logic [15:0] REG_CTRL = 16'h008;
+  localparam logic [15:0] REG_VERSION = 16'h00C;
   localparam logic [15:0] REG_IRQ_RAW = 16'h010;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h014;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h018;

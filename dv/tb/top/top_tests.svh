@@ -143,10 +143,10 @@
   // Unmapped addresses and read-only registers
   task automatic check_errors();
     logic [31:0] prior_value;
-    logic [15:0] unmapped[$] = '{16'h000C, 16'h001C, 16'h005C, 16'h00AC, 16'h00CC, 16'h00DC, 16'h00EC, 16'h00F4,
+    logic [15:0] unmapped[$] = '{16'h001C, 16'h005C, 16'h00AC, 16'h00CC, 16'h00DC, 16'h00EC, 16'h00F4,
                                  16'h00FC, 16'h019C, 16'h01BC, 16'h01DC, 16'h01E0, 16'h0228, 16'h0F28, 16'h0F2C,
                                  16'h0E00, 16'h1C00, 16'h1FFC, 16'h7FFC, 16'hFFFC};
-    logic [15:0] read_only[$] = '{REG_ID, REG_BUILD, REG_SAMPLE_LO, REG_SAMPLE_HI, REG_SNAP_STATUS,
+    logic [15:0] read_only[$] = '{REG_ID, REG_BUILD, REG_VERSION, REG_SAMPLE_LO, REG_SAMPLE_HI, REG_SNAP_STATUS,
                                   REG_SNAP_TAG_EPOCH, REG_SNAP_TAG_SAMPLE_LO, REG_SNAP_TAG_SAMPLE_HI,
                                   REG_SNAP_TAG_PHASE, REG_SRCH_STATUS, REG_SRCH_CYCLES, REG_MEAS_STATUS,
                                   REG_EPOCH_COUNT, REG_LANE_BUSY, REG_RING0 + RING_WR, REG_RING0 + RING_STATUS,
@@ -379,6 +379,8 @@
     apb_read(REG_BUILD, data);
     if (data[0] !== HIGH_DYNAMIC[0]) fail("BUILD register does not report the build");
     if (data[15:8] != 8'd48 || data[23:16] != 8'd8) fail($sformatf("BUILD fields %h", data));
+    apb_read(REG_VERSION, data);
+    if (data !== 32'h0000_0100) fail($sformatf("VERSION read %h, expected major 1 and minor 0", data));
     check_reset_values("after the first reset");
     $display("[%0t] reset values checked", $time);
 
