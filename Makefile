@@ -61,7 +61,7 @@ elab:
 
 # Register header against the interface specification
 header:
-	$(PYTHON) scripts/check_header.py --build $(BUILD)/header
+	$(PYTHON) scripts/check_header.py
 
 # One reset edge from an unknown state, Yosys three-valued simulation of both builds
 reset-x:

@@ -205,6 +205,10 @@ Global registers
      - RW
      - [0] front end enable, [1] fine acquisition enable, [2] measurement
        epochs enable.
+   * - 0x00C
+     - ``VERSION``
+     - RO
+     - [7:0] minor version (0), [15:8] major version (1).
    * - 0x010
      - ``IRQ_RAW``
      - W1C
@@ -284,8 +288,8 @@ Global registers
      - ``SRCH_CFG``
      - RW
      - [5:0] code slot, [9:6] log2 N (6 to 14), [15:10] noncoherent blocks
-       K (1 to 63), [17:16] sideband mode, [20:18] mask count (1 to 4),
-       [27:24] dedup window (cells).
+       K (1 to 63), [17:16] sideband mode (0 none, 1 upper, 2 lower, 3
+       both), [20:18] mask count (1 to 4), [27:24] dedup window (cells).
    * - 0x064
      - ``SRCH_DOP_START``
      - RW
@@ -416,7 +420,11 @@ Global registers
    * - 0x0F0
      - ``SYNC_CFG``
      - RW
-     - Symbol sync settings (unit document of ``itz_sync``).
+     - [5:0] bit-sync lead (0 disables bit sync from signs), [6] count sign
+       changes only on prompts with PLL lock, [11:8] soft symbol shift,
+       [18] secondary-code sync enable, [25:19] secondary-code mismatch
+       limit, [28:26] secondary-code loss count (0 disables the check). The
+       ``itz_sync`` unit document gives the rules.
    * - 0x0F8
      - ``FE_ERROR_COUNT``
      - RO
@@ -495,7 +503,8 @@ Code loading
    * - 0x200
      - ``CODE_SLOT``
      - RW
-     - [5:0] slot. A write also resets the word pointer to zero.
+     - [5:0] slot (64 slots, 0 to 63). A write also resets the word
+       pointer to zero.
    * - 0x204
      - ``CODE_DATA``
      - W

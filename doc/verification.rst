@@ -453,7 +453,7 @@ command given.
      - ``verilator_coverage --write-info`` and
        ``scripts/coverage_report.py`` on the 66 ``coverage.dat`` of the run
    * - lint, elab, header check
-     - 8.5, 25 and 0.6
+     - 8.5, 25 and 0.2
      - ``/usr/bin/time scripts/lint.sh``, ``scripts/elab.sh``,
        ``scripts/check_header.py``
    * - proofs
@@ -2309,13 +2309,25 @@ Register header
 ---------------
 
 ``make header`` (``scripts/check_header.py``) reads the register, interrupt
-and record tables of ``doc/interface.rst`` and compares every offset, field,
-record type, interrupt bit and enumerated value with the macros of
-``sw/itz_gnss_regs.h``, which it prints from a program built with ``cc
--std=c99`` and ``c++ -std=c++11``. A missing, extra or different value, a
-header without its include guard, a macro without parentheses, a signed or
-``long`` literal in a wide mask, a table line it cannot parse or a missing
-compiler fails the check, which runs in ``make ci``.
+and record tables of ``doc/interface.rst``, with the ring, channel, owner,
+record and loop coefficient layouts given in its text, and compares them
+with the macros of ``sw/itz_gnss_regs.h``. Every register offset, indexed
+offset (for example ``ITZ_CH(c, off)`` for every channel), field position and
+width, commit mask bit, interrupt bit, record type and named value of the
+specification must be in the header with the same value, and every header
+macro apart from ``ITZ_REG`` must have its counterpart in the specification.
+A shift of 0 and the mask of a field that ends at the top bit may be left
+out. The access column must be one of RO, RW, W, W1C and RW/W, and every
+channel shadow register must be RW. The header carries no access, so access
+is checked in the specification only.
+
+The script evaluates each macro itself. It accepts unsigned literals joined
+by ``+``, ``*``, ``<<`` and ``|``, with ``ull`` literals in a value wider than
+32 bits and with the expression and each macro parameter in parentheses. A
+table, row, field or header line that it cannot parse, a missing table or
+layout sentence, a field without a header name in its name tables and a
+header without its include guard fail the check, which runs in ``make ci``.
+The header is not compiled.
 
 Known issues
 ------------

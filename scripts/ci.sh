@@ -43,7 +43,7 @@ start_part lint scripts/lint.sh
 lint_pid=$!
 start_part elab scripts/elab.sh
 elab_pid=$!
-start_part header python3 scripts/check_header.py --build "$build/ci_header"
+start_part header python3 scripts/check_header.py
 header_pid=$!
 start_part test env BUILD_JOBS="${BUILD_JOBS:-$half}" TEST_JOBS="${TEST_JOBS:-$jobs}" BUILD="$build/ci_test" \
   scripts/coverage_parallel.sh $TESTS

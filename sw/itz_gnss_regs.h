@@ -30,6 +30,14 @@
 #define ITZ_CTRL_FINE_EN       (1u << 1)
 #define ITZ_CTRL_MEAS_EN       (1u << 2)
 
+#define ITZ_VERSION             0x00Cu
+#define ITZ_VERSION_MINOR_SHIFT 0u
+#define ITZ_VERSION_MINOR_MASK  (0xFFu << 0)
+#define ITZ_VERSION_MAJOR_SHIFT 8u
+#define ITZ_VERSION_MAJOR_MASK  (0xFFu << 8)
+#define ITZ_VERSION_MINOR_VALUE 0u
+#define ITZ_VERSION_MAJOR_VALUE 1u
+
 #define ITZ_IRQ_RAW            0x010u
 #define ITZ_IRQ_ENABLE         0x014u
 #define ITZ_IRQ_STATUS         0x018u
@@ -93,6 +101,10 @@
 #define ITZ_SRCH_CFG_BLOCKS_MASK    (0x3Fu << 10)
 #define ITZ_SRCH_CFG_SIDEBAND_SHIFT 16u
 #define ITZ_SRCH_CFG_SIDEBAND_MASK  (0x3u << 16)
+#define ITZ_SRCH_CFG_SIDEBAND_NONE  0u
+#define ITZ_SRCH_CFG_SIDEBAND_UPPER 1u
+#define ITZ_SRCH_CFG_SIDEBAND_LOWER 2u
+#define ITZ_SRCH_CFG_SIDEBAND_BOTH  3u
 #define ITZ_SRCH_CFG_MASKS_SHIFT    18u
 #define ITZ_SRCH_CFG_MASKS_MASK     (0x7u << 18)
 #define ITZ_SRCH_CFG_DEDUP_SHIFT    24u
@@ -159,6 +171,16 @@
 #define ITZ_OVERRUN_LO              0x0E4u
 #define ITZ_OVERRUN_HI              0x0E8u
 #define ITZ_SYNC_CFG                0x0F0u
+#define ITZ_SYNC_CFG_LEAD_SHIFT     0u
+#define ITZ_SYNC_CFG_LEAD_MASK      (0x3Fu << 0)
+#define ITZ_SYNC_CFG_LOCKED_ONLY    (1u << 6)
+#define ITZ_SYNC_CFG_SHIFT_SHIFT    8u
+#define ITZ_SYNC_CFG_SHIFT_MASK     (0xFu << 8)
+#define ITZ_SYNC_CFG_SEC_EN         (1u << 18)
+#define ITZ_SYNC_CFG_LIMIT_SHIFT    19u
+#define ITZ_SYNC_CFG_LIMIT_MASK     (0x7Fu << 19)
+#define ITZ_SYNC_CFG_LOSS_SHIFT     26u
+#define ITZ_SYNC_CFG_LOSS_MASK      (0x7u << 26)
 #define ITZ_FE_ERROR_COUNT          0x0F8u
 #define ITZ_ERROR_COUNT_MASK        0xFFFFu
 
