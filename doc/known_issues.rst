@@ -383,18 +383,6 @@ Targets and tests not met
   needs. Moving the epoch to 100 ms would add about 5 million cycles to it
   in each build.
 
-Interface specification
------------------------
-
-The register header check (``make header``) does not cover these points:
-
-- The number of code slots (64) is not stated in the specification. The
-  check takes it from the 6-bit slot field of ``CODE_SLOT``.
-- The fields of ``SYNC_CFG`` are given only in the ``itz_sync`` unit
-  document, and the header has no macros for them.
-- The sideband modes of ``SRCH_CFG[17:16]`` are defined in the coarse search
-  arithmetic only, and the header has no names for them.
-
 Weaknesses found by reasoning or probes
 ---------------------------------------
 

@@ -18,28 +18,11 @@ channel, picked round robin, into the 256-bit record register.
 Configuration (cfg_sync)
 ------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-   * - [5:0]
-     - Bit-sync lead: the histogram leader must exceed the runner-up by this
-       many counts. 0 disables bit sync from signs.
-   * - [6]
-     - Count sign changes only on prompts with ``prompt_locked`` high.
-   * - [11:8]
-     - Soft symbol shift ``h``.
-   * - [17:12]
-     - Not used. Each channel's slot arrives with its prompts
-       (``prompt_slot``).
-   * - [18]
-     - Secondary-code sync enable.
-   * - [25:19]
-     - Largest number of sign mismatches for a secondary-code match.
-   * - [28:26]
-     - Secondary-code loss count: lock is dropped after this many
-       consecutive symbols that do not match. 0 disables the check.
+``cfg_sync`` is the ``SYNC_CFG`` register, whose fields are given in the
+register map of the interface specification. Bits [7], [17:12] and [31:29]
+are not used. Each channel's slot arrives with its prompts
+(``prompt_slot``), and ``prompt_locked`` is the PLL lock of the loop update
+that sent the prompt.
 
 Bit synchronization
 -------------------
