@@ -4,6 +4,7 @@
 import math
 import multiprocessing
 import os
+import re
 import sys
 
 import numpy as np
@@ -18,6 +19,7 @@ ALIAS_SEED = 4
 OUTER_SEED = 1023
 RATE_BINS_SEED = 105
 MEMORY_SEED = 4092
+SLOTS_SEED = 425
 FRESH_TRIALS = 1000
 DEFAULT_TRIALS = 6
 SAMPLE_RATE = 32.736e6
@@ -27,7 +29,12 @@ DUMP_SCALE = 4096.0
 ACC_MAX = 2**27 - 1
 CA_INC_2048 = 1023 << 21
 CA_INC_4096 = 1023 << 20
-MODEL_ACTIONS = (0, 4, 5, 9)
+MODEL_ACTIONS = (0, 4, 5, 9, 18)
+# Actions: 0 normal, 1 revoke while collecting, 2 coarse only, 3 more than slots, 4 constant data, 5 rate not
+# checked, 6 revoke in the rate stage, 7 stop in an FFT job, 8 fail with a slow loop engine, 9 stale stop,
+# 10 not handed over, 11 revoke at the grant, 12 stop in the symbol decisions, 13 stop in the rate stage,
+# 14 revoke in an FFT job, 15 revoke and 16 stop while the FFT job waits, 17 revoke with the last dump, 18 model
+# only
 MEMORY_LENGTH = 4092
 MEMORY_QUARTER = 1023
 MEMORY_NB = 4
@@ -39,6 +46,10 @@ MEMORY_PFA = 1e-3
 BOC_INC_LIMIT = 2**30
 SECONDARY_CODE = "0011100000001010110110010"
 TERRESTRIAL_CASES = ("terrestrial", "boc_terrestrial")
+UNIT_DOC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "doc", "units", "itz_facq.rst")
+# Worst case in cycles per candidate that the unit document states, by case. Empty while the document states
+# none, and then the limit is the collection time of the next record.
+STATED_WORST_CYCLES = {}
 
 # Tap offsets in chips and the noise correlation between the taps
 TAP_OFFSETS = (-0.5, 0.0, 0.5)
@@ -179,12 +190,29 @@ def model_line(job):
         result["record_rate"] & 0xFFFFFFFF, freq & 0xFFFFFFFF, freq >> 32, rate, step)
 
 
-def write_case(handle, rng, name, config, candidates, sample_rate, modelled, pool):
+def stated_worst(name):
+    """Worst case in cycles per candidate of the unit document for a case, 0 while the document states none."""
+    with open(UNIT_DOC) as handle:
+        text = handle.read()
+    # Look in the Processing section only, up to the next section title
+    section = re.search(r"^Processing\n-+\n(.*?)^\S[^\n]*\n-+\n", text, re.S | re.M)
+    if section is None:
+        raise SystemExit("no Processing section in %s" % UNIT_DOC)
+    if "cycles per candidate" not in " ".join(section.group(1).split()):
+        return 0
+    if name not in STATED_WORST_CYCLES:
+        raise SystemExit("%s: the unit document states a worst case in cycles per candidate, enter its figure for "
+                         "this case in STATED_WORST_CYCLES" % name)
+    return STATED_WORST_CYCLES[name]
+
+
+def write_case(handle, rng, name, config, candidates, sample_rate, modelled, pool, group=0, search=0):
     t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable = config
     hz_to_nco, nom_code_freq, period = rate_constants(sample_rate)
-    handle.write("CASE %s %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+    limit = stated_worst(name) if name.startswith("slots") else 0
+    handle.write("CASE %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
         name, t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, len(candidates), hz_to_nco,
-        nom_code_freq & 0xFFFFFFFF, nom_code_freq >> 32, period))
+        nom_code_freq & 0xFFFFFFFF, nom_code_freq >> 32, period, group, search, limit))
     blocks = []
     jobs = []
     for index, cand in enumerate(candidates):
@@ -400,6 +428,32 @@ def main():
             print("writing case boc_rate_bins (1 candidate)", flush=True)
             write_case(handle, np.random.default_rng(RATE_BINS_SEED), "boc_rate_bins", memory_config(500, 10),
                        [dict(boc, random_data=True)], SAMPLE_RATE, {0}, pool)
+
+        # Eight slots whose last dumps arrive together, some with the FFT's search port busy, and aborts while
+        # other slots wait. Both T = 20 ms groups draw the same candidates, so that they differ in the search alone.
+        short = (20, 20, 64, 6, 4 * 256, 8 * 256, 1)
+        ca = {"cn0": 35.0}
+        long_code = dict(boc, random_data=True, cn0=36.0)
+        slot_cases = [
+            ("slots8_t20", short, [{"cn0": 45.0, "action": 18} for _ in range(8)], 0, 1),
+            ("slots8_t20_search", short, [{"cn0": 45.0, "action": 18} for _ in range(8)], 1, 1),
+            ("slots8_t500_search", base, [dict(ca) for _ in range(8)], 1, 2),
+            ("slots8_boc_search", memory_base, [dict(long_code) for _ in range(8)], 1, 3),
+            ("slots_mixed_code", memory_base, [{"cn0": 40.0}, dict(long_code), {"cn0": 40.0}], 0, 4),
+            ("revoke_rate_pass", base, [dict(ca, action=6), dict(ca), dict(ca)], 0, 5),
+            ("stop_rate_pass", base, [dict(ca, action=13), dict(ca), dict(ca)], 0, 6),
+            ("revoke_residual_pass", base, [dict(ca, action=14), dict(ca), dict(ca)], 0, 7),
+            ("stop_residual_pass", base, [dict(ca, action=7), dict(ca), dict(ca)], 0, 8),
+            ("revoke_fft_wait", base, [dict(ca, action=15), dict(ca), dict(ca)], 1, 9),
+            ("stop_fft_wait", base, [dict(ca, action=16), dict(ca), dict(ca)], 1, 10),
+            ("slots8_revoke", short, [{"cn0": 45.0, "action": 17 if k == 3 else 18} for k in range(8)], 0, 11),
+        ]
+        for name, config, candidates, search, seed in slot_cases:
+            if only is not None and name != only:
+                continue
+            print("writing case %s (%d candidates)" % (name, len(candidates)), flush=True)
+            write_case(handle, np.random.default_rng(SLOTS_SEED + seed), name, config, candidates, SAMPLE_RATE,
+                       set(range(len(candidates))), pool, group=1, search=search)
         handle.write("END\n")
     print("wrote %s" % path)
 

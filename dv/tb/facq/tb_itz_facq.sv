@@ -9,6 +9,9 @@ module tb_itz_facq;
   localparam longint WATCHDOG_CYCLES = 400_000_000;
 
   localparam real BOC_4092_TAIL = 0.01;
+  localparam longint CYCLES_PER_MS = 425_000;
+  localparam integer SEARCH_LOG2N = 14;
+  localparam integer SEARCH_BEATS = (1 << SEARCH_LOG2N) / 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -91,7 +94,10 @@ module tb_itz_facq;
   logic         fft_out_last;
   logic [  4:0] fft_out_exp;
   logic         fft_done;
+  logic         a_job_valid;
   logic         a_job_ready;
+  logic         a_in_valid;
+  logic [143:0] a_in_data;
   logic         a_in_ready;
   logic         a_out_valid;
   logic [143:0] a_out_data;
@@ -179,15 +185,15 @@ module tb_itz_facq;
   itz_fft u_fft (
       .clk          (clk),
       .rst_n        (rst_n),
-      .a_job_valid  (1'b0),
+      .a_job_valid  (a_job_valid),
       .a_job_ready  (a_job_ready),
-      .a_job_log2n  (4'd6),
+      .a_job_log2n  (4'(SEARCH_LOG2N)),
       .a_job_batch  (9'd1),
       .a_job_inverse(1'b0),
       .a_job_abort  (1'b0),
-      .a_in_valid   (1'b0),
+      .a_in_valid   (a_in_valid),
       .a_in_ready   (a_in_ready),
-      .a_in_data    (144'd0),
+      .a_in_data    (a_in_data),
       .a_out_valid  (a_out_valid),
       .a_out_ready  (1'b1),
       .a_out_data   (a_out_data),
@@ -262,6 +268,13 @@ module tb_itz_facq;
   int     boc_trials_limit;
   int     boc_target_limit;
   bit     selected           [MAX_CAND];
+  bit     group_case;
+  bit     search_case;
+  longint stated_worst;
+  longint last_dump_cycle    [MAX_CAND];
+  int     cand_tag           [MAX_CAND];
+  bit     tag_returned       [MAX_CAND];
+  int     release_order      [$];
 
   // Channel pool and dump streams
   bit     ch_free            [CHANNELS];
@@ -282,6 +295,13 @@ module tb_itz_facq;
   bit     revoke_next_grant;
   bit     job_seen;
   int     job_aborts;
+  bit     search_on;
+  int     search_left;
+  int     search_jobs;
+  int     search_ahead;
+  int     search_ahead_max;
+  logic   search_active;
+  logic   fine_waiting;
   int     rr_next;
   longint cycle_count;
   bit     trace;
@@ -358,6 +378,9 @@ module tb_itz_facq;
       end
     end
     if (return_valid) begin
+      if (ch_owner[return_ch] >= 0 && int'(return_tag) == cand_tag[ch_owner[return_ch]]) begin
+        tag_returned[ch_owner[return_ch]] = 1'b1;
+      end
       if (return_tag == ch_tag[return_ch] && !ch_free[return_ch]) begin
         ch_free[return_ch] = 1'b1;
         ch_tag[return_ch]  = ch_tag[return_ch] + 1;
@@ -403,6 +426,7 @@ module tb_itz_facq;
       if (trace) $display("[%0d] fine start cand %0d channel %0d", cycle_count, k, fst_ch);
       ch_next[fst_ch]  = k;
       ch_owner[fst_ch] = k;
+      cand_tag[k] = int'($unsigned(ch_tag[fst_ch]));
     end
   end
 
@@ -419,7 +443,13 @@ module tb_itz_facq;
     // Fine dumps end every 1,023 chips, also for a 4,092-chip code
     ch_pos[c] = (exp_chip[k] % 1023 == 0 && exp_frac[k] == 0) ? 0 : -1;
     ch_stop_at[c] = (action[k] == 1) ? 150 : -1;
-    ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 : (action[k] == 12) ? 1 : 0;
+    case (action[k])
+      6, 13: ch_abort_at[c] = 3000;
+      7, 14: ch_abort_at[c] = 200;
+      15, 16: ch_abort_at[c] = 100;
+      12: ch_abort_at[c] = 1;
+      default: ch_abort_at[c] = 0;
+    endcase
     ch_halt[c] = 0;
     ch_release[c] = 0;
     first_sample[k] = (ch_pos[c] == 0) ? start_sample[k] : start_sample[k] + 777;
@@ -442,6 +472,21 @@ module tb_itz_facq;
         end
       end
 
+      // Release the held last dumps of a group, one a cycle
+      if (release_order.size() > 0) begin
+        int k;
+        c = release_order.pop_front();
+        k = ch_cand[c];
+        send_dump(c);
+        last_dump_cycle[k] = cycle_count + 1;
+        if (action[k] == 17) begin
+          $display("[%0d] %s revoke channel %0d with its last dump", cycle_count, case_name, c);
+          ch_halt[c] = 1;
+          release_channel(c, 20);
+        end
+        sent = 1;
+      end
+
       // Stop a channel whose stop is in flight, or the previous use of a channel to be started
       for (c = 0; c < CHANNELS && sent == 0; c++) begin
         if (ch_stop_delay[c] > 0) begin
@@ -461,6 +506,7 @@ module tb_itz_facq;
       for (int step = 0; step < CHANNELS && sent == 0; step++) begin
         c = (c == CHANNELS - 1) ? 0 : c + 1;
         if (ch_cand[c] >= 0 && !ch_halt[c] && ch_pos[c] < cand_dumps[ch_cand[c]] &&
+            !(group_case && ch_pos[c] == cand_dumps[ch_cand[c]] - 1) &&
             cycle_count >= ch_first_dump[c] && $urandom_range(
                 0, 1
             ) == 0) begin
@@ -470,18 +516,7 @@ module tb_itz_facq;
             release_channel(c, 20);
             ch_halt[c] = 1;
           end else begin
-            fdump_valid <= 1'b1;
-            fdump_ch <= c[5:0];
-            if (ch_pos[c] < 0) begin
-              fdump_sample <= first_sample[k][47:0];
-              fdump_acc <= {6{28'h0001234}};
-            end else begin
-              fdump_sample <= first_sample[k][47:0] + 48'(period_samples * (ch_pos[c] + 1));
-              for (int w = 0; w < 6; w++) begin
-                fdump_acc[28*w+:28] <= dump_words[dump_base[k]+6*ch_pos[c]+w][27:0];
-              end
-            end
-            ch_pos[c] = ch_pos[c] + 1;
+            send_dump(c);
           end
           sent = 1;
           rr_next <= c;
@@ -493,10 +528,12 @@ module tb_itz_facq;
         if (ch_cand[c] >= 0 && !ch_halt[c] && ch_pos[c] == cand_dumps[ch_cand[c]] &&
             ch_abort_at[c] > 0)
         begin
-          if (action[ch_cand[c]] == 6 ||
-              ((action[ch_cand[c]] == 12) ? dut.u_high_dynamic.u_engine.u_sign.busy : job_seen)) begin
-            ch_abort_at[c] = ch_abort_at[c] - 1;
-          end
+          case (action[ch_cand[c]])
+            6, 13: ch_abort_at[c] = ch_abort_at[c] - 1;
+            12: ch_abort_at[c] = ch_abort_at[c] - int'(dut.u_high_dynamic.u_engine.u_sign.busy);
+            15, 16: ch_abort_at[c] = ch_abort_at[c] - int'(fine_waiting && search_ahead > 0);
+            default: ch_abort_at[c] = ch_abort_at[c] - int'(job_seen);
+          endcase
           if (ch_abort_at[c] == 0) begin
             ch_halt[c] = 1;
             sent = 1;
@@ -504,6 +541,20 @@ module tb_itz_facq;
               $display("[%0d] %s revoke channel %0d during the rate stage", cycle_count, case_name,
                        c);
               release_channel(c, 20);
+            end else if (action[ch_cand[c]] == 13) begin
+              $display("[%0d] %s stop channel %0d during the rate stage", cycle_count, case_name, c);
+              send_stop(c);
+            end else if (action[ch_cand[c]] == 14) begin
+              $display("[%0d] %s revoke channel %0d during an FFT job", cycle_count, case_name, c);
+              release_channel(c, 20);
+            end else if (action[ch_cand[c]] == 15) begin
+              $display("[%0d] %s revoke channel %0d while its FFT job waits behind %0d search jobs",
+                       cycle_count, case_name, c, search_ahead);
+              release_channel(c, 20);
+            end else if (action[ch_cand[c]] == 16) begin
+              $display("[%0d] %s stop channel %0d while its FFT job waits behind %0d search jobs",
+                       cycle_count, case_name, c, search_ahead);
+              send_stop(c);
             end else if (action[ch_cand[c]] == 12) begin
               $display("[%0d] %s stop channel %0d during the dump signs", cycle_count, case_name,
                        c);
@@ -535,6 +586,24 @@ module tb_itz_facq;
     end
   end
 
+  // Next dump of a channel, or the dropped dump before R(0)
+  task automatic send_dump(input int c);
+    int k;
+    k = ch_cand[c];
+    fdump_valid <= 1'b1;
+    fdump_ch <= c[5:0];
+    if (ch_pos[c] < 0) begin
+      fdump_sample <= first_sample[k][47:0];
+      fdump_acc <= {6{28'h0001234}};
+    end else begin
+      fdump_sample <= first_sample[k][47:0] + 48'(period_samples * (ch_pos[c] + 1));
+      for (int w = 0; w < 6; w++) begin
+        fdump_acc[28*w+:28] <= dump_words[dump_base[k]+6*ch_pos[c]+w][27:0];
+      end
+    end
+    ch_pos[c] = ch_pos[c] + 1;
+  endtask
+
   // Host release: revoke now, the channel stops some cycles later
   task automatic release_channel(input int c, input int stop_delay);
     revoke_drv_valid <= 1'b1;
@@ -560,10 +629,51 @@ module tb_itz_facq;
   always @(posedge clk) begin
     if (rst_n && fft_job_valid && fft_job_ready) begin
       job_seen <= 1'b1;
+      if (trace) $display("[%0d] fine FFT job accepted", cycle_count);
     end
     if (rst_n && fft_job_abort) begin
       job_aborts <= job_aborts + 1;
       $display("[%0d] %s fft_job_abort", cycle_count, case_name);
+    end
+  end
+
+  // Stand-in coarse search on client a, 16,384-point jobs back to back
+  assign fine_waiting = fft_job_valid && !fft_job_ready;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_job_valid <= 1'b0;
+      a_in_valid <= 1'b0;
+      a_in_data <= '0;
+      search_active <= 1'b0;
+      search_left = 0;
+    end else begin
+      if (a_in_valid && a_in_ready) begin
+        search_left--;
+      end
+      if (a_job_valid && a_job_ready) begin
+        search_jobs++;
+        search_left = SEARCH_BEATS;
+        search_active <= 1'b1;
+        // Count the search jobs granted while a fine job waits
+        if (fine_waiting) begin
+          search_ahead++;
+          if (search_ahead > search_ahead_max) begin
+            search_ahead_max = search_ahead;
+          end
+        end
+      end else if (a_done) begin
+        search_active <= 1'b0;
+      end
+      if (!fft_job_valid || fft_job_ready) begin
+        search_ahead = 0;
+      end
+      a_job_valid <= search_on || (a_job_valid && !a_job_ready);
+      a_in_valid <= (search_left > 0);
+      if (!a_in_valid || a_in_ready) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          a_in_data[18*lane+:18] <= 18'($urandom_range(0, 2047)) - 18'd1024;
+        end
+      end
     end
   end
 
@@ -717,7 +827,21 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7, 11, 12: begin
+      18: begin
+        // Groups of short records check the model only, because T = 20 ms resolves neither the rate nor,
+        // without a data transition, the edge
+        $display("INFO %s cand %0d status %0d edge %0d/%0d rate %.3f/%.3f Hz/s (truth not checked)",
+                 case_name, k, status, edge_value, truth_edge[k], real'(rate) / 256.0, truth_rate[k]);
+        if (status > 1) begin
+          $display("ERROR %s cand %0d status %0d, not processed", case_name, k, status);
+          errors++;
+        end else if (record[111:64] != first_sample[k][47:0]) begin
+          $display("ERROR %s cand %0d reference sample %0d expected %0d", case_name, k,
+                   record[111:64], first_sample[k]);
+          errors++;
+        end
+      end
+      1, 6, 7, 11, 12, 13, 14, 15, 16, 17: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
@@ -800,11 +924,11 @@ module tb_itz_facq;
 
   task automatic read_case(output bit more);
     string tag;
-    int t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, count, period;
+    int t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, count, period, group, search;
     int index, act, off, edge_value, chip, have_model, len_value, boc_value, sb_value, rot_value;
     int tap_value, dumps_value, symbol_value, r0_value, error_value;
     longint inc_value;
-    longint coarse, snap, gap, frac, carr_lo, carr_hi, rate_q16, resid_q16, hz, nom_lo, nom_hi;
+    longint coarse, snap, gap, frac, carr_lo, carr_hi, rate_q16, resid_q16, hz, nom_lo, nom_hi, limit;
     longint field[12];
     int w0, w1, w2, w3, w4, w5;
     rc = $fscanf(fd, "%s", tag);
@@ -817,7 +941,7 @@ module tb_itz_facq;
     end
     rc = $fscanf(
         fd,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         case_name,
         t_ms,
         nb,
@@ -830,9 +954,12 @@ module tb_itz_facq;
         hz,
         nom_lo,
         nom_hi,
-        period
+        period,
+        group,
+        search,
+        limit
     );
-    if (rc != 13) begin
+    if (rc != 16) begin
       $fatal(1, "vector file: bad CASE line");
     end
     cfg_t_ms = t_ms[9:0];
@@ -845,6 +972,9 @@ module tb_itz_facq;
     cfg_hz_to_nco = hz;
     cfg_nom_code_freq = {nom_hi[31:0], nom_lo[31:0]};
     period_samples = period;
+    group_case = (group != 0);
+    search_case = (search != 0);
+    stated_worst = limit;
     cand_count = count;
     dump_words.delete();
     for (int c = 0; c < count; c++) begin
@@ -887,6 +1017,9 @@ module tb_itz_facq;
       code_sb_rot[c] = rot_value;
       record_ch[c] = -1;
       record_cycle[c] = -1;
+      last_dump_cycle[c] = -1;
+      cand_tag[c] = -1;
+      tag_returned[c] = 1'b0;
       return_cycle[c] = -1;
       offset[c] = off;
       coarse_q8[c] = longint'($signed(coarse[31:0]));
@@ -1035,6 +1168,137 @@ module tb_itz_facq;
     end
   endtask
 
+  // A stopped channel comes back with the tag of its claim, a revoked one does not
+  task automatic check_return(input int k);
+    bit stopped;
+    case (action[k])
+      7, 12, 13, 16: stopped = 1'b1;
+      6, 14, 15, 17: stopped = 1'b0;
+      default: return;
+    endcase
+    repeat (5000) begin
+      if (tag_returned[k]) begin
+        break;
+      end
+      @(posedge clk);
+    end
+    if (stopped && !tag_returned[k]) begin
+      $display("ERROR %s cand %0d: channel %0d not returned within 5000 cycles after its stop",
+               case_name, k, record_ch[k]);
+      errors++;
+    end else if (!stopped && tag_returned[k]) begin
+      $display("ERROR %s cand %0d: channel %0d returned after its revoke", case_name, k,
+               record_ch[k]);
+      errors++;
+    end
+  endtask
+
+  // Collect every candidate of the case at once, hold each last dump until all are held, then send them
+  // in consecutive cycles, the revoked one last
+  task automatic run_group();
+    int held;
+    longint since;
+    longint complete_cycle;
+    longint last_record;
+    longint latency;
+    longint worst;
+    longint limit;
+    int abort_min;
+    int abort_max;
+    string kind;
+    for (int k = 0; k < cand_count; k++) begin
+      push_candidate(k, 1_000_000);
+    end
+    since = cycle_count;
+    do begin
+      @(posedge clk);
+      held = 0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (ch_cand[c] >= 0 && ch_pos[c] == cand_dumps[ch_cand[c]] - 1) begin
+          held++;
+        end
+      end
+      if (cycle_count - since > 5_000_000) begin
+        $fatal(1, "%s: %0d of %0d channels hold their last dump after %0d cycles", case_name, held,
+               cand_count, cycle_count - since);
+      end
+    end while (held < cand_count);
+    $display("[%0d] %s: every channel holds its last dump", cycle_count, case_name);
+    for (int last = 0; last < 2; last++) begin
+      for (int k = 0; k < cand_count; k++) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (ch_cand[c] == k && (action[k] == 17) == (last == 1)) begin
+            release_order.push_back(c);
+          end
+        end
+      end
+    end
+    while (release_order.size() > 0) begin
+      @(posedge clk);
+    end
+    @(posedge clk);
+    wait_records(0, cand_count - 1);
+    for (int k = 0; k < cand_count; k++) begin
+      check_return(k);
+    end
+
+    // An abort in the rate stage finds no FFT job, one in a residual pass ends that job, and a job still
+    // waiting may be withdrawn or ended once granted
+    abort_min = 0;
+    abort_max = 0;
+    for (int k = 0; k < cand_count; k++) begin
+      case (action[k])
+        7, 14: begin
+          abort_min++;
+          abort_max++;
+        end
+        15, 16: abort_max++;
+        default: ;
+      endcase
+    end
+    $display("INFO %s: %0d FFT job aborts", case_name, job_aborts);
+    if (job_aborts < abort_min || job_aborts > abort_max) begin
+      $display("ERROR %s: %0d FFT job aborts, %0d to %0d expected", case_name, job_aborts, abort_min,
+               abort_max);
+      errors++;
+    end
+
+    // Latency from each last dump to its record, against the collection time of the next record
+    complete_cycle = -1;
+    last_record = 0;
+    worst = 0;
+    for (int k = 0; k < cand_count; k++) begin
+      if (complete_cycle < 0 || last_dump_cycle[k] < complete_cycle) begin
+        complete_cycle = last_dump_cycle[k];
+      end
+      last_record = (record_cycle[k] > last_record) ? record_cycle[k] : last_record;
+      latency = record_cycle[k] - last_dump_cycle[k];
+      worst = (latency > worst) ? latency : worst;
+      limit = longint'(cand_dumps[k]) * CYCLES_PER_MS;
+      kind = (cand_periods[k] == 4) ? "4,092-chip" : "C/A";
+      $display("[%0d] %s cand %0d (%s) status %0d record %0d cycles after its last dump", cycle_count,
+               case_name, k, kind, status_seen[k], latency);
+      if (latency > limit) begin
+        $display("ERROR %s cand %0d: record %0d cycles after its last dump, the next record is collected in %0d",
+                 case_name, k, latency, limit);
+        errors++;
+      end
+      if (stated_worst > 0 && latency > stated_worst) begin
+        $display("ERROR %s cand %0d: record %0d cycles after its last dump, the unit document states %0d",
+                 case_name, k, latency, stated_worst);
+        errors++;
+      end
+    end
+    $display("MEASURE facq_cycles_per_candidate_%s %0d", case_name, worst);
+    $display("MEASURE facq_cycles_total_%s %0d", case_name, last_record - complete_cycle);
+    if (stated_worst > 0) begin
+      $display("INFO %s: limit %0d cycles per candidate from the unit document", case_name, stated_worst);
+    end else begin
+      $display("INFO %s: the unit document states no worst case, limit %0d cycles (collection of %0d dumps)",
+               case_name, longint'(cand_dumps[0]) * CYCLES_PER_MS, cand_dumps[0]);
+    end
+  endtask
+
   task automatic wait_records(input int first, input int last);
     bit all;
     longint since;
@@ -1116,6 +1380,8 @@ module tb_itz_facq;
     end
     release_stop_delay = 20;
     revoke_next_grant = 1'b0;
+    search_on = 1'b0;
+    search_ahead = 0;
     cycle_count = 0;
     rr_next = 0;
     cand_valid = 1'b0;
@@ -1156,12 +1422,18 @@ module tb_itz_facq;
       $display("[%0d] case %s: %0d candidates, T=%0d NB=%0d NB0=%0d Nf=%0d", cycle_count,
                case_name, run_count, cfg_t_ms, cfg_nb, cfg_nb0, 1 << cfg_nf_log2);
       $fflush();
+      search_on = search_case;
+      search_jobs = 0;
+      search_ahead_max = 0;
       if (case_name == "more_than_slots") begin
         for (int k = 0; k < cand_count; k++) begin
           push_candidate(k, 20000);
         end
         wait_records(0, cand_count - 1);
         repeat (2000) @(posedge clk);
+      end else if (group_case) begin
+        run_group();
+        repeat (200) @(posedge clk);
       end else begin
         for (int k = 0; k < cand_count; k++) begin
           if (!selected[k]) begin
@@ -1230,6 +1502,24 @@ module tb_itz_facq;
       end else if (misses != 0) begin
         $display("ERROR %s: %0d misses", case_name, misses);
         errors++;
+      end
+      // Let the last search job end
+      if (search_case) begin
+        search_on = 1'b0;
+        while (a_job_valid || search_active) begin
+          @(posedge clk);
+        end
+        $display("INFO %s: %0d search jobs, at most %0d granted while a fine job waited", case_name,
+                 search_jobs, search_ahead_max);
+        if (search_ahead_max == 0) begin
+          $display("ERROR %s: no fine job waited behind a search job", case_name);
+          errors++;
+        end
+        if (search_ahead_max > 4) begin
+          $display("ERROR %s: %0d search jobs granted while a fine job waited, at most 4 allowed",
+                   case_name, search_ahead_max);
+          errors++;
+        end
       end
       if (case_name == "abort_processing") begin
         $display("INFO abort_processing: %0d FFT job aborts", job_aborts);
