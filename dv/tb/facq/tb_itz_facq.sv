@@ -304,6 +304,7 @@ module tb_itz_facq;
   logic   fine_waiting;
   int     rr_next;
   longint cycle_count;
+  longint case_start_cycle;
   bit     trace;
 
   int     fd;
@@ -311,8 +312,9 @@ module tb_itz_facq;
 
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: %0d cycles", cycle_count);
+    // Count from the case start, so that a slow schedule meets the limit of its own case only
+    if (cycle_count - case_start_cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles in case %s", cycle_count - case_start_cycle, case_name);
     end
   end
 
@@ -1383,6 +1385,7 @@ module tb_itz_facq;
     search_on = 1'b0;
     search_ahead = 0;
     cycle_count = 0;
+    case_start_cycle = 0;
     rr_next = 0;
     cand_valid = 1'b0;
     cand_data = '0;
@@ -1403,6 +1406,7 @@ module tb_itz_facq;
         break;
       end
       case_errors = errors;
+      case_start_cycle = cycle_count;
       job_seen = 1'b0;
       job_aborts = 0;
       correct = 0;
