@@ -1667,6 +1667,16 @@ Measured figures
        to 0.060 chip, 6.9 to 9.8 Hz)
      - at most 0.0032 cycle, 0.0165 chip and 2.8 Hz
      - ``scripts/run_tests.sh top:track_lock_r8``
+   * - ``facq_cycles_per_candidate``, eight fine slots completing together,
+       the most cycles from a last dump to its record (to the last record
+       of the eight in brackets)
+     - below the collection of the next record: 25,075,000 at T = 20 ms
+       (59 dumps), 229,075,000 at T = 500 ms (539) and 215,475,000 for a
+       4,092-chip code (507)
+     - ``slots8_t20`` 164,638 (164,645), ``slots8_t20_search`` 6,912,304
+       (6,912,311), ``slots8_t500_search`` 7,908,502 (7,908,509),
+       ``slots8_boc_search`` 11,108,046 (11,108,053)
+     - ``make unit U=facq``
 
 A top-level test simulates about 10,000 cycles per CPU second with
 coverage and 15,400 without (Simulation speed above). The tracking cases of
@@ -1876,6 +1886,31 @@ the unit tests named:
   (``fe``).
 - A mark rising in the first cycle out of reset (``meas``), which depends on
   the cycle in which an asynchronous input is sampled.
+- The throughput of fine acquisition (``facq``). Eight slots whose last
+  dumps arrive in consecutive cycles at T = 20 ms (``slots8_t20``), and
+  with a stand-in coarse search that keeps the FFT busy with 16,384-point
+  jobs at T = 20 ms, at T = 500 ms for C/A and for a 4,092-chip BOC(1,1)
+  code (``slots8_t20_search``, ``slots8_t500_search``,
+  ``slots8_boc_search``). Every record must arrive before its slot could
+  have collected the next one, and the cycles from the last dump to the
+  record are printed (Measured figures below).
+- Mixed and aborted slots of fine acquisition (``facq``). A 4,092-chip
+  candidate between two C/A candidates completing together
+  (``slots_mixed_code``), a host release and a stop of the first of three
+  channels in the rate stage, in a residual pass and while its FFT job
+  waits behind search jobs (``revoke_rate_pass``, ``stop_rate_pass``,
+  ``revoke_residual_pass``, ``stop_residual_pass``, ``revoke_fft_wait``,
+  ``stop_fft_wait``), and eight slots completing together with a release
+  of one of them in the cycle of its last dump (``slots8_revoke``). Every
+  candidate gets one record, the aborted one status 3, and the others
+  match the model bit for bit. The settings and checks of each case are
+  listed in the ``itz_facq`` unit document. Every case runs in ``make unit
+  U=facq``. The longest, ``slots8_boc_search``, took 68 CPU seconds
+  without coverage together with ``nb_1_alias``, which the generator always
+  writes (``scripts/run_tests.sh facq:slots8_boc_search``), so none needs a
+  twin in ``make test-long``. Together the new
+  cases raise the run of the unit test from 132 to 359 CPU seconds with
+  coverage (``COVERAGE=1 scripts/run_tests.sh facq``).
 
 Reset length
 ------------

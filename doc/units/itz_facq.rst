@@ -832,6 +832,70 @@ from the model's own.
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
 
+The cases below run their candidates as one group. Every candidate is
+pushed at once, and the testbench holds the last dump of each channel until
+every channel of the group holds its own. It then sends the held dumps in
+consecutive cycles, because the port takes one dump a cycle. Each group
+prints ``MEASURE facq_cycles_per_candidate_<case>``, the largest count of
+cycles from the cycle in which the unit takes a candidate's last dump to the
+cycle in which the ring takes its record, and ``MEASURE
+facq_cycles_total_<case>``, from the first of the held dumps to the last
+record. Every record must arrive before its slot could have collected the
+next one, ``T + 2 NB - 1`` dumps of 1 ms (425,000 cycles each). When
+Processing above states a worst case in cycles per candidate, the generator
+stops until that figure is entered in ``STATED_WORST_CYCLES`` of
+``gen_vectors.py``, and the ``slots*`` cases then check it as well. A
+stopped channel must come back on ``return_*`` with the tag of its claim
+within 5,000 cycles of its record, and a revoked one must not.
+
+In the cases marked "search", a stand-in coarse search on client ``a`` of
+the FFT engine requests 16,384-point jobs back to back while the case runs,
+the largest job of the search. The testbench counts the search jobs granted
+while a fine job waits and requires at least one and at most four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Settings
+     - Check
+   * - ``slots8_t20``, ``slots8_t20_search``
+     - the same eight candidates as ``t_20`` (45 dB-Hz), without and with
+       search jobs
+     - records and handovers against the model (the truth is printed,
+       because T = 20 ms resolves neither the rate nor, without a data
+       transition, the edge), latency
+   * - ``slots8_t500_search``
+     - eight candidates as ``target_200`` at 35 dB-Hz, search
+     - model, the truth criterion in every trial, latency
+   * - ``slots8_boc_search``
+     - eight candidates as ``boc_4092_36``, search
+     - model, the truth criterion in every trial, latency
+   * - ``slots_mixed_code``
+     - a 4,092-chip candidate (36 dB-Hz) between two C/A candidates (40
+       dB-Hz), T = 500 ms with the thresholds of ``boc_target_200``
+     - model, the truth criterion in every trial, latency
+   * - ``revoke_rate_pass``, ``stop_rate_pass``
+     - three candidates as ``slots8_t500_search`` without search, host
+       release or stop of the first channel 3,000 cycles after its last
+       dump (rate stage)
+     - aborted record, no ``fft_job_abort``, the other two against the model
+       and the truth
+   * - ``revoke_residual_pass``, ``stop_residual_pass``
+     - as above, release or stop 200 cycles after the first FFT job is
+       accepted
+     - aborted record, exactly one ``fft_job_abort``, the other two as
+       above
+   * - ``revoke_fft_wait``, ``stop_fft_wait``
+     - as above with search jobs, release or stop after the first fine job
+       has waited 100 cycles behind a granted search job
+     - aborted record, at most one ``fft_job_abort``, the other two as
+       above
+   * - ``slots8_revoke``
+     - as ``slots8_t20``, the fourth candidate's last dump sent last and its
+       host release in the same cycle
+     - aborted record, the other seven against the model
+
 A 4,092-chip code at 30 dB-Hz misses a few trials by the method itself, so
 ``boc_4092`` is checked against the success rate of the model rather than
 against a fixed share. The generator runs the bit-accurate model on 1,000
@@ -852,7 +916,7 @@ chip and 0 at -1 and +1 chip, within 0.02 for whole periods and within
 0.05 and 0.1 for quarter periods, whose 1,023 chips of a random code leave a
 larger spread.
 
-``scripts/run_tests.sh facq`` passes every case, with 190 of 190 compared
+``scripts/run_tests.sh facq`` passes every case, with 298 of 298 compared
 records and handovers equal to the model. Figures of the 4,092-chip target:
 
 .. list-table::
