@@ -593,7 +593,16 @@ Weaknesses found by reasoning or probes
   the 90 % at which the coverage report fails. The figures of the current
   CI set, with the line-coverage top-level cases added, have not been
   measured.
-- The unit tests of ``trk`` and ``facq`` take 116 and 146 CPU seconds with
-  coverage, and the top-level tracking and end-to-end tests 200 to 460 s
+- The unit tests of ``trk`` and ``facq`` take 116 and 359 CPU seconds with
+  coverage (``facq`` with its slot-group cases, run only, ``COVERAGE=1
+  scripts/run_tests.sh facq``), and the top-level tracking and end-to-end tests 200 to 460 s
   each, longer than the other tests. Of the unit testbench builds,
   ``cacq`` takes 245 CPU seconds, and each of its four mutants rebuilds it.
+- A fine candidate whose channel is released or stopped while its FFT job
+  waits behind search jobs keeps that job requested until the FFT grants it
+  and only then ends it with ``fft_job_abort``, so the other slots wait
+  behind up to four 16,384-point search jobs (114,879 cycles from the stop
+  to the abort in ``RUN_ARGS=+trace scripts/run_tests.sh
+  facq:stop_fft_wait``). The internal interfaces let ``job_abort`` withdraw
+  a job that has not been accepted, while the ``itz_fft`` unit document
+  says that an abort is ignored while the engine serves the other client.
