@@ -593,7 +593,7 @@ Weaknesses found by reasoning or probes
   the 90 % at which the coverage report fails. The figures of the current
   CI set, with the line-coverage top-level cases added, have not been
   measured.
-- The unit tests of ``trk`` and ``facq`` take 116 and 359 CPU seconds with
+- The unit tests of ``trk`` and ``facq`` take 116 and 370 CPU seconds with
   coverage (``facq`` with its slot-group cases, run only, ``COVERAGE=1
   scripts/run_tests.sh facq``), and the top-level tracking and end-to-end tests 200 to 460 s
   each, longer than the other tests. Of the unit testbench builds,

@@ -1673,9 +1673,11 @@ Measured figures
      - below the collection of the next record: 25,075,000 at T = 20 ms
        (59 dumps), 229,075,000 at T = 500 ms (539) and 215,475,000 for a
        4,092-chip code (507)
-     - ``slots8_t20`` 164,638 (164,645), ``slots8_t20_search`` 6,912,304
-       (6,912,311), ``slots8_t500_search`` 7,908,502 (7,908,509),
-       ``slots8_boc_search`` 11,108,046 (11,108,053)
+     - ``slots8_t20`` 164,638 (164,645), ``slots8_t500`` 1,254,047
+       (1,254,054), ``slots8_boc`` 2,599,375 (2,599,382), with search jobs
+       ``slots8_t20_search`` 6,912,304 (6,912,311), ``slots8_t500_search``
+       7,908,419 (7,908,426), ``slots8_boc_search`` 11,107,966
+       (11,107,973)
      - ``make unit U=facq``
 
 A top-level test simulates about 10,000 cycles per CPU second with
@@ -1887,11 +1889,11 @@ the unit tests named:
 - A mark rising in the first cycle out of reset (``meas``), which depends on
   the cycle in which an asynchronous input is sampled.
 - The throughput of fine acquisition (``facq``). Eight slots whose last
-  dumps arrive in consecutive cycles at T = 20 ms (``slots8_t20``), and
-  with a stand-in coarse search that keeps the FFT busy with 16,384-point
-  jobs at T = 20 ms, at T = 500 ms for C/A and for a 4,092-chip BOC(1,1)
-  code (``slots8_t20_search``, ``slots8_t500_search``,
-  ``slots8_boc_search``). Every record must arrive before its slot could
+  dumps arrive in consecutive cycles at T = 20 ms, at T = 500 ms for C/A
+  and for a 4,092-chip BOC(1,1) code (``slots8_t20``, ``slots8_t500``,
+  ``slots8_boc``), and the same with a stand-in coarse search that keeps
+  the FFT busy with 16,384-point jobs (``slots8_t20_search``,
+  ``slots8_t500_search``, ``slots8_boc_search``). Every record must arrive before its slot could
   have collected the next one, and the cycles from the last dump to the
   record are printed (Measured figures below).
 - Mixed and aborted slots of fine acquisition (``facq``). A 4,092-chip
@@ -1909,7 +1911,7 @@ the unit tests named:
   without coverage together with ``nb_1_alias``, which the generator always
   writes (``scripts/run_tests.sh facq:slots8_boc_search``), so none needs a
   twin in ``make test-long``. Together the new
-  cases raise the run of the unit test from 132 to 359 CPU seconds with
+  cases raise the run of the unit test from 132 to 370 CPU seconds with
   coverage (``COVERAGE=1 scripts/run_tests.sh facq``).
 
 Reset length

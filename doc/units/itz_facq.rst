@@ -865,18 +865,20 @@ while a fine job waits and requires at least one and at most four.
      - records and handovers against the model (the truth is printed,
        because T = 20 ms resolves neither the rate nor, without a data
        transition, the edge), latency
-   * - ``slots8_t500_search``
-     - eight candidates as ``target_200`` at 35 dB-Hz, search
+   * - ``slots8_t500``, ``slots8_t500_search``
+     - the same eight candidates as ``target_200`` at 35 dB-Hz, without
+       and with search jobs
      - model, the truth criterion in every trial, latency
-   * - ``slots8_boc_search``
-     - eight candidates as ``boc_4092_36``, search
+   * - ``slots8_boc``, ``slots8_boc_search``
+     - the same eight candidates as ``boc_4092_36``, without and with
+       search jobs
      - model, the truth criterion in every trial, latency
    * - ``slots_mixed_code``
      - a 4,092-chip candidate (36 dB-Hz) between two C/A candidates (40
        dB-Hz), T = 500 ms with the thresholds of ``boc_target_200``
      - model, the truth criterion in every trial, latency
    * - ``revoke_rate_pass``, ``stop_rate_pass``
-     - three candidates as ``slots8_t500_search`` without search, host
+     - three candidates as ``slots8_t500``, host
        release or stop of the first channel 3,000 cycles after its last
        dump (rate stage)
      - aborted record, no ``fft_job_abort``, the other two against the model
@@ -916,7 +918,7 @@ chip and 0 at -1 and +1 chip, within 0.02 for whole periods and within
 0.05 and 0.1 for quarter periods, whose 1,023 chips of a random code leave a
 larger spread.
 
-``scripts/run_tests.sh facq`` passes every case, with 298 of 298 compared
+``scripts/run_tests.sh facq`` passes every case, with 330 of 330 compared
 records and handovers equal to the model. Figures of the 4,092-chip target:
 
 .. list-table::

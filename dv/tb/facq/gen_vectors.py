@@ -430,14 +430,17 @@ def main():
                        [dict(boc, random_data=True)], SAMPLE_RATE, {0}, pool)
 
         # Eight slots whose last dumps arrive together, some with the FFT's search port busy, and aborts while
-        # other slots wait. Both T = 20 ms groups draw the same candidates, so that they differ in the search alone.
+        # other slots wait. A group and its twin with search jobs draw the same candidates, so that they differ
+        # in the search alone.
         short = (20, 20, 64, 6, 4 * 256, 8 * 256, 1)
         ca = {"cn0": 35.0}
         long_code = dict(boc, random_data=True, cn0=36.0)
         slot_cases = [
             ("slots8_t20", short, [{"cn0": 45.0, "action": 18} for _ in range(8)], 0, 1),
             ("slots8_t20_search", short, [{"cn0": 45.0, "action": 18} for _ in range(8)], 1, 1),
+            ("slots8_t500", base, [dict(ca) for _ in range(8)], 0, 2),
             ("slots8_t500_search", base, [dict(ca) for _ in range(8)], 1, 2),
+            ("slots8_boc", memory_base, [dict(long_code) for _ in range(8)], 0, 3),
             ("slots8_boc_search", memory_base, [dict(long_code) for _ in range(8)], 1, 3),
             ("slots_mixed_code", memory_base, [{"cn0": 40.0}, dict(long_code), {"cn0": 40.0}], 0, 4),
             ("revoke_rate_pass", base, [dict(ca, action=6), dict(ca), dict(ca)], 0, 5),
