@@ -17,6 +17,8 @@ package e2e_probe_pkg;
   int start_wait_last = -1;
   int start_wait_max = 0;
   int starts_waited = 0;
+  int starts_taken = 0;
+  longint start_taken_cycle = -1;
 endpackage
 
 module e2e_fft_probe (
@@ -96,6 +98,8 @@ module e2e_dump_probe (
     // Count the cycles a start spends on the port before the engine takes it
     if (rst_n && commit_valid && commit_kind == 2'd1) begin
       if (commit_ready) begin
+        e2e_probe_pkg::starts_taken++;
+        e2e_probe_pkg::start_taken_cycle = e2e_probe_pkg::probe_cycle;
         e2e_probe_pkg::start_wait_last = e2e_probe_pkg::start_waiting;
         if (e2e_probe_pkg::start_waiting > e2e_probe_pkg::start_wait_max)
           e2e_probe_pkg::start_wait_max = e2e_probe_pkg::start_waiting;

@@ -434,6 +434,7 @@ module tb_itz_gnss;
   `include "tests_obs.svh"
   `include "tests_boc.svh"
   `include "tests_ring.svh"
+  `include "tests_rules.svh"
   `include "top_tests.svh"
 
   initial begin

@@ -1142,6 +1142,7 @@
         if (!handled) run_obs_test(name, handled);
         if (!handled) run_boc_test(name, handled);
         if (!handled) run_ring_test(name, handled);
+        if (!handled) run_rules_test(name, handled);
         if (!handled) $fatal(1, "unknown test %s", name);
       end
     endcase
