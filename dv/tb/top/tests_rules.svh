@@ -632,7 +632,7 @@
     longint unsigned write_cycle;
     int matched = 0;
     int early = 0;
-    int inside = 0;
+    int during = 0;
     rules_loop_setup();
 
     // Set 1: small K1p and K2p, so the loop moves its own frequency at every update and keeps it below 2^24
@@ -674,7 +674,7 @@
       end
       $display("[%0t] commit %0d: access cycle %0d cycles from the dump", $time, t, offset);
       if (offset < 0 && offset >= -16) early++;
-      if (offset >= 0 && offset < LoopJobCycles) inside++;
+      if (offset >= 0 && offset < LoopJobCycles) during++;
       rules_wait_idle_command(Ch, data);
       if (data[3]) fail($sformatf("commit %0d cancelled, status %h", t, data));
       apb_read(ch_reg(Ch, 16'h3C), data);
@@ -703,8 +703,8 @@
       end
     end
     $display("MEASURE rules_commit_track_matched %0d", matched);
-    if (early == 0 || inside == 0)
-      fail($sformatf("commit timing missed its aim: %0d commits just before a dump and %0d during its update", early, inside));
+    if (early == 0 || during == 0)
+      fail($sformatf("commit timing missed its aim: %0d commits just before a dump and %0d during its update", early, during));
     apb_read(REG_IRQ_RAW, data);
     if (data[IRQ_OVERRUN]) fail($sformatf("IRQ_RAW %h reports an overrun", data));
     rules_stop_strobes();
