@@ -383,6 +383,11 @@ Targets and tests not met
   needs. Moving the epoch to 100 ms would add about 5 million cycles to it
   in each build.
 
+- ``CODE_LEN`` reads the last written length after a ``CODE_GEN``
+  (``top:rules_code_write`` reports it as KNOWN), while the specification
+  has the generator set the length to 1,023. The slot itself correlates over
+  1,023 chips, at the same C/N0 as a slot filled without a start on it.
+
 Interface specification
 -----------------------
 
@@ -494,18 +499,12 @@ Weaknesses found by reasoning or probes
   2^8 and 2^9 samples.
 - ``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` saturate at 0xFFFF and are
   cleared only by reset.
-- These rules of the interface specification for requests that meet are
-  stated from a reading of the RTL, and no top-level test exercises them: a
-  code write accepted before a channel becomes active on the slot, the
-  generator filling a slot that a channel or search starts on, the epoch
-  mask against a start or stop pending at the tick, the round robin order of
-  navigation records across channels, an update meeting a write to its loop
-  coefficient set, and a committed field replacing the loop's own value in a
-  closed-loop mode (``top:track_commit_race`` uses hold mode). The epoch mask is formed in
-  ``itz_trk`` and is an input of ``itz_meas``, so the ``meas`` unit test
-  cannot reach that rule. Unit tests that may reach some of them (``trk``
-  epoch posts around starts and stops, ``loop`` commits merged with an
-  update) were not read for this list.
+- A code write accepted before a fine start takes a channel on its slot,
+  and a search started on a slot while the generator fills it, have no test.
+  ``top:rules_code_write`` covers host starts only, because a fine start
+  needs a candidate that reaches fine acquisition within the cycles of the
+  write, and a search needs a snapshot captured within the 1,030 cycles of
+  the generator.
 - ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
 - At 4 ms dumps the loop model's steady Doppler jitter is 1.02 Hz against
   the specification's ``s_f`` of 0.82 Hz, so the 5-sigma Doppler bound of

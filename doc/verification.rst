@@ -1573,8 +1573,93 @@ fail.
        after the release, before the channel was seen inactive, so the stop
        of the released use may arrive after the new claim. That order is
        not visible at the ports. About 2.37 million cycles
+   * - ``rules_code_write``
+     - 40 hold-mode channels on a 128-chip slot dump together, so that a
+       host start waits for the loop engine. In four rounds a start of a
+       channel on slot 3 is written 0 to 90 cycles into the burst and a
+       ``CODE_SEC_LEN`` write to slot 3 follows at once. A write issued
+       before the engine took the start must be accepted and read back, and
+       one written after the channel is active must be refused and change
+       nothing. ``CODE_GEN`` on slot 2 is followed by a start of a channel on
+       slot 2 while ``CODE_STATUS[0]`` is set, and a ``CODE_LEN`` write that
+       waits behind the generator of slot 5 after a channel on slot 5 became
+       active must be refused. Three hold-mode channels on slots 0 (filled
+       without a start on it), 2 and 4 (another PRN) then track one C/A
+       signal at 15/64 chip per sample: the C/N0 field of slot 2 must be
+       within 3 dB of slot 0, and slot 4 at least 10 dB below slot 0
+     - code writes and the generator against a channel that becomes active
+       on the slot
+     - passes in both builds with three KNOWN lines, because ``CODE_LEN``
+       reads the written 128 after every ``CODE_GEN`` (known issues). Every
+       raced write was issued 34 to 135 cycles before the engine took the
+       start and was accepted. The write behind the generator waited 901
+       cycles and was refused. The C/N0 field read 75 dB-Hz on slots 0 and
+       2 and 0 on slot 4. 408,000 cycles, 25 CPU seconds
+       (``scripts/run_tests.sh top+points:rules_code_write``)
+   * - ``rules_epoch_mask``
+     - Hold-mode channels on slot 0. In eleven trials a start of one channel
+       (first sample one before ``S_e``) and a stop of another are written
+       from 26 cycles before to 300 cycles after an epoch tick, and once
+       answered before the tick. Commands answered before the tick and
+       commands written after it fix word 3 of the epoch record, and for the
+       others either outcome is accepted. In every epoch there is exactly
+       one channel record for each channel of word 3 and none for the
+       others, its valid bit equals word 2, a valid record equals the NCO
+       arithmetic, a channel running throughout is valid, and a channel
+       whose first sample lies ahead is absent
+     - epoch mask against a start or stop pending at the tick
+     - passes in both builds. Of the nine racing trials the start entered
+       word 3 in two and the stop left it in two. Every stopped channel of
+       word 3 had valid clear, also after a stop written 300 cycles after
+       the tick, which the rule allows. 382,000 cycles, 24 CPU seconds
+       (``scripts/run_tests.sh top+points:rules_epoch_mask``)
+   * - ``rules_nav_order``
+     - Four channels on a 128-chip slot with a two-chip secondary code, so
+       a symbol ends every two code periods, with the navigation ring
+       disabled. Three channels stop after eleven symbols and one after
+       nineteen, then the ring is enabled. Every channel's symbol numbers
+       follow on with none dropped, and the channel order of the records is
+       a fixed cycle of the four channels, skipping a channel once its
+       records are written
+     - round robin order of navigation records
+     - passes in both builds. Nine records of 48 symbols in the channel order
+       0, 1, 2, 3, 0, 1, 2, 3, 2, first eight symbols from each channel,
+       then the partial groups and the second group of channel 2. 308,000
+       cycles, 23 CPU seconds (``scripts/run_tests.sh
+       top+points:rules_nav_order``)
+   * - ``rules_coef_write``
+     - A track-mode channel on set 1, where only ``K1p`` is set, so the
+       carrier frequency of a record is the start value exactly when
+       ``K1p`` reads zero. ``K1p`` is written to 0, to another value and to
+       0 again, 20, 70 and 115 cycles after a dump of the channel, inside
+       its 119-cycle update. The update that meets the write is free, and
+       both epochs two periods later must show the new value in use. A
+       write of set 2, which no channel uses, must not change the channel,
+       and a commit of the set field must move it to set 2
+     - an update meeting a write to its coefficient set, the move to an
+       unused set
+     - passes in both builds. With ``K1p`` at zero both epochs showed the
+       start frequency exactly, with ``K1p`` set neither did, and set 2 took
+       over from the boundary of its commit. 351,000 cycles, 27 CPU seconds
+       (``scripts/run_tests.sh top+points:rules_coef_write``)
+   * - ``rules_commit_track``
+     - A track-mode channel with two-period integrations on a set with
+       ``K1p`` and ``K2p``, so the loop moves its own frequency at every
+       update. Five commits of carrier frequency, rate, jerk and code rate
+       are written from 6 cycles before to 117 cycles after a dump.
+       ``CH_COMMIT_AT`` must be a dump boundary of the channel, and an epoch
+       between it and the next boundary must show the committed frequency
+       exactly
+     - a committed field replacing the loop's value in track mode
+     - passes in both builds. The commands landed 6, 1 and 6 cycles before
+       a dump and 40 and 117 cycles after one. Each took effect at the
+       boundary one integration after the dump that carried it, and every
+       epoch showed the committed frequency. 597,000 cycles, 38 CPU seconds
+       (``scripts/run_tests.sh top+points:rules_commit_track``)
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. ``obs_boc_r8``,
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. The five
+``rules_*`` cases pass in both builds, and CI runs ``rules_commit_track`` in
+both. ``obs_boc_r8``,
 ``obs_reset`` and ``obs_reset_min`` are listed for it as well. The other
 BOC(1,1) search cases (pieces, sidebands and 16,384 points) run in the
 high-dynamic build only. ``itz_fe``, ``itz_rsmp``, ``itz_code``, ``itz_fft``
