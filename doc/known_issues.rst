@@ -505,6 +505,11 @@ Weaknesses found by reasoning or probes
   needs a candidate that reaches fine acquisition within the cycles of the
   write, and a search needs a snapshot captured within the 1,030 cycles of
   the generator.
+- A stop written 300 cycles after an epoch tick, before the lanes reached
+  ``S_e``, still cleared the channel's latch (word 2 and valid), which
+  ``top:rules_epoch_mask`` accepts under the rule for a channel that stops
+  before ``S_e``. The specification does not say that a stop can act on
+  samples strobed before the command.
 - ``itz_loop_engine.v`` is 795 lines, of which 356 are logic.
 - At 4 ms dumps the loop model's steady Doppler jitter is 1.02 Hz against
   the specification's ``s_f`` of 0.82 Hz, so the 5-sigma Doppler bound of
