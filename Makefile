@@ -20,7 +20,7 @@ TOP_TESTS += top+points:search_time top+points:boc_ca_r8_short top+points:obs_fi
              top+points:obs_agc top+points:track_code_step top+points:track_code_step_fwd \
              top+points:track_code_wrap_short top+points:track_reassign top+points:acq_r8 top+points:obs_irq_sync \
              top+points:track_stop top+points:track_lock_latch_short top+points:rules_commit_track \
-             top+points:rules_coef_write top+points:rules_code_write top+points:rules_epoch_mask \
+             top+points:rules_code_write top+points:rules_epoch_mask top+points:rules_coef_write \
              top+points:rules_nav_order
 TOP_TESTS += top:stop_restart top:obs_boc_dsb top:load top_terr:obs_boc_r8 top:obs_boc_r8 top:obs_boc_two \
              top:obs_irq_drop_short top:obs_boc_ssb_hi top:obs_boc_ssb_lo top_terr:rules_commit_track top:cmd_wait \

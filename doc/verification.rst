@@ -1659,7 +1659,10 @@ fail.
 
 The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. The five
 ``rules_*`` cases pass in both builds, and CI runs ``rules_commit_track`` in
-both. ``obs_boc_r8``,
+both. With coverage they take 42, 33, 28, 27 and 23 CPU seconds
+(``commit_track``, ``code_write``, ``epoch_mask``, ``coef_write`` and
+``nav_order`` of ``COVERAGE=1 scripts/run_tests.sh top+points:<case>``), and
+``COVERAGE=1 scripts/run_tests.sh top_terr:rules_commit_track`` takes 60. ``obs_boc_r8``,
 ``obs_reset`` and ``obs_reset_min`` are listed for it as well. The other
 BOC(1,1) search cases (pieces, sidebands and 16,384 points) run in the
 high-dynamic build only. ``itz_fe``, ``itz_rsmp``, ``itz_code``, ``itz_fft``
