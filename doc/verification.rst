@@ -496,48 +496,35 @@ and 3 % in the runtime's assertion control calls. The testbench processes
 take under 1 %. The sample source reads its file once before the run, so
 it costs nothing per cycle.
 
-``scripts/sim_rate.sh <build> <case>`` runs a top-level case that has
-run once in ``<build>`` and prints ``MEASURE sim_cycles_per_cpu_s``, the
-simulated cycles per CPU second of the simulator between two progress
-lines of the testbench (cycles 500,000 to 1,000,000 unless given).
+The rate of a top-level case is the number of simulated cycles per CPU
+second of the simulator between the testbench's progress lines at cycles
+500,000 and 1,000,000, with the CPU time read from ``/proc/<pid>/stat`` at
+each line.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Cycles per CPU second
-     - Command
-   * - coverage, before this change (``a6ad337``) and after, two pairs run
-       side by side
-     - 9,498 and 10,004, then 10,506 and 10,692 (2 to 5 % more)
-     - ``scripts/sim_rate.sh build acq_r8`` after ``COVERAGE=1
-       scripts/run_tests.sh top:acq_r8`` (cycles 500,000 to 1,000,000)
-   * - no coverage, before this change
-     - 15,422 (same cycles, run alone)
-     - as above, without ``COVERAGE=1``
-   * - coverage, design files at ``-O2`` (this build) and ``-O3``, side
-       by side
-     - 10,311 and 10,119, so ``-O3`` is not used
-     - as the first row, with ``OPT_FAST := -O3`` in a copy of
+     - Case
+   * - line coverage (``COVERAGE=1 scripts/run_tests.sh top:acq_r8``)
+     - 10,506 and 10,692, two runs side by side
+     - ``top:acq_r8``
+   * - no coverage (``scripts/run_tests.sh top:acq_r8``)
+     - 15,422, run alone
+     - ``top:acq_r8``
+   * - line coverage, design files at ``-O3``
+     - 10,119, against 10,311 at ``-O2`` side by side, so ``-O3`` is not used
+     - ``top:acq_r8``, with ``OPT_FAST := -O3`` in a copy of
        ``scripts/verilator_tb.mk``
-   * - whole cases with coverage, before and after
-     - ``acq_r8`` 229 and 217 CPU seconds, ``track_code_step`` 113 and 105,
-       ``obs_boc_r8`` 59 and 61, in runs at different machine loads
-     - ``COVERAGE=1 scripts/run_tests.sh top:acq_r8 top:track_code_step
-       top:obs_boc_r8``
 
-Coverage counting takes about a third of the CPU time of a top-level case
-(the two builds before this change). The cover-point build of a testbench
-(``top+points:<case>``) is compiled with ``--coverage-user`` and without
-``--coverage-line``, so it keeps the cover points of ``itz_cover.sv`` and
-drops the RTL line and branch counters. It is expected to run near the
-build without coverage, about 1.5 times faster per cycle than the
-line-coverage build (15,422 against about 10,000 cycles per CPU second in
-the table above). No rate of that build itself has been recorded with
-``scripts/sim_rate.sh``. The ``top`` build took 398 CPU
-seconds before and 438 after, and the ``top_terr`` build 443 and 410, each
-at two compile jobs beside other jobs, so the change of the build time is
-within the spread of the machine load.
+Coverage counting takes about a third of the CPU time of a top-level case.
+The cover-point build of a testbench (``top+points:<case>``) is compiled
+with ``--coverage-user`` and without ``--coverage-line``, so it keeps the
+cover points of ``itz_cover.sv`` and drops the RTL line and branch
+counters. It is expected to run near the build without coverage, about 1.5
+times faster per cycle than the line-coverage build, but no rate of that
+build has been recorded.
 
 Design-review rows in CI
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -46,7 +46,7 @@ elab_pid=$!
 start_part header python3 scripts/check_header.py
 header_pid=$!
 start_part test env BUILD_JOBS="${BUILD_JOBS:-$half}" TEST_JOBS="${TEST_JOBS:-$jobs}" BUILD="$build/ci_test" \
-  scripts/coverage_parallel.sh $TESTS
+  scripts/coverage.sh $TESTS
 test_pid=$!
 start_part formal env FORMAL_JOBS="${FORMAL_JOBS:-$jobs}" BUILD="$build/ci_formal" scripts/formal.sh
 formal_pid=$!

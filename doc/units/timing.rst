@@ -1366,14 +1366,13 @@ placed design with the switch of the unit on the command line
 ``REDUCED=1`` at the layout size of four channels and one lane with a
 two-record dump FIFO (``ITZ_NUM_CH=4``, ``ITZ_CH_W=2``, ``ITZ_NUM_LANES=1``,
 ``ITZ_LANE_W=1``, ``ITZ_TRK_DUMP_DEPTH_LOG2=1``), in a copy of the tree with
-the RTL changes that this size needs. The clock pins were then timed with::
-
-   scripts/clock_arrival.sh build/pnr/itz_fe itz_fe
-
-which loads ``4_1_cts.odb`` in OpenROAD and times it with OpenSTA at both
-corners, with propagated clocks and placement parasitics
-(``syn/clock_arrival.tcl``). The macro lag is the latest macro clock pin
-less the earliest flip-flop clock pin. The hold buffers are those of the
+the RTL changes that this size needs. The clock pins were then timed in
+OpenROAD on ``4_1_cts.odb`` at both corners, with the SDC of the clock tree
+stage, propagated clocks (``set_propagated_clock [all_clocks]``) and
+placement parasitics (``estimate_parasitics -placement``). The arrival of
+each clock pin is its ``arrival_max_rise`` property. The macro lag is the
+latest macro clock pin less the earliest flip-flop clock pin, and the slacks
+are those of ``sta::worst_slack_cmd``. The hold buffers are those of the
 repair in the clock tree stage.
 
 .. list-table::
