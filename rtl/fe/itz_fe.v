@@ -33,8 +33,7 @@ module itz_fe (
   localparam integer PHASE_W = `ITZ_PHASE_W;
   localparam integer VALUE_W = 5;
   localparam integer TABLE_W = 6;
-  localparam integer PRODUCT_W = VALUE_W + TABLE_W;
-  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam integer SUM_W = VALUE_W + TABLE_W + 1;
   localparam integer ROUND_W = 18;
   localparam integer WORD_W = `ITZ_RING_WORD_W;
   localparam integer BANK_ADDR_W = 7;
@@ -99,95 +98,29 @@ module itz_fe (
     end
   end
 
-  // Look up the wipe-off table
-  wire signed [TABLE_W-1:0] table_cos;
-  wire signed [TABLE_W-1:0] table_sin;
+  // Wipe off the IF carrier
+  wire                    mix_valid;
+  wire signed [SUM_W-1:0] mix_i;
+  wire signed [SUM_W-1:0] mix_q;
 
-  itz_wipe_table u_table (
-      .phase (s0_index_reg),
-      .cosine(table_cos),
-      .sine  (table_sin)
+  itz_wipe_mix #(
+      .VALUE_W(VALUE_W),
+      .TABLE_W(TABLE_W),
+      .SIDE_W (1)
+  ) u_mix (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (!cfg_enable),
+      .in_valid (s0_valid_reg),
+      .in_i     (s0_i_reg),
+      .in_q     (s0_q_reg),
+      .in_index (s0_index_reg),
+      .in_side  (1'b0),
+      .out_valid(mix_valid),
+      .out_i    (mix_i),
+      .out_q    (mix_q),
+      .out_side ()
   );
-
-  reg                      s1_valid_reg;
-  reg signed [VALUE_W-1:0] s1_i_reg;
-  reg signed [VALUE_W-1:0] s1_q_reg;
-  reg signed [TABLE_W-1:0] s1_cos_reg;
-  reg signed [TABLE_W-1:0] s1_sin_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || !cfg_enable) begin
-      s1_valid_reg <= 1'b0;
-    end else begin
-      s1_valid_reg <= s0_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s0_valid_reg) begin
-      s1_i_reg   <= s0_i_reg;
-      s1_q_reg   <= s0_q_reg;
-      s1_cos_reg <= table_cos;
-      s1_sin_reg <= table_sin;
-    end
-  end
-
-  // Form the four products
-  wire signed [PRODUCT_W-1:0] wide_i = $signed({{TABLE_W{s1_i_reg[VALUE_W-1]}}, s1_i_reg});
-  wire signed [PRODUCT_W-1:0] wide_q = $signed({{TABLE_W{s1_q_reg[VALUE_W-1]}}, s1_q_reg});
-  wire signed [PRODUCT_W-1:0] wide_cos = $signed({{VALUE_W{s1_cos_reg[TABLE_W-1]}}, s1_cos_reg});
-  wire signed [PRODUCT_W-1:0] wide_sin = $signed({{VALUE_W{s1_sin_reg[TABLE_W-1]}}, s1_sin_reg});
-
-  reg                         s2_valid_reg;
-  reg signed  [PRODUCT_W-1:0] s2_ic_reg;
-  reg signed  [PRODUCT_W-1:0] s2_qs_reg;
-  reg signed  [PRODUCT_W-1:0] s2_qc_reg;
-  reg signed  [PRODUCT_W-1:0] s2_is_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || !cfg_enable) begin
-      s2_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_valid_reg) begin
-      s2_ic_reg <= wide_i * wide_cos;
-      s2_qs_reg <= wide_q * wide_sin;
-      s2_qc_reg <= wide_q * wide_cos;
-      s2_is_reg <= wide_i * wide_sin;
-    end
-  end
-
-  // Sum to (vi + j vq)(C - j S)
-  reg                    s3_valid_reg;
-  reg signed [SUM_W-1:0] s3_i_reg;
-  reg signed [SUM_W-1:0] s3_q_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || !cfg_enable) begin
-      s3_valid_reg <= 1'b0;
-    end else begin
-      s3_valid_reg <= s2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s2_valid_reg) begin
-      s3_i_reg <= $signed(
-          {s2_ic_reg[PRODUCT_W-1], s2_ic_reg}
-      ) + $signed(
-          {s2_qs_reg[PRODUCT_W-1], s2_qs_reg}
-      );
-      s3_q_reg <= $signed(
-          {s2_qc_reg[PRODUCT_W-1], s2_qc_reg}
-      ) - $signed(
-          {s2_is_reg[PRODUCT_W-1], s2_is_reg}
-      );
-    end
-  end
 
   // Requantize to 4 bits
   wire [3:0] requant_i;
@@ -197,7 +130,7 @@ module itz_fe (
       .IN_W   (SUM_W),
       .ROUND_W(ROUND_W)
   ) u_requant_i (
-      .value (s3_i_reg),
+      .value (mix_i),
       .shift (cfg_shift),
       .result(requant_i)
   );
@@ -206,7 +139,7 @@ module itz_fe (
       .IN_W   (SUM_W),
       .ROUND_W(ROUND_W)
   ) u_requant_q (
-      .value (s3_q_reg),
+      .value (mix_q),
       .shift (cfg_shift),
       .result(requant_q)
   );
@@ -219,12 +152,12 @@ module itz_fe (
     if (!rst_n || !cfg_enable) begin
       out_valid_reg <= 1'b0;
     end else begin
-      out_valid_reg <= s3_valid_reg;
+      out_valid_reg <= mix_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (s3_valid_reg) begin
+    if (mix_valid) begin
       out_i_reg <= requant_i;
       out_q_reg <= requant_q;
     end

@@ -33,8 +33,7 @@ module itz_rsmp (
   localparam integer PHASE_W = `ITZ_PHASE_W;
   localparam integer SMP_W = `ITZ_SMP_W;
   localparam integer TABLE_W = 6;
-  localparam integer PRODUCT_W = SMP_W + TABLE_W;
-  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam integer SUM_W = SMP_W + TABLE_W + 1;
   localparam integer ACC_W = 18;
   localparam integer ROUND_W = 20;
   localparam integer WORD_W = `ITZ_RING_WORD_W;
@@ -195,119 +194,33 @@ module itz_rsmp (
     end
   end
 
-  // Look up the wipe-off table
-  wire signed [TABLE_W-1:0] table_cos;
-  wire signed [TABLE_W-1:0] table_sin;
+  // Wipe off the sideband carrier
+  wire                    mix_valid;
+  wire                    mix_restart;
+  wire                    mix_dump;
+  wire                    mix_capture;
+  wire                    mix_last;
+  wire signed [SUM_W-1:0] mix_i;
+  wire signed [SUM_W-1:0] mix_q;
 
-  itz_wipe_table u_table (
-      .phase (s0_index_reg),
-      .cosine(table_cos),
-      .sine  (table_sin)
+  itz_wipe_mix #(
+      .VALUE_W(SMP_W),
+      .TABLE_W(TABLE_W),
+      .SIDE_W (4)
+  ) u_mix (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (s0_valid_reg),
+      .in_i     (s0_i_reg),
+      .in_q     (s0_q_reg),
+      .in_index (s0_index_reg),
+      .in_side  ({s0_restart_reg, s0_dump_reg, s0_capture_reg, s0_last_reg}),
+      .out_valid(mix_valid),
+      .out_i    (mix_i),
+      .out_q    (mix_q),
+      .out_side ({mix_restart, mix_dump, mix_capture, mix_last})
   );
-
-  reg                      s1_valid_reg;
-  reg                      s1_restart_reg;
-  reg                      s1_dump_reg;
-  reg                      s1_capture_reg;
-  reg                      s1_last_reg;
-  reg signed [  SMP_W-1:0] s1_i_reg;
-  reg signed [  SMP_W-1:0] s1_q_reg;
-  reg signed [TABLE_W-1:0] s1_cos_reg;
-  reg signed [TABLE_W-1:0] s1_sin_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-    end else begin
-      s1_valid_reg <= s0_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s0_valid_reg) begin
-      s1_restart_reg <= s0_restart_reg;
-      s1_dump_reg    <= s0_dump_reg;
-      s1_capture_reg <= s0_capture_reg;
-      s1_last_reg    <= s0_last_reg;
-      s1_i_reg       <= s0_i_reg;
-      s1_q_reg       <= s0_q_reg;
-      s1_cos_reg     <= table_cos;
-      s1_sin_reg     <= table_sin;
-    end
-  end
-
-  // Form the four products
-  wire signed [PRODUCT_W-1:0] wide_i = $signed({{TABLE_W{s1_i_reg[SMP_W-1]}}, s1_i_reg});
-  wire signed [PRODUCT_W-1:0] wide_q = $signed({{TABLE_W{s1_q_reg[SMP_W-1]}}, s1_q_reg});
-  wire signed [PRODUCT_W-1:0] wide_cos = $signed({{SMP_W{s1_cos_reg[TABLE_W-1]}}, s1_cos_reg});
-  wire signed [PRODUCT_W-1:0] wide_sin = $signed({{SMP_W{s1_sin_reg[TABLE_W-1]}}, s1_sin_reg});
-
-  reg                         s2_valid_reg;
-  reg                         s2_restart_reg;
-  reg                         s2_dump_reg;
-  reg                         s2_capture_reg;
-  reg                         s2_last_reg;
-  reg signed  [PRODUCT_W-1:0] s2_ic_reg;
-  reg signed  [PRODUCT_W-1:0] s2_qs_reg;
-  reg signed  [PRODUCT_W-1:0] s2_qc_reg;
-  reg signed  [PRODUCT_W-1:0] s2_is_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_valid_reg) begin
-      s2_restart_reg <= s1_restart_reg;
-      s2_dump_reg    <= s1_dump_reg;
-      s2_capture_reg <= s1_capture_reg;
-      s2_last_reg    <= s1_last_reg;
-      s2_ic_reg      <= wide_i * wide_cos;
-      s2_qs_reg      <= wide_q * wide_sin;
-      s2_qc_reg      <= wide_q * wide_cos;
-      s2_is_reg      <= wide_i * wide_sin;
-    end
-  end
-
-  // Sum to y (C - j S)
-  reg                    s3_valid_reg;
-  reg                    s3_restart_reg;
-  reg                    s3_dump_reg;
-  reg                    s3_capture_reg;
-  reg                    s3_last_reg;
-  reg signed [SUM_W-1:0] s3_i_reg;
-  reg signed [SUM_W-1:0] s3_q_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s3_valid_reg <= 1'b0;
-    end else begin
-      s3_valid_reg <= s2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s2_valid_reg) begin
-      s3_restart_reg <= s2_restart_reg;
-      s3_dump_reg <= s2_dump_reg;
-      s3_capture_reg <= s2_capture_reg;
-      s3_last_reg <= s2_last_reg;
-      s3_i_reg <= $signed(
-          {s2_ic_reg[PRODUCT_W-1], s2_ic_reg}
-      ) + $signed(
-          {s2_qs_reg[PRODUCT_W-1], s2_qs_reg}
-      );
-      s3_q_reg <= $signed(
-          {s2_qc_reg[PRODUCT_W-1], s2_qc_reg}
-      ) - $signed(
-          {s2_is_reg[PRODUCT_W-1], s2_is_reg}
-      );
-    end
-  end
 
   // Accumulate and dump
   reg signed [ACC_W-1:0] acc_i_reg;
@@ -317,13 +230,13 @@ module itz_rsmp (
   reg signed [ACC_W-1:0] out_i_reg;
   reg signed [ACC_W-1:0] out_q_reg;
 
-  wire signed [ACC_W-1:0] acc_i_base = s3_restart_reg ? $signed({ACC_W{1'b0}}) : acc_i_reg;
-  wire signed [ACC_W-1:0] acc_q_base = s3_restart_reg ? $signed({ACC_W{1'b0}}) : acc_q_reg;
+  wire signed [ACC_W-1:0] acc_i_base = mix_restart ? $signed({ACC_W{1'b0}}) : acc_i_reg;
+  wire signed [ACC_W-1:0] acc_q_base = mix_restart ? $signed({ACC_W{1'b0}}) : acc_q_reg;
   wire signed [ACC_W-1:0] acc_i_sum = acc_i_base + $signed(
-      {{(ACC_W - SUM_W) {s3_i_reg[SUM_W-1]}}, s3_i_reg}
+      {{(ACC_W - SUM_W) {mix_i[SUM_W-1]}}, mix_i}
   );
   wire signed [ACC_W-1:0] acc_q_sum = acc_q_base + $signed(
-      {{(ACC_W - SUM_W) {s3_q_reg[SUM_W-1]}}, s3_q_reg}
+      {{(ACC_W - SUM_W) {mix_q[SUM_W-1]}}, mix_q}
   );
 
   always @(posedge clk) begin
@@ -333,17 +246,17 @@ module itz_rsmp (
       out_valid_reg <= 1'b0;
       out_last_reg  <= 1'b0;
     end else begin
-      out_valid_reg <= s3_valid_reg && s3_dump_reg && s3_capture_reg;
-      out_last_reg  <= s3_valid_reg && s3_last_reg;
-      if (s3_valid_reg) begin
-        acc_i_reg <= s3_dump_reg ? $signed({ACC_W{1'b0}}) : acc_i_sum;
-        acc_q_reg <= s3_dump_reg ? $signed({ACC_W{1'b0}}) : acc_q_sum;
+      out_valid_reg <= mix_valid && mix_dump && mix_capture;
+      out_last_reg  <= mix_valid && mix_last;
+      if (mix_valid) begin
+        acc_i_reg <= mix_dump ? $signed({ACC_W{1'b0}}) : acc_i_sum;
+        acc_q_reg <= mix_dump ? $signed({ACC_W{1'b0}}) : acc_q_sum;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (s3_valid_reg && s3_dump_reg) begin
+    if (mix_valid && mix_dump) begin
       out_i_reg <= acc_i_sum;
       out_q_reg <= acc_q_sum;
     end
