@@ -156,6 +156,57 @@ module itz_loop_datapath (
     end
   endgenerate
 
+  // Pick the value to square
+  reg [AW-1:0] square_value;
+
+  always @(*) begin
+    case (issue)
+      5'd4: square_value = {{(AW - 16) {se_i[15]}}, se_i};
+      5'd5: square_value = {{(AW - 16) {se_q[15]}}, se_q};
+      5'd6: square_value = {{(AW - 16) {sl_i[15]}}, sl_i};
+      5'd7: square_value = {{(AW - 16) {sl_q[15]}}, sl_q};
+      5'd8: square_value = {{(AW - 16) {sp_i[15]}}, sp_i};
+      5'd9: square_value = {{(AW - 16) {sp_q[15]}}, sp_q};
+      5'd10: square_value = pi;
+      5'd11: square_value = pq;
+      5'd12: square_value = prev_i;
+      default: square_value = prev_q;
+    endcase
+  end
+
+  // Pick the loop coefficient and the error it scales
+  reg [29:0] coef;
+  reg [47:0] coef_error;
+
+  always @(*) begin
+    case (issue)
+      5'd0: begin
+        coef       = coef_pll1;
+        coef_error = {{16{phase_err[31]}}, phase_err};
+      end
+      5'd1: begin
+        coef       = coef_pll2;
+        coef_error = {{16{phase_err[31]}}, phase_err};
+      end
+      5'd2: begin
+        coef       = coef_pll3;
+        coef_error = {{16{phase_err[31]}}, phase_err};
+      end
+      5'd3: begin
+        coef       = coef_fll2;
+        coef_error = {{16{freq_err[31]}}, freq_err};
+      end
+      5'd4: begin
+        coef       = coef_fll3;
+        coef_error = {{16{freq_err[31]}}, freq_err};
+      end
+      default: begin
+        coef       = coef_dll;
+        coef_error = {{31{dll_disc[16]}}, dll_disc};
+      end
+    endcase
+  end
+
   // Issue and unit start decode
   always @(*) begin
     mul_valid    = 1'b0;
@@ -197,45 +248,9 @@ module itz_loop_datapath (
             mul_a = {{32{sv_q[15]}}, sv_q};
             mul_b = {{16{sp_i[15]}}, sp_i};
           end
-          5'd4: begin
-            mul_a = {{32{se_i[15]}}, se_i};
-            mul_b = {{16{se_i[15]}}, se_i};
-          end
-          5'd5: begin
-            mul_a = {{32{se_q[15]}}, se_q};
-            mul_b = {{16{se_q[15]}}, se_q};
-          end
-          5'd6: begin
-            mul_a = {{32{sl_i[15]}}, sl_i};
-            mul_b = {{16{sl_i[15]}}, sl_i};
-          end
-          5'd7: begin
-            mul_a = {{32{sl_q[15]}}, sl_q};
-            mul_b = {{16{sl_q[15]}}, sl_q};
-          end
-          5'd8: begin
-            mul_a = {{32{sp_i[15]}}, sp_i};
-            mul_b = {{16{sp_i[15]}}, sp_i};
-          end
-          5'd9: begin
-            mul_a = {{32{sp_q[15]}}, sp_q};
-            mul_b = {{16{sp_q[15]}}, sp_q};
-          end
-          5'd10: begin
-            mul_a = {{(48 - AW) {pi[AW-1]}}, pi};
-            mul_b = {{(32 - AW) {pi[AW-1]}}, pi};
-          end
-          5'd11: begin
-            mul_a = {{(48 - AW) {pq[AW-1]}}, pq};
-            mul_b = {{(32 - AW) {pq[AW-1]}}, pq};
-          end
-          5'd12: begin
-            mul_a = {{(48 - AW) {prev_i[AW-1]}}, prev_i};
-            mul_b = {{(32 - AW) {prev_i[AW-1]}}, prev_i};
-          end
           default: begin
-            mul_a = {{(48 - AW) {prev_q[AW-1]}}, prev_q};
-            mul_b = {{(32 - AW) {prev_q[AW-1]}}, prev_q};
+            mul_a = {{(48 - AW) {square_value[AW-1]}}, square_value};
+            mul_b = {{(32 - AW) {square_value[AW-1]}}, square_value};
           end
         endcase
       end
@@ -256,35 +271,10 @@ module itz_loop_datapath (
         mul_valid = 1'b1;
         mul_dest  = issue[3:0];
         case (issue)
-          5'd0: begin
-            mul_a     = {{16{phase_err[31]}}, phase_err};
-            mul_b     = {coef_pll1[23:0], 8'd0};
-            mul_shift = {1'b0, coef_pll1[29:24]};
-          end
-          5'd1: begin
-            mul_a     = {{16{phase_err[31]}}, phase_err};
-            mul_b     = {coef_pll2[23:0], 8'd0};
-            mul_shift = {1'b0, coef_pll2[29:24]};
-          end
-          5'd2: begin
-            mul_a     = {{16{phase_err[31]}}, phase_err};
-            mul_b     = {coef_pll3[23:0], 8'd0};
-            mul_shift = {1'b0, coef_pll3[29:24]};
-          end
-          5'd3: begin
-            mul_a     = {{16{freq_err[31]}}, freq_err};
-            mul_b     = {coef_fll2[23:0], 8'd0};
-            mul_shift = {1'b0, coef_fll2[29:24]};
-          end
-          5'd4: begin
-            mul_a     = {{16{freq_err[31]}}, freq_err};
-            mul_b     = {coef_fll3[23:0], 8'd0};
-            mul_shift = {1'b0, coef_fll3[29:24]};
-          end
-          5'd5: begin
-            mul_a     = {{31{dll_disc[16]}}, dll_disc};
-            mul_b     = {coef_dll[23:0], 8'd0};
-            mul_shift = {1'b0, coef_dll[29:24]};
+          5'd0, 5'd1, 5'd2, 5'd3, 5'd4, 5'd5: begin
+            mul_a     = coef_error;
+            mul_b     = {coef[23:0], 8'd0};
+            mul_shift = {1'b0, coef[29:24]};
           end
           5'd6: begin
             mul_a     = {{16{cn0_change[31]}}, cn0_change};
