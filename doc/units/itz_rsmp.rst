@@ -23,7 +23,9 @@ one sample per cycle.
      - Sideband table index ``psi[31:26]``, rate NCO add and its carry, capture
        control. The sideband NCO adds ``cfg_sb_freq`` after the sample.
    * - 1
-     - Table lookup in ``itz_wipe_table``.
+     - Table lookup in ``itz_wipe_table``. Stages 1 to 3 are the
+       ``itz_wipe_mix`` mixer of the front end, with the capture flags
+       carried alongside.
    * - 2
      - Four products of the 4-bit sample and the 6-bit table values.
    * - 3
