@@ -1,5 +1,5 @@
-itz_meas
-========
+Measurement epochs and time marks (``itz_meas``)
+================================================
 
 ``itz_meas`` holds the receiver time base for the measurement side of the
 block. It turns each accepted epoch tick into a latch request for the tracking
@@ -47,9 +47,9 @@ through these steps:
    report at the earliest.
 4. For every channel of the mask, in increasing channel order, it reads the
    latch RAM (``latch_rd_en``), captures the data, the held status and the
-   slip flag in the next cycle, and loads the channel record into the output register in
-   the cycle after that. A channel record therefore takes at least three
-   cycles.
+   slip flag in the next cycle, and loads the channel record into the output
+   register in the cycle after that. A channel record therefore takes at
+   least three cycles.
 5. The epoch closes when its last record is taken on ``rec_ready``.
    ``epoch_done`` pulses in the next cycle and ``epoch_count`` increments.
 
