@@ -237,19 +237,9 @@ module tb_itz_loop_run #(
   endtask
 
   task automatic send_commit(input logic [1:0] kind, input logic [5:0] ch, input logic [11:0] mask);
-    @(negedge clk);
-    commit_kind = kind;
-    commit_ch = ch;
-    commit_mask = mask;
-    commit_valid = 1'b1;
-    #1;
-    for (int guard = 0; !commit_ready; guard++) begin
-      if (guard > 50000) $fatal(1, "commit_ready stuck low");
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1 commit_valid = 1'b0;
+    int waits;
+    bit busy_at_take;
+    send_commit_count(kind, ch, mask, waits, busy_at_take);
   endtask
 
   task automatic send_fst(input logic [5:0] ch, input logic [SW-1:0] start, input logic [63:0] freq);
