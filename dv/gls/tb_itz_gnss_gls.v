@@ -19,6 +19,7 @@ module tb_itz_gnss_gls;
   localparam [15:0] REG_ID = 16'h0000;
   localparam [15:0] REG_BUILD = 16'h0004;
   localparam [15:0] REG_CTRL = 16'h0008;
+  localparam [15:0] REG_VERSION = 16'h000C;
   localparam [15:0] REG_IRQ_RAW = 16'h0010;
   localparam [15:0] REG_IRQ_ENABLE = 16'h0014;
   localparam [15:0] REG_IRQ_STATUS = 16'h0018;
@@ -477,6 +478,24 @@ module tb_itz_gnss_gls;
     end
   endtask
 
+  // Poll a status register until bit 0 clears or the limit passes
+  task wait_not_busy;
+    input [15:0] addr;
+    input integer step;
+    input integer limit;
+    output [31:0] data;
+    integer waited;
+    begin
+      waited = 0;
+      apb_read(addr, data);
+      while (data[0] === 1'b1 && waited < limit) begin
+        idle(step);
+        waited = waited + step;
+        apb_read(addr, data);
+      end
+    end
+  endtask
+
   // Reset from the all-X start with every input known
   task check_reset;
     begin
@@ -505,6 +524,7 @@ module tb_itz_gnss_gls;
     begin
       apb_check(REG_ID, 32'h495A_4731, 32'hFFFF_FFFF);
       apb_check(REG_BUILD, {8'd0, 8'd8, 8'd48, 7'd0, HIGH_DYNAMIC != 0}, 32'h00FF_FF01);
+      apb_check(REG_VERSION, 32'h0000_0100, 32'hFFFF_FFFF);
       apb_check(REG_CTRL, 32'h0, 32'h0000_0007);
       apb_check(REG_IRQ_RAW, 32'h0, 32'h0003_FFFF);
       apb_check(REG_IRQ_ENABLE, 32'h0, 32'h0003_FFFF);
@@ -596,8 +616,9 @@ module tb_itz_gnss_gls;
       apb_check(REG_FE_IF_FREQ, 32'hAA22_CC44, 32'hFFFF_FFFF);
 
       // Refused accesses change nothing
-      apb_refused(1'b0, 16'h000C, 32'h0);
-      apb_refused(1'b1, 16'h000C, 32'h0);
+      apb_refused(1'b0, 16'h001C, 32'h0);
+      apb_refused(1'b1, 16'h001C, 32'h0);
+      apb_refused(1'b1, REG_VERSION, 32'h0000_0203);
       apb_refused(1'b1, REG_ID, 32'h1234_5678);
       apb_check(REG_ID, 32'h495A_4731, 32'hFFFF_FFFF);
       apb_refused(1'b1, REG_AGC_CFG, 32'd5);
@@ -669,7 +690,6 @@ module tb_itz_gnss_gls;
   task check_code;
     reg [31:0] data;
     integer k;
-    integer waited;
     begin
       apb_write(REG_CODE_SLOT, 32'd3);
       apb_check(REG_CODE_SLOT, 32'd3, 32'h0000_003F);
@@ -684,13 +704,7 @@ module tb_itz_gnss_gls;
       // Generate PRN 1 into slot 4 and wait for the generator
       apb_write(REG_CODE_SLOT, 32'd4);
       apb_write(REG_CODE_GEN, 32'h8000_00DF);
-      waited = 0;
-      apb_read(REG_CODE_STATUS, data);
-      while (data[0] === 1'b1 && waited < 1200) begin
-        idle(10);
-        waited = waited + 10;
-        apb_read(REG_CODE_STATUS, data);
-      end
+      wait_not_busy(REG_CODE_STATUS, 10, 1200, data);
       if (data[0] !== 1'b0) fail("code generator still busy after 1,200 cycles");
       $display("[%0t] code loading and generator checked", $time);
     end
@@ -922,13 +936,7 @@ module tb_itz_gnss_gls;
 
       // Search and wait for done
       apb_script("search.apb");
-      polls = 0;
-      apb_read(REG_SRCH_STATUS, data);
-      while (data[0] === 1'b1 && polls < 400) begin
-        idle(100);
-        polls = polls + 1;
-        apb_read(REG_SRCH_STATUS, data);
-      end
+      wait_not_busy(REG_SRCH_STATUS, 100, 40000, data);
       if (data[3:0] !== 4'b0010 || data[15:8] !== expect_candidates || data[31:16] !== 16'd1) begin
         errors = errors + 1;
         $display("[%0t] ERROR SRCH_STATUS %h, expected done, %0d candidates, search id 1", $time, data,
