@@ -22,8 +22,12 @@ python3 - "$file" "$work/$(basename "$file")" "$line" "$old" "$new" <<'PY'
 import sys
 source, target, number, old, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
 lines = open(source).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(f"line {number} of {source} no longer holds the faulty statement")
+# Follow the statement when edits moved it, to its occurrence nearest the drawn line, as scripts/mutants.sh does
+found = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+if not found:
+    sys.exit(f"{source} no longer holds the faulty statement")
+number = min(found, key=lambda at: (abs(at - number), -at))
+print(f"statement at line {number}")
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(target, "w").write("\n".join(lines))
 PY

@@ -2,7 +2,7 @@
 
 # Read the product RTL
 [gold]
-read_verilog -Irtl rtl/lib/itz_ram_1rw.v rtl/fe/itz_wipe_table.v rtl/fe/itz_fe_requant.v rtl/rsmp/itz_rsmp.v
+read_verilog -Irtl rtl/lib/itz_ram_1rw.v rtl/fe/itz_wipe_table.v rtl/fe/itz_wipe_mix.v rtl/fe/itz_fe_requant.v rtl/rsmp/itz_rsmp.v
 blackbox itz_ram_1rw
 prep -top itz_rsmp
 flatten
@@ -11,7 +11,7 @@ memory_map
 
 # Read the faulty copy
 [gate]
-read_verilog -Irtl rtl/lib/itz_ram_1rw.v rtl/fe/itz_wipe_table.v rtl/fe/itz_fe_requant.v build/surv/eqy/M08/itz_rsmp.v
+read_verilog -Irtl rtl/lib/itz_ram_1rw.v rtl/fe/itz_wipe_table.v rtl/fe/itz_wipe_mix.v rtl/fe/itz_fe_requant.v build/surv/eqy/M08/itz_rsmp.v
 blackbox itz_ram_1rw
 prep -top itz_rsmp
 flatten
