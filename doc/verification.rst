@@ -511,7 +511,7 @@ each line.
      - 10,506 and 10,692, two runs side by side
      - ``top:acq_r8``
    * - no coverage (``scripts/run_tests.sh top:acq_r8``)
-     - 15,422, run alone
+     - 15,422, run alone on the tree of ``a6ad337``
      - ``top:acq_r8``
    * - line coverage, design files at ``-O3``
      - 10,119, against 10,311 at ``-O2`` side by side, so ``-O3`` is not used
