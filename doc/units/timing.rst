@@ -943,6 +943,10 @@ are shares of those gates, not of ASAP7 cells. You repeat one with::
      - 169,021
      - rate transform 34 %, symbol signs 19 %, residual Doppler client
        15 %, engine control 14 %, R(n) buffer 4 %
+   * - ``itz_facq``, 8 fine slots
+     - 179,388
+     - rate transform 32 %, symbol signs 19 %, residual Doppler client
+       15 %, engine control 13 %, R(n) buffer 7 %
 
 The lanes of ``itz_trk`` are instances of one module, so the layout size
 keeps one lane and four channels on it. The eight-record dump FIFO alone
