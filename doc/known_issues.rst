@@ -32,6 +32,10 @@ Features not built
   settings, and the top-level BOC cases keep the chi-square values (T = 20
   ms in CI, T = 100 ms with NB0 = 8 in the long cases of ``make test-long``
   and ``boc_mem_r8``, which no noise run covers).
+- The time-shared schedule of ``itz_facq`` (its unit document, Processing)
+  is not built, so the RTL still runs the dedicated multipliers of the rate,
+  symbol and residual stages and stays at 179,388 generic gates at eight
+  slots (the Yosys count of ``doc/units/timing.rst``, Reduced sizes).
 
 Targets and tests not met
 -------------------------
@@ -398,6 +402,10 @@ The register header check (``make header``) does not cover these points:
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
+- Eight 4,092-chip candidates of T = 20 ms that complete together fit the
+  fine schedule with 2 % of their 27 ms record to spare
+  (``python3 scripts/facq_schedule.py``), because each of their nine FFT jobs
+  can wait behind five 16,384-point search jobs.
 - A coarse-search cell saturates at 2^32 - 1 in the model and the RTL, but
   no search can reach it (at most 504 jobs, each adding a power below 2^23 +
   2^10), so no test exercises the saturation.

@@ -325,8 +325,8 @@ The hardware forms ``u`` without a multiply per dump. It keeps the phase in
 q_k (L - 2)``, and after every dump adds the increment to the phase and
 ``8 q_k`` to the increment, both modulo 2^35. ``u`` is bits 34 to 27 of the
 phase. A decision must be written before the projection of the next symbol
-reads the reference, and one dump is taken every fourth cycle in every
-pass.
+reads the reference, and one dump is taken every fifth cycle in every
+pass (see Passes).
 
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
@@ -528,18 +528,206 @@ not started, and the candidate ends with an aborted record.
 Processing
 ----------
 
-The engine takes the full slots in slot order. One candidate needs about
-``3 (NB0 + 1) (T + 2 NB + 20)`` cycles for the rate stage and up to six
-residual jobs (three at ``NB = 1``) of about ``4 Nf`` cycles of streaming
-each, plus the FFT time. At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is
-about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
-each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a
-hypothesis must finish before its next block enters, so products are then
-issued every fourth cycle. A long code (``NB = 4``) takes about ``3 (NB0 +
-1) (T + 28)`` cycles for the rate stage and up to nine residual jobs of one
-polarity each, and each job is preceded by nine passes of its symbol
-decisions of about ``4 Wd + 20`` cycles each (18,200 at ``T = 500``), about
-300,000 cycles (0.7 ms) in all at ``T = 500`` and ``Nf = 1,024``.
+One engine processes the collected slots, one candidate at a time. It takes
+the lowest-numbered full slot whenever it is idle. The engine is a single
+sequencer that runs the passes of a candidate one after another on a small
+set of shared resources. No pass overlaps another, so one multiplier serves
+every pass in turn. The arithmetic is that of the sections above, and every
+record and handover is bit-identical to the bit-accurate model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Contents
+     - Used by
+   * - Multiplier
+     - One signed 25 x 25 bit multiplier with an operand stage, a product
+       stage, an adder stage that adds or subtracts two successive products
+       and a rounding constant, and a result stage for shift and
+       saturation. It takes one product a cycle and returns it four cycles
+       later.
+     - Differential products and noise squares, derotation, block dot
+       products and cell statistics of the rate stage, derotation, energy and
+       decisions of the symbol passes, derotation and input energy of the
+       residual input, powers of the residual output
+   * - Sequential multiplier
+     - ``itz_facq_mul`` (64 x 64 bits, 72 cycles from start to ``done``)
+     - First bin of a bin range, rate test, residual test, setup of the
+       symbol decisions of a bin, result conversion
+   * - Sine table
+     - One quarter-wave table (``itz_facq_sincos``)
+     - Every derotation
+   * - Work RAM
+     - 540 words of ``d(n)``, 36 bits
+     - Product pass writes, bin passes read
+   * - Edge RAM
+     - 32 words of 124 bits: the running sum ``NB`` products back (modulo
+       32) and the coherent sum ``C`` of every edge ``b0``
+     - Bin passes, at most two reads and two writes per product
+   * - Sign RAM
+     - 16 words of 32 bits
+     - Data signs of the bin under test (C/A) or decided symbol signs (long
+       code), read by the residual input
+   * - Power RAM
+     - Powers of the job in flight
+     - Residual output and peak neighbours
+   * - Peak RAM
+     - The nine job peaks ``Pa*`` of the evaluated bins
+     - Quarter-bin rate step ``h``
+
+The dispatch keeps a sequential multiplier of its own, because it works on
+the next candidate while the engine processes the present one.
+
+Passes
+~~~~~~
+
+The multiplier takes a fixed number of issue slots per item of a pass. The
+issue interval ``I`` of the bin passes is 6 cycles, and 8 cycles at ``NB =
+1``, where the coherent sum of an edge must be written back before the dot
+product of its next block is issued. With ``Np = T + NB - 1``, ``L = J NB``,
+and ``Wd = min(L, Nf)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Runs
+     - Products per item
+     - Cycles
+   * - Product pass
+     - once per tap
+     - 4 for ``p`` and 2 for ``d_I^2 + d_Q^2``
+     - ``6 Np + 16``
+   * - Bin pass
+     - per tap and bin
+     - 4 for the derotation and 2 for the dot product of the block that ends,
+       then 6 per edge for ``M`` (three 15-bit partial products per
+       component)
+     - ``I Np + 6 NB + 16``, after a bin setup
+   * - Bin setup
+     - before a bin pass
+     - ``a_k``, ``q_k`` and ``inc_k``. The first bin of a range takes three
+       sequential products, the next bins add ``STEP[NB0]`` and its product
+       by 1,099,512 and take ``NB q_k`` in two multiplier products.
+     - 224 for the first bin, 12 for the next
+   * - Re-stream
+     - per residual bin
+     - as the bin pass, without the statistics. It writes the sign RAM
+       (C/A) or keeps ``C`` of ``b0*`` (long code).
+     - ``I Np + 16``
+   * - Symbol decisions
+     - nine per residual bin of a long code (eight energy passes and the
+       decision pass)
+     - 4 for the derotation of a dump, 2 per symbol for its energy or its
+       dot product with ``Y``
+     - ``5 Wd + 24``, after a setup of 308 cycles per bin
+   * - Residual input
+     - per job
+     - 4 for the derotation and 2 for ``x_I^2 + x_Q^2`` of a sample ``m <
+       L``, none for a zero sample
+     - ``6 Wd + (Nf - Wd) + 16``
+   * - Residual output
+     - per job
+     - 2 per bin for ``Pw``
+     - ``2 Nf + 32``
+
+The rate stage runs the product pass and then the bin passes of a tap, for
+the taps 0, 1 and 2 in turn, and closes with the rate test. The residual
+stage then runs, for each bin from ``k*-W`` to ``k*+W``, its re-stream, the
+symbol decisions of a long code, and its jobs in the order of the Residual
+stage section. The result conversion follows. Cells and jobs are therefore
+visited in the order that the tie rules above assume.
+
+The differential products read ``R(n)`` and ``R(n + NB)`` from the slot's
+buffer in two reads, so no delay line of ``NB`` dumps is kept. The residual
+phase ``psi`` is formed without a multiplier, as in the symbol decisions. It
+is kept modulo 2^35, starts at ``q_k (L - 1)^2`` with the increment ``4 q_k
+(2 - L)``, adds ``8 q_k`` to the increment after every sample, and ``u`` is
+bits 34 to 27.
+
+FFT jobs
+~~~~~~~~
+
+The engine requests a residual job when its re-stream and symbol decisions
+are done, and streams the input as the multiplier forms it. The coarse search
+keeps priority at job boundaries, and a waiting fine job is granted after at
+most four search jobs, so a fine job waits at most five search jobs of
+28,744 cycles (16,384 points, ``make unit U=fft``). The engine holds the FFT
+for ``H = 6 Wd + (Nf - Wd) + 48 + F(Nf) + 2 Nf`` cycles. ``F(Nf)`` is the
+job time of ``make unit U=fft``, 80 cycles at 64 points, and the 2,048-point
+figure of 3,134 cycles is taken for the sizes that it does not list. That is 6,354 cycles for the jobs of
+``top:e2e_search_fine`` (``T = 20``, ``NB = 1``, ``Nf = 1,024``) and 8,754
+cycles at ``T = 500`` and ``Nf = 1,024``. The target search of
+``top:e2e_search_fine``, with the residual jobs of eight candidates on the
+FFT, must finish within 2,000,000 cycles (``SRCH_CYCLES``).
+
+Cycles per candidate
+~~~~~~~~~~~~~~~~~~~~
+
+With ``B`` the residual bins (3, or 9 for a long code), ``G`` the jobs (6, 3
+at ``NB = 1``, 9 for a long code) and ``I`` the issue interval, the worst case
+per candidate is
+
+``C = 3 (6 Np + 16) + 3 (224 + 12 NB0) + 3 (NB0 + 1) (I Np + 6 NB + 16) +
+152 + 224 + 12 (B - 1) + B (I Np + 16) + S + G (H + 143,720) + 576``
+
+where ``S = B (308 + 9 (5 Wd + 24))`` for a long code and 0 otherwise, and
+``143,720 = 5 x 28,744`` is the FFT wait of one job. The engine keeps up
+when eight candidates that complete in the same cycle are all processed
+within the record time of ``D = T + 2 NB - 1`` dumps of 1 ms, that is ``8 C
+<= 425,000 D``. ``python3 scripts/facq_schedule.py`` evaluates the formula:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - ``C`` (cycles)
+     - Of which FFT waits
+     - ``8 C``
+     - ``425,000 D``
+   * - C/A, ``T = 20``, ``NB = 20``, ``Nf = 64``
+     - 942,442
+     - 862,320
+     - 7,539,536
+     - 25,075,000
+   * - C/A, ``T = 500``, ``NB = 20``, ``NB0 = 64``, ``Nf = 1,024``
+     - 1,571,326
+     - 862,320
+     - 12,570,608
+     - 229,075,000
+   * - Long code, ``T = 500``, ``NB0 = 64``, ``Nf = 1,024``
+     - 2,216,224
+     - 1,293,480
+     - 17,729,792
+     - 215,475,000
+   * - Long code, ``T = 20``, ``Nf = 64``
+     - 1,350,658
+     - 1,293,480
+     - 10,805,264
+     - 11,475,000
+
+The script also sweeps every ``T`` from 20 to 500, every ``NB`` and every
+``Nf`` from 64 to 1,024 at ``NB0 = 64``. The largest share of the record time
+is 0.979, for eight long-code candidates at ``T = 20`` and ``Nf = 1,024``,
+and most of it is FFT waiting. A long-code candidate between C/A candidates
+is processed in its turn like any other, and no pass of it is preempted, so
+the worst mix is eight long-code candidates.
+
+Release and abort
+~~~~~~~~~~~~~~~~~
+
+A revoke or stop of the slot being processed raises its cancel. The
+sequencer samples the cancel before it issues each item, so a pass stops
+issuing in the cycle after the cancel. The items in flight drain through
+the multiplier for 16 cycles, and their results are discarded, so no RAM
+write of the cancelled candidate lands after the drain. A sequential product
+in flight runs to its ``done`` (at most 72 cycles) and is discarded. A job
+that is requested but not granted is withdrawn with ``fft_job_abort``, and a
+granted job is ended with ``fft_job_abort`` and waits for ``fft_done``. Only
+then is the aborted record queued and the slot freed, so no read of the
+cancelled candidate reaches the buffer of a new candidate in the same slot.
+A release of a slot that is still collecting does not involve the engine.
 
 Handover
 --------
@@ -658,6 +846,9 @@ Known limits
   record holds only while ``|alpha| T / 2`` stays well below the 125 Hz of a
   symbol alias (about 25 Hz, T = 100 ms at 400 Hz/s).
 - BOC candidates searched at two samples per chip are retired with status 5.
+- The FFT wait of the schedule takes search jobs of at most 28,744 cycles,
+  the 16,384-point job of ``make unit U=fft`` without output backpressure. A
+  coarse search that holds its output longer lengthens every fine wait.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
 
