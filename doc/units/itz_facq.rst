@@ -583,7 +583,7 @@ Passes
 ~~~~~~
 
 The multiplier takes a fixed number of issue slots per item of a pass. The
-issue interval ``I`` of the bin passes is 6 cycles, and 8 cycles at ``NB =
+issue interval ``Tp`` of the bin passes is 6 cycles, and 8 cycles at ``NB =
 1``, where the coherent sum of an edge must be written back before the dot
 product of its next block is issued. With ``Np = T + NB - 1``, ``L = J NB``,
 and ``Wd = min(L, Nf)``:
@@ -604,7 +604,7 @@ and ``Wd = min(L, Nf)``:
      - 4 for the derotation and 2 for the dot product of the block that ends,
        then 6 per edge for ``M`` (three 15-bit partial products per
        component)
-     - ``I Np + 6 NB + 16``, after a bin setup
+     - ``Tp Np + 6 NB + 16``, after a bin setup
    * - Bin setup
      - before a bin pass
      - ``a_k``, ``q_k`` and ``inc_k``. The first bin of a range takes three
@@ -615,7 +615,7 @@ and ``Wd = min(L, Nf)``:
      - per residual bin
      - as the bin pass, without the statistics. It writes the sign RAM
        (C/A) or keeps ``C`` of ``b0*`` (long code).
-     - ``I Np + 16``
+     - ``Tp Np + 16``
    * - Symbol decisions
      - nine per residual bin of a long code (eight energy passes and the
        decision pass)
@@ -665,38 +665,40 @@ FFT, must finish within 2,000,000 cycles (``SRCH_CYCLES``).
 Cycles per candidate
 ~~~~~~~~~~~~~~~~~~~~
 
-With ``B`` the residual bins (3, or 9 for a long code), ``G`` the jobs (6, 3
-at ``NB = 1``, 9 for a long code) and ``I`` the issue interval, the worst case
+With ``Nr`` the residual bins (3, or 9 for a long code), ``G`` the jobs (6, 3
+at ``NB = 1``, 9 for a long code), ``Tp`` the issue interval and ``NB0``
+after the limits of Notation (0 in the terrestrial build), the worst case
 per candidate is
 
-``C = 3 (6 Np + 16) + 3 (224 + 12 NB0) + 3 (NB0 + 1) (I Np + 6 NB + 16) +
-152 + 224 + 12 (B - 1) + B (I Np + 16) + S + G (H + 143,720) + 576``
+``Tc = 3 (6 Np + 16) + 3 (224 + 12 NB0) + 3 (NB0 + 1) (Tp Np + 6 NB + 16) +
+152 + 224 + 12 (Nr - 1) + Nr (Tp Np + 16) + Sd + G (H + 143,720) + 576``
 
-where ``S = B (308 + 9 (5 Wd + 24))`` for a long code and 0 otherwise, and
+where ``Sd = Nr (308 + 9 (5 Wd + 24))`` for a long code and 0 otherwise, and
 ``143,720 = 5 x 28,744`` is the FFT wait of one job. The engine keeps up
 when eight candidates that complete in the same cycle are all processed
-within the record time of ``D = T + 2 NB - 1`` dumps of 1 ms, that is ``8 C
-<= 425,000 D``. ``python3 scripts/facq_schedule.py`` evaluates the formula:
+within the record time of ``D = T + 2 NB - 1`` dumps of 1 ms, that is ``8 Tc
+<= 425,000 D``. ``python3 scripts/facq_schedule.py`` evaluates the formula,
+here at ``NB0 = 64``:
 
 .. list-table::
    :header-rows: 1
 
    * - Record
-     - ``C`` (cycles)
+     - ``Tc`` (cycles)
      - Of which FFT waits
-     - ``8 C``
+     - ``8 Tc``
      - ``425,000 D``
    * - C/A, ``T = 20``, ``NB = 20``, ``Nf = 64``
      - 942,442
      - 862,320
      - 7,539,536
      - 25,075,000
-   * - C/A, ``T = 500``, ``NB = 20``, ``NB0 = 64``, ``Nf = 1,024``
+   * - C/A, ``T = 500``, ``NB = 20``, ``Nf = 1,024``
      - 1,571,326
      - 862,320
      - 12,570,608
      - 229,075,000
-   * - Long code, ``T = 500``, ``NB0 = 64``, ``Nf = 1,024``
+   * - Long code, ``T = 500``, ``Nf = 1,024``
      - 2,216,224
      - 1,293,480
      - 17,729,792
