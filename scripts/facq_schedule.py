@@ -6,7 +6,7 @@ import argparse
 CLOCK_HZ = 425_000_000
 SLOTS = 8
 
-# Costs of the Schedule section of doc/units/itz_facq.rst
+# Set the pass costs in cycles
 SEQ_MUL = 72
 FIRST_BIN_SETUP = 3 * SEQ_MUL + 8
 NEXT_BIN_SETUP = 12
@@ -31,13 +31,13 @@ def candidate(t_ms, nb, nb0, nf_log2, long_code):
     used = min(length, nf)
     interval = product_interval(nb)
 
-    # Rate stage
+    # Count the rate stage
     product_pass = 3 * (6 * products + DRAIN)
     bin_setup = 3 * (FIRST_BIN_SETUP + nb0 * NEXT_BIN_SETUP)
     bins = bin_setup + 3 * (nb0 + 1) * (interval * products + 6 * nb + DRAIN)
     rate = product_pass + bins + 2 * SEQ_MUL + 8
 
-    # Residual stage
+    # Count the residual stage
     resid_bins = 9 if long_code else 3
     if long_code:
         jobs = 9
