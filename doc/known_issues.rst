@@ -403,7 +403,7 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 - Eight 4,092-chip candidates of T = 20 ms that complete together fit the
-  fine schedule with 2 % of their 27 ms record to spare
+  fine schedule with less than 2 % of their 27 ms record to spare
   (``python3 scripts/facq_schedule.py``), because each of their nine FFT jobs
   can wait behind five 16,384-point search jobs.
 - A coarse-search cell saturates at 2^32 - 1 in the model and the RTL, but

@@ -7,7 +7,7 @@ CLOCK_HZ = 425_000_000
 SLOTS = 8
 
 # Set the pass costs in cycles
-SEQ_MUL = 72
+SEQ_MUL = 133
 FIRST_BIN_SETUP = 3 * SEQ_MUL + 8
 NEXT_BIN_SETUP = 12
 DRAIN = 16
@@ -44,7 +44,7 @@ def candidate(t_ms, nb, nb0, nf_log2, long_code):
     else:
         jobs = 3 if nb == 1 else 6
     restream = FIRST_BIN_SETUP + (resid_bins - 1) * NEXT_BIN_SETUP
-    restream += resid_bins * (interval * products + DRAIN)
+    restream += resid_bins * (interval * products + DRAIN + 2 * SEQ_MUL)
     sign = resid_bins * (4 * SEQ_MUL + 20 + 9 * (5 * used + 24)) if long_code else 0
     hold = 6 * used + (nf - used) + DRAIN + fine_fft(nf) + 2 * nf + 2 * DRAIN
     resid = restream + sign + jobs * hold

@@ -552,7 +552,9 @@ record and handover is bit-identical to the bit-accurate model.
        decisions of the symbol passes, derotation and input energy of the
        residual input, powers of the residual output
    * - Sequential multiplier
-     - ``itz_facq_mul`` (64 x 64 bits, 72 cycles from start to ``done``)
+     - ``itz_facq_mul`` (64 x 64 bits). A product takes at most 133 cycles
+       from its start to ``done`` (``scripts/run_tests.sh facq_mul``
+       reports a latency of 132 cycles).
      - First bin of a bin range, rate test, residual test, setup of the
        symbol decisions of a bin, result conversion
    * - Sine table
@@ -610,18 +612,19 @@ and ``Wd = min(L, Nf)``:
      - ``a_k``, ``q_k`` and ``inc_k``. The first bin of a range takes three
        sequential products, the next bins add ``STEP[NB0]`` and its product
        by 1,099,512 and take ``NB q_k`` in two multiplier products.
-     - 224 for the first bin, 12 for the next
+     - 407 for the first bin, 12 for the next
    * - Re-stream
      - per residual bin
      - as the bin pass, without the statistics. It writes the sign RAM
-       (C/A) or keeps ``C`` of ``b0*`` (long code).
-     - ``Tp Np + 16``
+       (C/A) or keeps ``C`` of ``b0*`` (long code). Two sequential
+       products start the residual phase.
+     - ``Tp Np + 282``
    * - Symbol decisions
      - nine per residual bin of a long code (eight energy passes and the
        decision pass)
      - 4 for the derotation of a dump, 2 per symbol for its energy or its
        dot product with ``Y``
-     - ``5 Wd + 24``, after a setup of 308 cycles per bin
+     - ``5 Wd + 24``, after a setup of 552 cycles per bin
    * - Residual input
      - per job
      - 4 for the derotation and 2 for ``x_I^2 + x_Q^2`` of a sample ``m <
@@ -670,10 +673,10 @@ at ``NB = 1``, 9 for a long code), ``Tp`` the issue interval and ``NB0``
 after the limits of Notation (0 in the terrestrial build), the worst case
 per candidate is
 
-``Tc = 3 (6 Np + 16) + 3 (224 + 12 NB0) + 3 (NB0 + 1) (Tp Np + 6 NB + 16) +
-152 + 224 + 12 (Nr - 1) + Nr (Tp Np + 16) + Sd + G (H + 143,720) + 576``
+``Tc = 3 (6 Np + 16) + 3 (407 + 12 NB0) + 3 (NB0 + 1) (Tp Np + 6 NB + 16) +
+274 + 407 + 12 (Nr - 1) + Nr (Tp Np + 282) + Sd + G (H + 143,720) + 1,064``
 
-where ``Sd = Nr (308 + 9 (5 Wd + 24))`` for a long code and 0 otherwise, and
+where ``Sd = Nr (552 + 9 (5 Wd + 24))`` for a long code and 0 otherwise, and
 ``143,720 = 5 x 28,744`` is the FFT wait of one job. The engine keeps up
 when eight candidates that complete in the same cycle are all processed
 within the record time of ``D = T + 2 NB - 1`` dumps of 1 ms, that is ``8 Tc
@@ -689,29 +692,29 @@ here at ``NB0 = 64``:
      - ``8 Tc``
      - ``425,000 D``
    * - C/A, ``T = 20``, ``NB = 20``, ``Nf = 64``
-     - 942,442
+     - 944,582
      - 862,320
-     - 7,539,536
+     - 7,556,656
      - 25,075,000
    * - C/A, ``T = 500``, ``NB = 20``, ``Nf = 1,024``
-     - 1,571,326
+     - 1,573,466
      - 862,320
-     - 12,570,608
+     - 12,587,728
      - 229,075,000
    * - Long code, ``T = 500``, ``Nf = 1,024``
-     - 2,216,224
+     - 2,222,156
      - 1,293,480
-     - 17,729,792
+     - 17,777,248
      - 215,475,000
    * - Long code, ``T = 20``, ``Nf = 64``
-     - 1,350,658
+     - 1,356,590
      - 1,293,480
-     - 10,805,264
+     - 10,852,720
      - 11,475,000
 
 The script also sweeps every ``T`` from 20 to 500, every ``NB`` and every
 ``Nf`` from 64 to 1,024 at ``NB0 = 64``. The largest share of the record time
-is 0.979, for eight long-code candidates at ``T = 20`` and ``Nf = 1,024``,
+is 0.983, for eight long-code candidates at ``T = 20`` and ``Nf = 1,024``,
 and most of it is FFT waiting. A long-code candidate between C/A candidates
 is processed in its turn like any other, and no pass of it is preempted, so
 the worst mix is eight long-code candidates.
@@ -724,7 +727,7 @@ sequencer samples the cancel before it issues each item, so a pass stops
 issuing in the cycle after the cancel. The items in flight drain through
 the multiplier for 16 cycles, and their results are discarded, so no RAM
 write of the cancelled candidate lands after the drain. A sequential product
-in flight runs to its ``done`` (at most 72 cycles) and is discarded. A job
+in flight runs to its ``done`` (at most 133 cycles) and is discarded. A job
 that is requested but not granted is withdrawn with ``fft_job_abort``, and a
 granted job is ended with ``fft_job_abort`` and waits for ``fft_done``. Only
 then is the aborted record queued and the slot freed, so no read of the
