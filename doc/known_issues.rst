@@ -109,15 +109,12 @@ Targets and tests not met
   (``make pnr U=trk``: 39,762 cells and 32 macros, every net routed, no DRC,
   0.9 ps of hold slack at BC). ``itz_fft`` has not been laid out at its
   reduced size (34,373 cells at 256 points and a working width of 12 bits),
-  because the other layouts took the time. The reduced RTL has not been
-  simulated. Every reduced size has been synthesized (``REDUCED=1
+  because the other layouts took the time. Apart from ``itz_facq`` at two
+  fine slots, the reduced RTL has not been simulated. Every reduced size has been synthesized (``REDUCED=1
   scripts/synth.sh``) and passes the layout-size pass of ``make elab``.
   With one lane, the multiplexers between lanes are not in the ``itz_trk``
   layout. The bound checkers of ``itz_trk`` and ``itz_loop`` keep the full
-  channel and lane widths, so they do not apply at a reduced size. At two
-  fine slots, Verilator reports 74 places in ``itz_facq`` where a 3-bit
-  slot number indexes a two-entry array, and whether a slot number can
-  exceed 1 there has not been checked. A reduced width shortens the
+  channel and lane widths, so they do not apply at a reduced size. A reduced width shortens the
   multipliers of ``itz_fft``, so its layout would not show the timing of
   the full-width datapath after routing.
 - ``itz_loop``, ``itz_host`` and ``itz_facq`` stay above 40,000 cells at

@@ -130,6 +130,7 @@
 `ifndef ITZ_FA_SLOTS
 `define ITZ_FA_SLOTS        8
 `endif
+`define ITZ_FA_SLOT_W       ((`ITZ_FA_SLOTS > 2) ? $clog2(`ITZ_FA_SLOTS) : 1)
 `define ITZ_FA_DEPTH        540
 `define ITZ_HO_DEPTH_LOG2   3
 

@@ -52,9 +52,14 @@ for test in "$@"; do
     split_flags=""
     [ "$top" = tb_itz_gnss ] && split_flags="--output-groups 0 --output-split 5000 --output-split-cfuncs 2000"
     # CPU seconds of the build (Verilator and the C++ compiler), from the shell's timer of child processes
+    # Macros from RTL_DEFINES (for example RTL_DEFINES=ITZ_FA_SLOTS=2), best with a BUILD folder of their own
+    define_flags=""
+    for define in ${RTL_DEFINES:-}; do
+      define_flags="$define_flags -D$define"
+    done
     build_status=0
     TIMEFORMAT="%U %S"
-    { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
+    { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags $define_flags \
         -I"$rtl_root" -I"$dir" -Idv/sva -I"$gen_dir" -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
         -Mdir "$out/obj" -j "${VERILATOR_JOBS:-$(nproc)}" $split_flags -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \

@@ -881,6 +881,12 @@ the simulation command to run all 200 trials, for example
 ``build/facq/obj/Vtb_itz_facq +vec_dir=build/facq +trials=200`` after ``make
 unit U=facq``.
 
+The same test runs at the layout size of two fine slots with
+``BUILD=build/slots2 RTL_DEFINES=ITZ_FA_SLOTS=2 scripts/run_tests.sh facq``.
+``RTL_DEFINES`` takes a list of macros for the testbench build, and the
+separate ``BUILD`` folder keeps that build apart from the full-size one. It
+is not part of CI.
+
 The sequential multiplier that the dispatch and the result conversion share
 (``itz_facq_mul``) has a testbench of its own (``dv/tb/facq_mul``), which you
 run with ``scripts/run_tests.sh facq_mul``. It multiplies every pair of 35

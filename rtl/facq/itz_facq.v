@@ -81,6 +81,7 @@ module itz_facq #(
 );
 
   localparam integer SLOTS = `ITZ_FA_SLOTS;
+  localparam integer SLOT_W = `ITZ_FA_SLOT_W;
   localparam integer SIDX_W = `ITZ_SIDX_W;
   localparam integer CH_W = `ITZ_CH_W;
   localparam integer ENTRY_W = 96;
@@ -123,7 +124,7 @@ module itz_facq #(
 
   // Engine control
   reg eng_start_reg;
-  reg [2:0] eng_slot_reg;
+  reg [SLOT_W-1:0] eng_slot_reg;
   reg eng_active_reg;
   reg hold_valid_reg;
   reg hold_pass_reg;
@@ -138,13 +139,13 @@ module itz_facq #(
 
   // Finalizer
   reg [2:0] fn_state_reg;
-  reg [2:0] fn_slot_reg;
+  reg [SLOT_W-1:0] fn_slot_reg;
   reg fn_intake_reg;
   reg [255:0] fn_record_reg;
   reg fn_error_reg;
   reg fn_late_reg;
   reg fn_need_return_reg;
-  reg [2:0] hold_slot_reg;
+  reg [SLOT_W-1:0] hold_slot_reg;
   wire [255:0] intake_record;
   reg [CH_W-1:0] fn_return_ch_reg;
   reg [7:0] fn_return_tag_reg;
@@ -176,15 +177,15 @@ module itz_facq #(
   reg [SLOTS-1:0] done_mask;
   reg [SLOTS-1:0] return_mask;
   reg [SLOTS-1:0] dump_hit;
-  reg [2:0] free_index;
-  reg [2:0] ready_index;
-  reg [2:0] done_index;
-  reg [2:0] return_index;
-  reg [2:0] dump_index;
+  reg [SLOT_W-1:0] free_index;
+  reg [SLOT_W-1:0] ready_index;
+  reg [SLOT_W-1:0] done_index;
+  reg [SLOT_W-1:0] return_index;
+  reg [SLOT_W-1:0] dump_index;
 
   wire start_fire = fst_valid && fst_ready;
   wire start_revoked;
-  wire [2:0] start_slot;
+  wire [SLOT_W-1:0] start_slot;
   wire [7:0] start_tag;
   wire [15:0] start_id;
   wire [6:0] start_hyp;
@@ -196,7 +197,7 @@ module itz_facq #(
   wire intake_return;
 
   wire full_valid;
-  wire [2:0] full_slot;
+  wire [SLOT_W-1:0] full_slot;
   wire [SLOTS*SIDX_W-1:0] ref_samples;
   reg [SLOTS-1:0] collecting;
   // A 4,092-chip code dumps every quarter period and takes its 4 ms symbol as the bit
@@ -366,11 +367,11 @@ module itz_facq #(
 
   // Find slots by state
   always @(*) begin
-    free_index   = 3'd0;
-    ready_index  = 3'd0;
-    done_index   = 3'd0;
-    return_index = 3'd0;
-    dump_index   = 3'd0;
+    free_index   = {SLOT_W{1'b0}};
+    ready_index  = {SLOT_W{1'b0}};
+    done_index   = {SLOT_W{1'b0}};
+    return_index = {SLOT_W{1'b0}};
+    dump_index   = {SLOT_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       free_mask[i] = (slot_state_reg[i] == SL_FREE);
       collecting[i] = (slot_state_reg[i] == SL_COLLECT);
@@ -380,19 +381,19 @@ module itz_facq #(
       dump_hit[i] = fdump_valid && (slot_state_reg[i] == SL_COLLECT) && !slot_abort_reg[i] &&
           slot_live_reg[i] && (slot_ch_reg[i] == fdump_ch);
       if (free_mask[i]) begin
-        free_index = i[2:0];
+        free_index = i[SLOT_W-1:0];
       end
       if (ready_mask[i]) begin
-        ready_index = i[2:0];
+        ready_index = i[SLOT_W-1:0];
       end
       if (done_mask[i]) begin
-        done_index = i[2:0];
+        done_index = i[SLOT_W-1:0];
       end
       if (return_mask[i]) begin
-        return_index = i[2:0];
+        return_index = i[SLOT_W-1:0];
       end
       if (dump_hit[i]) begin
-        dump_index = i[2:0];
+        dump_index = i[SLOT_W-1:0];
       end
     end
   end
@@ -421,10 +422,10 @@ module itz_facq #(
         slot_edge_reg[i] <= 2'd0;
       end
       eng_start_reg <= 1'b0;
-      eng_slot_reg <= 3'd0;
+      eng_slot_reg <= {SLOT_W{1'b0}};
       eng_active_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
-      hold_slot_reg <= 3'd0;
+      hold_slot_reg <= {SLOT_W{1'b0}};
       fn_late_reg <= 1'b0;
       fn_need_return_reg <= 1'b0;
       hold_pass_reg <= 1'b0;
@@ -437,7 +438,7 @@ module itz_facq #(
       hold_carr_freq_reg <= 64'd0;
       hold_carr_rate_reg <= 32'd0;
       fn_state_reg <= FN_IDLE;
-      fn_slot_reg <= 3'd0;
+      fn_slot_reg <= {SLOT_W{1'b0}};
       fn_intake_reg <= 1'b0;
       fn_record_reg <= 256'd0;
       fn_error_reg <= 1'b0;
@@ -507,7 +508,7 @@ module itz_facq #(
       // A stop or dump that comes before the channel has started after the claim belongs to its
       // previous use, so the slot takes neither until then.
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (slot_state_reg[i] != SL_FREE && !(start_fire && start_slot == i[2:0])) begin
+        if (slot_state_reg[i] != SL_FREE && !(start_fire && start_slot == i[SLOT_W-1:0])) begin
           if (!chan_active[slot_ch_reg[i]]) begin
             slot_idle_seen_reg[i] <= 1'b1;
           end else if (slot_idle_seen_reg[i]) begin
@@ -616,7 +617,7 @@ module itz_facq #(
 
   // Handover record of a slot
   function automatic [255:0] slot_record;
-    input [2:0] index;
+    input [SLOT_W-1:0] index;
     reg [255:0] record;
     reg         processed;
     reg [ 11:0] first_chip;

@@ -6,25 +6,26 @@ module itz_facq_buffer (
     input  wire                                 clk,
     input  wire                                 rst_n,
     input  wire                                 open_valid,
-    input  wire [                          2:0] open_slot,
+    input  wire [           `ITZ_FA_SLOT_W-1:0] open_slot,
     input  wire                                 open_skip,
     input  wire [              `ITZ_SIDX_W-1:0] open_start,
     input  wire [                          9:0] open_dumps,
     input  wire [            `ITZ_FA_SLOTS-1:0] collecting,
     input  wire                                 dump_valid,
-    input  wire [                          2:0] dump_slot,
+    input  wire [           `ITZ_FA_SLOT_W-1:0] dump_slot,
     input  wire [              `ITZ_SIDX_W-1:0] dump_sample,
     input  wire [           3*2*`ITZ_ACC_W-1:0] dump_acc,
     output wire                                 full_valid,
-    output wire [                          2:0] full_slot,
+    output wire [           `ITZ_FA_SLOT_W-1:0] full_slot,
     output wire [`ITZ_FA_SLOTS*`ITZ_SIDX_W-1:0] ref_samples,
     input  wire                                 rd_en,
-    input  wire [                          2:0] rd_slot,
+    input  wire [           `ITZ_FA_SLOT_W-1:0] rd_slot,
     input  wire [                          9:0] rd_addr,
     output wire [                         95:0] rd_data
 );
 
   localparam integer SLOTS = `ITZ_FA_SLOTS;
+  localparam integer SLOT_W = `ITZ_FA_SLOT_W;
   localparam integer SIDX_W = `ITZ_SIDX_W;
   localparam integer ACC_W = `ITZ_ACC_W;
   localparam integer ENTRY_W = 96;
@@ -38,7 +39,7 @@ module itz_facq_buffer (
 
   // Write pipeline
   reg wr_valid_reg[0:4];
-  reg [2:0] wr_slot_reg[0:4];
+  reg [SLOT_W-1:0] wr_slot_reg[0:4];
   reg [3*2*ACC_W-1:0] wr_acc_reg;
   reg [3*2*ACC_W-1:0] wr_acc2_reg;
   reg [3*2*ACC_W-1:0] wr_acc3_reg;
@@ -60,7 +61,7 @@ module itz_facq_buffer (
   wire [ACC_W-1:0] dump_magnitude = magnitude_or(dump_acc);
   wire [4:0] first_shift = shift_for(wr_magnitude1_reg);
   wire [4:0] use_shift = wr_first_reg ? first_shift : slot_shift_reg[wr_slot_reg[1]];
-  wire [2:0] take_slot = wr_slot_reg[0];
+  wire [SLOT_W-1:0] take_slot = wr_slot_reg[0];
 
   integer i;
 
@@ -108,7 +109,7 @@ module itz_facq_buffer (
       end
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        buf_rd_en_reg[i]   <= rd_en && (rd_slot == i[2:0]);
+        buf_rd_en_reg[i]   <= rd_en && (rd_slot == i[SLOT_W-1:0]);
         buf_rd_addr_reg[i] <= rd_addr;
       end
     end
@@ -126,7 +127,7 @@ module itz_facq_buffer (
       end
       for (i = 0; i < 5; i = i + 1) begin
         wr_valid_reg[i] <= 1'b0;
-        wr_slot_reg[i]  <= 3'd0;
+        wr_slot_reg[i]  <= {SLOT_W{1'b0}};
       end
       for (i = 1; i < 5; i = i + 1) begin
         wr_addr_reg[i] <= 10'd0;

@@ -3,47 +3,47 @@
 `include "itz_defs.vh"
 
 module itz_facq_dispatch (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   cfg_enable,
-    input  wire [           63:0] cfg_hz_to_nco,
-    input  wire [           63:0] cfg_nom_code_freq,
-    input  wire [`ITZ_SIDX_W-1:0] smp_count,
-    input  wire                   cand_valid,
-    output wire                   cand_ready,
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      cfg_enable,
+    input  wire [              63:0] cfg_hz_to_nco,
+    input  wire [              63:0] cfg_nom_code_freq,
+    input  wire [   `ITZ_SIDX_W-1:0] smp_count,
+    input  wire                      cand_valid,
+    output wire                      cand_ready,
     // Ranking, snapshot phase, FFT size and sideband offset fields are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`ITZ_CAND_W-1:0] cand_data,
+    input  wire [   `ITZ_CAND_W-1:0] cand_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                   claim_req,
-    input  wire                   claim_grant,
-    input  wire [  `ITZ_CH_W-1:0] claim_ch,
-    input  wire [            7:0] claim_tag,
-    input  wire                   revoke_valid,
-    input  wire [  `ITZ_CH_W-1:0] revoke_ch,
-    input  wire                   slot_free,
-    input  wire [            2:0] free_index,
-    output wire                   fst_valid,
-    input  wire                   fst_ready,
-    output wire [  `ITZ_CH_W-1:0] fst_ch,
-    output wire [            5:0] fst_slot,
-    output wire [`ITZ_SIDX_W-1:0] fst_start,
-    output wire [           11:0] fst_code_chip,
-    output wire [           31:0] fst_code_frac,
-    output wire [           63:0] fst_carr_freq,
-    output wire [            2:0] start_slot,
-    output wire [            7:0] start_tag,
-    output wire                   start_revoked,
-    output wire [           15:0] start_id,
-    output wire [            6:0] start_hyp,
-    output wire [            7:0] start_seq,
-    output wire [           31:0] start_doppler,
-    output wire                   start_long_code,
-    output wire                   record_req,
-    output reg  [ `ITZ_REC_W-1:0] record_data,
-    output wire                   record_late,
-    output wire                   record_return,
-    input  wire                   record_taken
+    output wire                      claim_req,
+    input  wire                      claim_grant,
+    input  wire [     `ITZ_CH_W-1:0] claim_ch,
+    input  wire [               7:0] claim_tag,
+    input  wire                      revoke_valid,
+    input  wire [     `ITZ_CH_W-1:0] revoke_ch,
+    input  wire                      slot_free,
+    input  wire [`ITZ_FA_SLOT_W-1:0] free_index,
+    output wire                      fst_valid,
+    input  wire                      fst_ready,
+    output wire [     `ITZ_CH_W-1:0] fst_ch,
+    output wire [               5:0] fst_slot,
+    output wire [   `ITZ_SIDX_W-1:0] fst_start,
+    output wire [              11:0] fst_code_chip,
+    output wire [              31:0] fst_code_frac,
+    output wire [              63:0] fst_carr_freq,
+    output wire [`ITZ_FA_SLOT_W-1:0] start_slot,
+    output wire [               7:0] start_tag,
+    output wire                      start_revoked,
+    output wire [              15:0] start_id,
+    output wire [               6:0] start_hyp,
+    output wire [               7:0] start_seq,
+    output wire [              31:0] start_doppler,
+    output wire                      start_long_code,
+    output wire                      record_req,
+    output reg  [    `ITZ_REC_W-1:0] record_data,
+    output wire                      record_late,
+    output wire                      record_return,
+    input  wire                      record_taken
 );
 
   localparam integer SIDX_W = `ITZ_SIDX_W;
@@ -102,7 +102,7 @@ module itz_facq_dispatch (
   reg [1:0] in_sideband_reg;
   reg [47:0] in_offset_phase_reg;
   reg [11:0] in_chip_reg;
-  reg [2:0] in_slot_reg;
+  reg [`ITZ_FA_SLOT_W-1:0] in_slot_reg;
   reg [5:0] in_retry_reg;
   reg in_have_ch_reg;
   reg [CH_W-1:0] in_ch_reg;
@@ -209,7 +209,7 @@ module itz_facq_dispatch (
       in_sideband_reg <= 2'd0;
       in_offset_phase_reg <= 48'd0;
       in_chip_reg <= 12'd0;
-      in_slot_reg <= 3'd0;
+      in_slot_reg <= {`ITZ_FA_SLOT_W{1'b0}};
       in_retry_reg <= 6'd0;
       in_have_ch_reg <= 1'b0;
       in_ch_reg <= NO_CHANNEL;
