@@ -177,6 +177,7 @@ module itz_facq #(
   reg [SLOTS-1:0] done_mask;
   reg [SLOTS-1:0] return_mask;
   reg [SLOTS-1:0] dump_hit;
+  reg [SLOTS-1:0] release_hit;
   reg [SLOT_W-1:0] free_index;
   reg [SLOT_W-1:0] ready_index;
   reg [SLOT_W-1:0] done_index;
@@ -375,7 +376,10 @@ module itz_facq #(
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       free_mask[i] = (slot_state_reg[i] == SL_FREE);
       collecting[i] = (slot_state_reg[i] == SL_COLLECT);
-      ready_mask[i] = (slot_state_reg[i] == SL_READY);
+      // A slot released in this cycle ends with its aborted record and is not started
+      release_hit[i] = (revoke_valid && (slot_ch_reg[i] == revoke_ch)) ||
+          (stop_valid && (slot_ch_reg[i] == stop_ch) && slot_live_reg[i]);
+      ready_mask[i] = (slot_state_reg[i] == SL_READY) && !release_hit[i];
       done_mask[i] = (slot_state_reg[i] == SL_DONE);
       return_mask[i] = (slot_state_reg[i] == SL_RETURN);
       dump_hit[i] = fdump_valid && (slot_state_reg[i] == SL_COLLECT) && !slot_abort_reg[i] &&

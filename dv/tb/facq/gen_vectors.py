@@ -17,6 +17,7 @@ SUBSET_SIZE = 6
 ALIAS_SEED = 4
 OUTER_SEED = 1023
 RATE_BINS_SEED = 105
+PICK_SEED = 7
 MEMORY_SEED = 4092
 FRESH_TRIALS = 1000
 DEFAULT_TRIALS = 6
@@ -400,6 +401,11 @@ def main():
             print("writing case boc_rate_bins (1 candidate)", flush=True)
             write_case(handle, np.random.default_rng(RATE_BINS_SEED), "boc_rate_bins", memory_config(500, 10),
                        [dict(boc, random_data=True)], SAMPLE_RATE, {0}, pool)
+        # A release in the cycle in which the idle engine would take the full slot
+        if only is None or only == "revoke_at_pick":
+            print("writing case revoke_at_pick (2 candidates)", flush=True)
+            write_case(handle, np.random.default_rng(PICK_SEED), "revoke_at_pick", (20, 20, 64, 6, 4 * 256, 8 * 256, 1),
+                       [{"action": 13}, {"constant_data": True, "cn0": 45.0, "action": 4}], SAMPLE_RATE, {1}, pool)
         handle.write("END\n")
     print("wrote %s" % path)
 

@@ -419,7 +419,8 @@ module tb_itz_facq;
     // Fine dumps end every 1,023 chips, also for a 4,092-chip code
     ch_pos[c] = (exp_chip[k] % 1023 == 0 && exp_frac[k] == 0) ? 0 : -1;
     ch_stop_at[c] = (action[k] == 1) ? 150 : -1;
-    ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 : (action[k] == 12) ? 1 : 0;
+    ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 :
+        (action[k] == 12 || action[k] == 13) ? 1 : 0;
     ch_halt[c] = 0;
     ch_release[c] = 0;
     first_sample[k] = (ch_pos[c] == 0) ? start_sample[k] : start_sample[k] + 777;
@@ -493,8 +494,10 @@ module tb_itz_facq;
         if (ch_cand[c] >= 0 && !ch_halt[c] && ch_pos[c] == cand_dumps[ch_cand[c]] &&
             ch_abort_at[c] > 0)
         begin
+          // Action 13 releases the channel in the cycle in which its slot first reads full
           if (action[ch_cand[c]] == 6 ||
-              ((action[ch_cand[c]] == 12) ? dut.u_high_dynamic.u_engine.u_sign.busy : job_seen)) begin
+              ((action[ch_cand[c]] == 12) ? dut.u_high_dynamic.u_engine.u_sign.busy :
+               (action[ch_cand[c]] == 13) ? dut.u_high_dynamic.full_valid : job_seen)) begin
             ch_abort_at[c] = ch_abort_at[c] - 1;
           end
           if (ch_abort_at[c] == 0) begin
@@ -503,6 +506,10 @@ module tb_itz_facq;
             if (action[ch_cand[c]] == 6) begin
               $display("[%0d] %s revoke channel %0d during the rate stage", cycle_count, case_name,
                        c);
+              release_channel(c, 20);
+            end else if (action[ch_cand[c]] == 13) begin
+              $display("[%0d] %s revoke channel %0d as the engine takes its slot", cycle_count,
+                       case_name, c);
               release_channel(c, 20);
             end else if (action[ch_cand[c]] == 12) begin
               $display("[%0d] %s stop channel %0d during the dump signs", cycle_count, case_name,
@@ -717,7 +724,7 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7, 11, 12: begin
+      1, 6, 7, 11, 12, 13: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
