@@ -7,7 +7,8 @@ could show. A second reading of the plan added cases R1 to R5, and a review
 of the landed RTL and of its known issues added cases C1 to C32. The fine
 path of 4,092-chip codes on quarter-period dumps was reviewed before it was
 built, from the specification and the change, and that review added C34 to
-C38 (C33 is not used). Each row gives
+C38 (C33 is not used). The time-shared schedule of ``itz_facq`` was reviewed
+from its unit document before it was built, which added S1 to S7. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -334,3 +335,38 @@ open, and stands in the known issues of the README.
      - major
      - The residual stage evaluates four bins either side for a long code (nine jobs of one polarity).
      - ``facq`` unit test, ``boc_rate_bins`` (138.2 Hz/s, best rate bin 4.2 bins off), which fails on the first design (rate 171.9 Hz/s, Doppler 248 Hz off).
+   * - S1
+     - ``FA_CFG`` is common to all slots, so C/A slots run at the register's ``NB`` and long-code slots at ``NB = 4``. At ``T = 20``, ``NB = 1`` and ``Nf = 1,024`` a C/A candidate in slot 0 (492,740 cycles) is freed first and its slot is full again after 8,925,000 cycles, while seven long-code candidates (1,409,996 cycles each) keep the engine busy about 945,000 cycles longer. The schedule checked each code alone and called eight long codes the worst mix.
+     - major
+     - None in the schedule, whose long-code time is mostly FFT waiting behind the coarse search. The ``itz_facq`` document states the rule for a mix, ``Tc + 7 max(Tc_C/A, Tc_long) <= 425,000 D``, and lists the 36 settings that miss it (``T`` from 20 to 23 ms, register ``NB`` 1 to 3, largest share 1.161) under Known limits. Open.
+     - ``python3 scripts/facq_schedule.py`` sweeps the mixed rule and reports the 36 misses as KNOWN lines. No simulation of such a mix has been run, and no top-level case loads one.
+   * - S2
+     - The schedule withdrew a requested but ungranted fine job with ``fft_job_abort``, which ``itz_fft`` ignores while it serves the coarse search, and the FFT handshake does not allow ``fft_job_valid`` to drop before ``fft_job_ready``. The job would be granted after the aborted record was queued, and the FFT would wait for input from nobody or take the next candidate's input.
+     - critical
+     - A requested job keeps ``fft_job_valid`` until ``fft_job_ready`` after a cancel, and the granted job is then ended with one ``fft_job_abort`` and ``fft_done`` (``itz_facq`` document, Release and abort). The present RTL already behaves so: ``itz_facq_resid`` samples the cancel only after the grant.
+     - ``facq`` unit test, ``abort_processing`` (stop 200 cycles after a granted job, exactly one ``fft_job_abort``). Open: the unit testbench has no coarse-search client on the FFT, so no test cancels a fine job that waits for its grant.
+   * - S3
+     - An abort decided in the cycle of ``fft_job_ready`` was sent while ``itz_fft`` was still idle and was ignored, and an abort in the cycle of the job's ``done`` was ignored too. Waiting for a ``done`` after either abort would hang the engine and keep the slot.
+     - critical
+     - A job counts as granted in the cycle of ``fft_job_valid`` and ``fft_job_ready``, and the abort is decided only after it. The engine latches ``fft_done`` of its job whenever it comes, so a ``done`` before or in the cycle of the abort ends the wait (Release and abort). ``itz_facq_resid`` already latches ``done`` (``done_seen_reg``) and decides the abort only in the states after the grant.
+     - ``facq`` unit test, ``abort_processing`` and ``boc_4092_abort`` (one timing point each). Open: no test sweeps the cycle of the cancel around ``fft_job_ready`` and ``done``.
+   * - S4
+     - The residual input streams in the FFT's input order, where lane ``l`` of beat ``n`` holds sample ``n + l Nf/4``, but the schedule formed ``psi`` with one recursion in sample order. At ``T = 20``, ``NB = 1`` and ``Nf = 64`` beat 0 needs ``x(0)`` and ``x(16)``, which one recursion cannot give without a reorder buffer.
+     - major
+     - Four lane recursions, each started by shifts and adds from ``q_k (L-1)^2`` and ``P = q_k (1 - L)`` (``itz_facq`` document, Passes). The present RTL forms ``q_k v^2`` with a multiplier for each sample and is not affected.
+     - ``python3 scripts/facq_schedule.py`` checks the four recursions against ``q_k v^2`` modulo 2^35 for 39,680 samples over every ``Nf`` from 64 to 1,024 (all equal). No RTL of the recursions exists yet.
+   * - S5
+     - A pass handed over while the full handover queue holds its record meets a host release of the channel. The document did not say whether the candidate then ends with the pass record, an aborted record, or both.
+     - major
+     - The ``itz_facq`` document (Aborts) states the behaviour of the RTL: ``ho_*`` is sent first and the record then waits for the queue. From one cycle before ``ho_valid`` rises a release no longer changes the candidate, its record keeps the result and a revoked channel is not returned.
+     - ``facq`` unit test, in which the host releases every passed channel about 40 cycles after its handover and every candidate must have exactly one record. Open: no case holds the queue full across the release, and the top-level case with a disabled acquisition ring has not been written.
+   * - S6
+     - A release of a full slot in the cycle in which the idle engine took it set the slot to done with an aborted record while the engine started on it. The finalizer queued the aborted record and freed the slot, and when the engine ended its cancelled run it set the slot to done again, so the candidate got a second aborted record (and a stopped channel a second return), or a new candidate in that slot would have been cut short.
+     - major
+     - The engine takes no slot that a revoke or stop hits in the same cycle, so it starts on the next full slot or none, and the slot logic alone closes the released slot (``itz_facq`` document, Aborts).
+     - ``facq`` unit test, ``revoke_at_pick`` (host release in the cycle in which the slot first reads full and the idle engine takes it), which fails on the old design with two records for candidate 0 and passes with the fix.
+   * - S7
+     - The abort latency was given twice with different bounds, "in the cycle after the cancel" in Processing and "at its next step" in Aborts.
+     - minor
+     - The Aborts section refers to Release and abort, which gives the bound once: no item and no slot-buffer read after the cycle that follows the cancel. The present RTL samples the cancel between passes only, which the known issues list.
+     - Open: the assertion on the time from cancel to the last slot-buffer read belongs to the time-shared engine, which has not been built.

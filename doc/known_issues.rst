@@ -36,6 +36,17 @@ Features not built
   is not built, so the RTL still runs the dedicated multipliers of the rate,
   symbol and residual stages and stays at 179,388 generic gates at eight
   slots (the Yosys count of ``doc/units/timing.rst``, Reduced sizes).
+- Until the schedule is built, the ``itz_facq`` engine samples a cancel
+  between passes, not before each item, so a bin pass at T = 500 ms and NB
+  = 1 runs on for about 2,000 cycles after a release (a reading of
+  ``itz_facq_engine.v``, no test bounds it, design review S7).
+- No ``facq`` test cancels a fine job that waits behind a coarse-search job
+  or sweeps the cancel around ``fft_job_ready`` and ``fft_done``, because
+  the unit testbench has no search client on the FFT (design review S2 and
+  S3).
+- No test holds the handover queue full while the host releases a channel
+  that has just been handed over, so that order is checked by reading only
+  (design review S5).
 
 Targets and tests not met
 -------------------------
@@ -403,6 +414,10 @@ Weaknesses found by reasoning or probes
   fine schedule with less than 2 % of their 27 ms record to spare
   (``python3 scripts/facq_schedule.py``), because each of their nine FFT jobs
   can wait behind five 16,384-point search jobs.
+- A C/A candidate among seven long-code candidates misses the fine schedule
+  in 36 settings of T from 20 to 23 ms with a register NB of 1 to 3, by up
+  to 16 % of its record (``python3 scripts/facq_schedule.py``, design review
+  S1), because the long codes' FFT waits fill the engine.
 - A coarse-search cell saturates at 2^32 - 1 in the model and the RTL, but
   no search can reach it (at most 504 jobs, each adding a power below 2^23 +
   2^10), so no test exercises the saturation.

@@ -2,6 +2,7 @@
 """Worst-case cycles per candidate of the itz_facq schedule."""
 
 import argparse
+import random
 
 CLOCK_HZ = 425_000_000
 SLOTS = 8
@@ -62,6 +63,57 @@ def candidate(t_ms, nb, nb0, nf_log2, long_code):
     }
 
 
+def record_cycles(t_ms, nb):
+    return (t_ms + 2 * nb - 1) * CLOCK_HZ // 1000
+
+
+def mixed_sweep():
+    """Slot freed first against seven candidates of the slower code, C/A at the register's NB with long codes."""
+    misses = []
+    worst = None
+    swept = 0
+    for t_ms in range(20, 501):
+        for nf_log2 in range(6, 11):
+            long_cost = candidate(t_ms, 4, 64, nf_log2, True)["total"]
+            for nb in range(1, min(20, t_ms) + 1):
+                ca_cost = candidate(t_ms, nb, 64, nf_log2, False)["total"]
+                slowest = max(ca_cost, long_cost)
+                for own, own_nb, name in ((ca_cost, nb, "C/A"), (long_cost, 4, "long code")):
+                    share = (own + (SLOTS - 1) * slowest) / record_cycles(t_ms, own_nb)
+                    swept += 1
+                    if worst is None or share > worst[0]:
+                        worst = (share, t_ms, nb, 1 << nf_log2, name)
+                    if share > 1.0:
+                        misses.append((share, t_ms, nb, 1 << nf_log2, name))
+    return swept, worst, misses
+
+
+def lane_phase_check(trials):
+    """Four lane recursions of the residual phase against the direct product, modulo 2^35."""
+    mask = (1 << 35) - 1
+    rng = random.Random(35)
+    failed = 0
+    checked = 0
+    for nf_log2 in range(6, 11):
+        nf = 1 << nf_log2
+        for _ in range(trials):
+            length = rng.randrange(20, 501)
+            q = rng.randrange(-(1 << 31), 1 << 31)
+            start = q * (length - 1) ** 2
+            first = q * (1 - length)
+            for lane in range(4):
+                shift = lane * lane << (2 * nf_log2 - 2)
+                phase = (start + (lane * first << nf_log2) + q * shift) & mask
+                increment = (4 * (first + q) + (lane * q << (nf_log2 + 1))) & mask
+                for beat in range(nf // 4):
+                    v = 2 * (beat + lane * nf // 4) + 1 - length
+                    checked += 1
+                    failed += phase != (q * v * v) & mask
+                    phase = (phase + increment) & mask
+                    increment = (increment + 8 * q) & mask
+    return checked, failed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.parse_args()
@@ -106,6 +158,24 @@ def main():
     failed += verdict == "FAIL"
     print("%d records swept, largest share of the record time %.3f at T = %d, NB = %d, Nf = %d%s %s"
           % (swept, share, t_ms, nb, nf, ", long code" if long_code else "", verdict))
+
+    # Mix C/A candidates at the register's NB with long codes, which run at NB = 4
+    print("Sweeping one candidate against seven of the slower code")
+    swept, worst, misses = mixed_sweep()
+    share, t_ms, nb, nf, name = worst
+    print("%d mixes swept, largest share %.3f for a %s candidate at T = %d, register NB = %d, Nf = %d"
+          % (swept, share, name, t_ms, nb, nf))
+    for share, t_ms, nb, nf, name in misses:
+        print("KNOWN mix over the record time: %s candidate, T = %d, register NB = %d, Nf = %d, share %.3f"
+              % (name, t_ms, nb, nf, share))
+    print("%d mixes over the record time (listed in the known issues)" % len(misses))
+
+    # Check the lane recursions of the residual phase
+    checked, wrong = lane_phase_check(20)
+    verdict = "PASS" if wrong == 0 else "FAIL"
+    failed += wrong != 0
+    print("Lane recursions of the residual phase: %d of %d samples equal to q v^2 %s"
+          % (checked - wrong, checked, verdict))
     return 1 if failed else 0
 
 

@@ -643,11 +643,23 @@ stage section. The result conversion follows. Cells and jobs are therefore
 visited in the order that the tie rules above assume.
 
 The differential products read ``R(n)`` and ``R(n + NB)`` from the slot's
-buffer in two reads, so no delay line of ``NB`` dumps is kept. The residual
-phase ``psi`` is formed without a multiplier, as in the symbol decisions. It
-is kept modulo 2^35, starts at ``q_k (L - 1)^2`` with the increment ``4 q_k
-(2 - L)``, adds ``8 q_k`` to the increment after every sample, and ``u`` is
-bits 34 to 27.
+buffer in two reads, so no delay line of ``NB`` dumps is kept.
+
+The residual input is issued in the input order of the FFT, where lane
+``l`` of beat ``n`` holds sample ``m = n + l Nf/4``. The residual phase
+``psi`` is formed without a multiplier, with one recursion per lane, each
+kept modulo 2^35. With ``P = q_k (1 - L)`` from the sequential multiplier
+and ``Nf = 2^s``, lane ``l`` starts at
+
+``psi_l = q_k (L - 1)^2 + l P 2^s + l^2 q_k 2^(2s-2)``
+
+with the increment ``4 (P + q_k) + l q_k 2^(s+1)``, and after each of its
+samples adds the increment to the phase and ``8 q_k`` to the increment.
+Both start values take shifts and adds only, because ``l^2`` is 0, 1, 4 or
+9. ``u`` is bits 34 to 27 of the lane's phase, and every lane gives ``q_k
+v^2`` with ``v = 2m + 1 - L`` exactly. ``python3 scripts/facq_schedule.py``
+checks the four recursions against the direct product for every ``Nf``
+from 64 to 1,024.
 
 FFT jobs
 ~~~~~~~~
@@ -713,26 +725,43 @@ here at ``NB0 = 64``:
      - 11,475,000
 
 The script also sweeps every ``T`` from 20 to 500, every ``NB`` and every
-``Nf`` from 64 to 1,024 at ``NB0 = 64``. The largest share of the record time
-is 0.983, for eight long-code candidates at ``T = 20`` and ``Nf = 1,024``,
-and most of it is FFT waiting. A long-code candidate between C/A candidates
-is processed in its turn like any other, and no pass of it is preempted, so
-the worst mix is eight long-code candidates.
+``Nf`` from 64 to 1,024 at ``NB0 = 64``. For slots of one code the largest
+share of the record time is 0.983, for eight long-code candidates at ``T =
+20`` and ``Nf = 1,024``, and most of it is FFT waiting.
+
+``FA_CFG`` is common to all slots, so C/A slots run at the ``NB`` of the
+register and long-code slots at ``NB = 4``, with the same ``T`` and ``Nf``.
+A slot that the engine frees first is full again one record time later,
+and the engine must have finished the seven others by then. For a mix the
+rule is therefore ``Tc + 7 max(Tc_C/A, Tc_long) <= 425,000 D``, with ``Tc``
+and ``D`` of the candidate in the freed slot. The script sweeps this rule as
+well. It fails in 36 settings, all C/A candidates at ``T`` from 20 to 23 ms
+and a register ``NB`` of 1 to 3, with a largest share of 1.161 at ``T =
+20``, ``NB = 1`` and ``Nf = 1,024``. There the next C/A record waits for the
+engine (see Known limits).
 
 Release and abort
 ~~~~~~~~~~~~~~~~~
 
 A revoke or stop of the slot being processed raises its cancel. The
-sequencer samples the cancel before it issues each item, so a pass stops
-issuing in the cycle after the cancel. The items in flight drain through
-the multiplier for 16 cycles, and their results are discarded, so no RAM
-write of the cancelled candidate lands after the drain. A sequential product
-in flight runs to its ``done`` (at most 133 cycles) and is discarded. A job
-that is requested but not granted is withdrawn with ``fft_job_abort``, and a
-granted job is ended with ``fft_job_abort`` and waits for ``fft_done``. Only
-then is the aborted record queued and the slot freed, so no read of the
-cancelled candidate reaches the buffer of a new candidate in the same slot.
-A release of a slot that is still collecting does not involve the engine.
+sequencer samples the cancel before it issues each item, so a pass issues
+no item and no read of the slot buffer after the cycle that follows the
+cancel. The items in flight drain through the multiplier for 16 cycles, and
+their results are discarded, so no RAM write of the cancelled candidate
+lands after the drain. A sequential product in flight runs to its ``done``
+(at most 133 cycles) and is discarded.
+
+The FFT handshake does not let a client withdraw a request, and ``itz_fft``
+ignores ``job_abort`` while it serves the other client. A requested job
+therefore keeps ``fft_job_valid`` until ``fft_job_ready``, also after a
+cancel, and a job is granted in the cycle of ``fft_job_valid`` and
+``fft_job_ready``. The engine ends a granted job with one ``fft_job_abort``
+pulse and sends no further input. It latches ``fft_done`` of its job
+whenever it comes, so a ``done`` in the cycle of the abort, or before it,
+also ends the wait. Only then is the aborted record queued and the slot
+freed, so no read of the cancelled candidate reaches the buffer of a new
+candidate in the same slot. A release of a slot that is still collecting or
+waiting for the engine does not involve the engine (see Aborts).
 
 Handover
 --------
@@ -817,7 +846,17 @@ Aborts
 
 A ``revoke_valid`` or a ``stop_valid`` naming the channel of a slot after
 its start ends the candidate with an aborted record. A revoked channel is
-not returned (the host has freed it), and a stopped one is. A stop of a
+not returned (the host has freed it), and a stopped one is. A full slot
+that waits for the engine is closed at once and is never processed. This
+holds also when the release comes in the cycle in which the idle engine
+would take the slot, because the engine then takes the next full slot or
+none. The engine stops a slot that it is processing as described in Release
+and abort.
+
+When the engine has finished a candidate, the unit sends ``ho_*`` and then
+queues the record, which can wait for a free queue entry. From one cycle
+before ``ho_valid`` rises, a release no longer changes the candidate. Its
+record keeps the result, a revoked channel is not returned, and a stop of a
 channel that has been handed over as a pass is ignored.
 
 A channel can still be running its previous use when it is claimed again,
@@ -827,10 +866,7 @@ stops and dumps of its channel only once ``chan_active`` of the channel has
 been low and then high again since the slot opened. Stops and dumps before
 that belong to the previous use and are dropped. The same rule keeps the
 stop of a failed candidate from aborting a later candidate on the same
-channel. When the slot is
-being processed, the engine stops at its next step. An FFT job in flight is
-ended with ``fft_job_abort``, and the engine waits for ``fft_done`` before it
-takes the next slot.
+channel.
 
 Known limits
 ------------
@@ -856,6 +892,10 @@ Known limits
   coarse search that holds its output longer lengthens every fine wait.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
+- With C/A and long-code candidates together, the engine does not keep up
+  in 36 settings of ``T`` from 20 to 23 ms with a register ``NB`` of 1 to 3
+  (Cycles per candidate). The nine FFT waits of a long code take most of its
+  time.
 
 Verification
 ------------
@@ -1033,6 +1073,12 @@ from the model's own.
      - NB = 1, 42 dB-Hz, constant data, two candidates drawn from a seed of
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
+   * - ``revoke_at_pick``
+     - T = 20 ms, host release in the cycle in which the slot first reads
+       full and the idle engine would take it, then a candidate with constant
+       data at 45 dB-Hz
+     - exactly one aborted record and no processing of the released slot,
+       then a pass against the model
 
 A 4,092-chip code at 30 dB-Hz misses a few trials by the method itself, so
 ``boc_4092`` is checked against the success rate of the model rather than
@@ -1054,7 +1100,7 @@ chip and 0 at -1 and +1 chip, within 0.02 for whole periods and within
 0.05 and 0.1 for quarter periods, whose 1,023 chips of a random code leave a
 larger spread.
 
-``scripts/run_tests.sh facq`` passes every case, with 190 of 190 compared
+``scripts/run_tests.sh facq`` passes every case, with 192 of 192 compared
 records and handovers equal to the model. Figures of the 4,092-chip target:
 
 .. list-table::
