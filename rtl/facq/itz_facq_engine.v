@@ -106,6 +106,7 @@ module itz_facq_engine #(
   reg aborted_reg;
 
   // Rate bin
+  reg [26:0] bin_offset_reg;
   reg signed [26:0] rate_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [47:0] rate_full_reg;
@@ -365,6 +366,7 @@ module itz_facq_engine #(
       aborted_reg <= 1'b0;
       theta_reg <= 32'd0;
       edge_count_reg <= 5'd0;
+      bin_offset_reg <= 27'd0;
       rate_reg <= 27'sd0;
       rate_full_reg <= 48'sd0;
       phase_step_reg <= 32'sd0;
@@ -478,7 +480,7 @@ module itz_facq_engine #(
         // Rate of the bin and its derotation step
         ST_BIN: begin
           bin_step_reg <= bin_step_reg + 3'd1;
-          if (bin_step_reg == 3'd4) begin
+          if (bin_step_reg == 3'd5) begin
             issue_reg <= 10'd0;
             gap_reg <= 2'd0;
             theta_reg <= 32'd0;
@@ -662,10 +664,10 @@ module itz_facq_engine #(
       // Bin rate and phase steps
       if (state_reg == ST_BIN) begin
         case (bin_step_reg)
-          3'd0:
-          rate_reg <= high_dynamic ? RATE_FIRST + $signed({1'b0, bin_reg} * step_reg) : 27'sd0;
-          3'd1: rate_full_reg <= rate_reg * $signed({1'b0, RATE_TO_PHASE});
-          3'd2:
+          3'd0: bin_offset_reg <= {20'd0, bin_reg} * step_reg;
+          3'd1: rate_reg <= high_dynamic ? RATE_FIRST + $signed(bin_offset_reg) : 27'sd0;
+          3'd2: rate_full_reg <= rate_reg * $signed({1'b0, RATE_TO_PHASE});
+          3'd3:
           phase_step_reg <= {{8{rate_full_reg[47]}}, rate_full_reg[47:24]} +
               {31'd0, rate_full_reg[23]};
           default: increment_reg <= phase_step_reg * $signed({1'b0, nb_reg});

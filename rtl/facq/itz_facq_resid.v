@@ -64,6 +64,7 @@ module itz_facq_resid (
   reg [3:0] state_reg;
   reg [9:0] mask_reg;
   reg [9:0] quarter_reg;
+  reg [9:0] lane_offset_reg[0:3];
   reg [10:0] window_reg;
   reg [9:0] count_reg;
   reg [4:0] count_rem_reg;
@@ -136,7 +137,7 @@ module itz_facq_resid (
   reg [POWER_W-1:0] upper_power_reg;
 
   wire [1:0] issue_lane = lane_reg;
-  wire [9:0] issue_m = {2'b00, beat_reg} + (quarter_reg * issue_lane);
+  wire [9:0] issue_m = {2'b00, beat_reg} + lane_offset_reg[issue_lane];
   wire issue_active = {1'b0, issue_m} < window_reg;
   wire [9:0] issue_bit = lane_bit_reg[issue_lane];
   wire [4:0] issue_rem = lane_rem_reg[issue_lane];
@@ -231,6 +232,7 @@ module itz_facq_resid (
       for (i = 0; i < 4; i = i + 1) begin
         lane_bit_reg[i] <= 10'd0;
         lane_rem_reg[i] <= 5'd0;
+        lane_offset_reg[i] <= 10'd0;
       end
     end else begin
       done <= 1'b0;
@@ -244,6 +246,9 @@ module itz_facq_resid (
           if (start) begin
             mask_reg <= (10'd1 << nf_log2) - 10'd1;
             quarter_reg <= 10'd1 << (nf_log2 - 4'd2);
+            for (i = 0; i < 4; i = i + 1) begin
+              lane_offset_reg[i] <= i[9:0] << (nf_log2 - 4'd2);
+            end
             window_reg <= ({1'b0, length} < (11'd1 << nf_log2)) ? {1'b0, length} :
                 (11'd1 << nf_log2);
             count_reg <= 10'd0;
