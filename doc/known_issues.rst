@@ -34,7 +34,7 @@ Features not built
   and ``boc_mem_r8``, which no noise run covers).
 - The time-shared schedule of ``itz_facq`` (its unit document, Processing)
   is not built, so the RTL still runs the dedicated multipliers of the rate,
-  symbol and residual stages and stays at 179,388 generic gates at eight
+  symbol and residual stages and stays at 179,364 generic gates at eight
   slots (the Yosys count of ``doc/units/timing.rst``, Reduced sizes).
 - Until the schedule is built, the ``itz_facq`` engine samples a cancel
   between passes, not before each item, so a bin pass at T = 500 ms and NB

@@ -940,13 +940,101 @@ are shares of those gates, not of ASAP7 cells. You repeat one with::
      - three record rings 35 %, global registers 23 %, channel shadows
        23 %, channel ownership 12 %
    * - ``itz_facq``, 2 fine slots
-     - 169,021
+     - 168,982
      - rate transform 34 %, symbol signs 19 %, residual Doppler client
        15 %, engine control 14 %, R(n) buffer 4 %
    * - ``itz_facq``, 8 fine slots
-     - 179,388
+     - 179,364
      - rate transform 32 %, symbol signs 19 %, residual Doppler client
        15 %, engine control 13 %, R(n) buffer 7 %
+
+The generic gates of each ``itz_facq`` module are given below, each without
+its submodules. The "before" columns are the tree before the slot numbers
+were sized to the slot count and the bin rate product and the residual lane
+offsets got register stages of their own. The time-shared schedule of the
+unit document is not built, so the dedicated multipliers of the rate,
+symbol and residual stages are still in place. You repeat the count with
+the ``itz_facq`` files of ``rtl/facq/facq.f`` in the command above (without
+a define for eight slots, ``-DITZ_FA_SLOTS=2`` for two).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - 8 slots before
+     - 8 slots after
+     - 2 slots before
+     - 2 slots after
+   * - ``itz_facq_rate``
+     - 57,349
+     - 57,349
+     - 57,349
+     - 57,349
+   * - ``itz_facq_sign``
+     - 32,787
+     - 32,787
+     - 32,787
+     - 32,787
+   * - ``itz_facq_resid``
+     - 25,793
+     - 25,794
+     - 25,793
+     - 25,795
+   * - ``itz_facq_engine``
+     - 23,026
+     - 23,028
+     - 23,026
+     - 23,029
+   * - ``itz_facq_convert``
+     - 4,853
+     - 4,853
+     - 4,853
+     - 4,853
+   * - ``itz_facq_mul`` (2 instances)
+     - 4,402
+     - 4,402
+     - 4,402
+     - 4,402
+   * - ``itz_facq_sincos`` (3 instances)
+     - 1,779
+     - 1,779
+     - 1,779
+     - 1,779
+   * - ``itz_facq_buffer``
+     - 7,855
+     - 7,855
+     - 5,938
+     - 5,916
+   * - R(n) buffer wrappers (``itz_ram_1r1w``), work and power RAMs
+     - 5,657
+     - 5,657
+     - 1,859
+     - 1,859
+   * - ``itz_facq`` (slot registers and finalizer)
+     - 7,427
+     - 7,400
+     - 2,775
+     - 2,755
+   * - ``itz_facq_dispatch``
+     - 4,237
+     - 4,237
+     - 4,237
+     - 4,235
+   * - ``itz_fifo`` (record queue)
+     - 3,915
+     - 3,915
+     - 3,915
+     - 3,915
+   * - ``itz_facq_step_rom``
+     - 308
+     - 308
+     - 308
+     - 308
+   * - Total
+     - 179,388
+     - 179,364
+     - 169,021
+     - 168,982
 
 The lanes of ``itz_trk`` are instances of one module, so the layout size
 keeps one lane and four channels on it. The eight-record dump FIFO alone
@@ -987,11 +1075,11 @@ warnings.
    * - ``itz_host``
      - none
    * - ``itz_facq``
-     - the 3-bit slot numbers index two-entry slot arrays (74 places), and
-       the upper bits of two slot numbers are unused
+     - none
 
-Whether a slot number of ``itz_facq`` can exceed 1 at two slots has not
-been checked, because the reduced RTL is not simulated. The bound checkers
+The slot numbers of ``itz_facq`` take the width of the slot count, and its
+unit test passes at two slots (``itz_facq`` unit document, Verification).
+The bound checkers
 of ``itz_trk`` and ``itz_loop`` (``dv/sva/itz_trk_sva.sv``,
 ``dv/sva/itz_loop_sva.sv``) keep the full widths (6-bit channel numbers, and
 48 channels and 3-bit lane numbers in ``itz_trk``), so they do not apply at
