@@ -103,7 +103,7 @@ open, and stands in the known issues of the README.
      - major
      - Coarse search priority, a waiting fine job after at most four search
        jobs.
-     - ``fft`` unit test (a fine job waits behind at most four search jobs) and ``top:e2e_search_fine`` (1,612,574 cycles with 22 fine jobs during the search).
+     - ``fft`` unit test (a fine job waits behind at most four search jobs) and ``top:e2e_search_fine`` (1,612,573 cycles with 22 fine jobs during the search).
    * - 12
      - Four single-port accumulator banks could not take four reads and four
        writes a cycle.

@@ -1352,7 +1352,7 @@ fail.
        during the search (counted by a probe bound to ``itz_fft``), and the
        records of the first search against the model
      - design-review row 11
-     - passes, ``SRCH_CYCLES`` 1,612,574 with 22 fine jobs accepted during
+     - passes, ``SRCH_CYCLES`` 1,612,573 with 22 fine jobs accepted during
        the search
    * - ``e2e_ho_edge``
      - One acquisition (T = 20 ms, N_B = 1, constant data) whose handover
@@ -1625,7 +1625,7 @@ Measured figures
    * - ``search_cycles_with_fine``, target search with the residual jobs of
        eight candidates on the FFT
      - at most 2,000,000
-     - 1,612,574
+     - 1,612,573
      - ``scripts/run_tests.sh top:e2e_search_fine``
    * - ``search_cycles``, 4 blocks (``acq_r8``, ``acq_r32``)
      - none
