@@ -361,7 +361,7 @@ open, and stands in the known issues of the README.
      - The ``itz_facq`` document (Aborts) states the behaviour of the RTL: ``ho_*`` is sent first and the record then waits for the queue. From one cycle before ``ho_valid`` rises a release no longer changes the candidate, its record keeps the result and a revoked channel is not returned.
      - ``facq`` unit test, in which the host releases every passed channel about 40 cycles after its handover and every candidate must have exactly one record. Open: no case holds the queue full across the release, and the top-level case with a disabled acquisition ring has not been written.
    * - S6
-     - A release of a full slot in the cycle in which the idle engine took it set the slot to done with an aborted record while the engine started on it. The finalizer queued the aborted record and freed the slot, and when the engine ended its cancelled run it set the slot to done again, so the candidate got a second aborted record (and a stopped channel a second return), or a new candidate in that slot would have been cut short.
+     - A release of a full slot in the cycle in which the idle engine took it set the slot to done with an aborted record while the engine started on it. The finalizer queued the aborted record and freed the slot, and when the engine ended its cancelled run it set the slot to done again, so the candidate got a second aborted record. By reading the RTL, a stopped channel would also be returned twice, and a new candidate opened in that slot in the meantime would be marked done early.
      - major
      - The engine takes no slot that a revoke or stop hits in the same cycle, so it starts on the next full slot or none, and the slot logic alone closes the released slot (``itz_facq`` document, Aborts).
      - ``facq`` unit test, ``revoke_at_pick`` (host release in the cycle in which the slot first reads full and the idle engine takes it), which fails on the old design with two records for candidate 0 and passes with the fix.
