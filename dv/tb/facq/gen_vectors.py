@@ -18,6 +18,7 @@ ALIAS_SEED = 4
 OUTER_SEED = 1023
 RATE_BINS_SEED = 105
 PICK_SEED = 7
+ABORT_DONE_SEED = 11
 MEMORY_SEED = 4092
 FRESH_TRIALS = 1000
 DEFAULT_TRIALS = 6
@@ -406,6 +407,11 @@ def main():
             print("writing case revoke_at_pick (2 candidates)", flush=True)
             write_case(handle, np.random.default_rng(PICK_SEED), "revoke_at_pick", (20, 20, 64, 6, 4 * 256, 8 * 256, 1),
                        [{"action": 13}, {"constant_data": True, "cn0": 45.0, "action": 4}], SAMPLE_RATE, {1}, pool)
+        # Stops swept across the end of the first residual job, one cycle apart
+        if only is None or only == "abort_at_done":
+            print("writing case abort_at_done (8 candidates)", flush=True)
+            write_case(handle, np.random.default_rng(ABORT_DONE_SEED), "abort_at_done", (20, 20, 64, 6, 4 * 256, 8 * 256, 1),
+                       [{"action": 14, "cn0": 50.0} for _ in range(8)], SAMPLE_RATE, set(), pool)
         handle.write("END\n")
     print("wrote %s" % path)
 

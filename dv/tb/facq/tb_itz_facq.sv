@@ -281,6 +281,7 @@ module tb_itz_facq;
   int     release_stop_delay;
   bit     revoke_next_grant;
   bit     job_seen;
+  bit     out_last_seen;
   int     job_aborts;
   int     rr_next;
   longint cycle_count;
@@ -420,7 +421,8 @@ module tb_itz_facq;
     ch_pos[c] = (exp_chip[k] % 1023 == 0 && exp_frac[k] == 0) ? 0 : -1;
     ch_stop_at[c] = (action[k] == 1) ? 150 : -1;
     ch_abort_at[c] = (action[k] == 6) ? 3000 : (action[k] == 7) ? 200 :
-        (action[k] == 12 || action[k] == 13) ? 1 : 0;
+        (action[k] == 12 || action[k] == 13) ? 1 : (action[k] == 14) ? 1 + k : 0;
+    out_last_seen = 1'b0;
     ch_halt[c] = 0;
     ch_release[c] = 0;
     first_sample[k] = (ch_pos[c] == 0) ? start_sample[k] : start_sample[k] + 777;
@@ -497,7 +499,8 @@ module tb_itz_facq;
           // Action 13 releases the channel in the cycle in which its slot first reads full
           if (action[ch_cand[c]] == 6 ||
               ((action[ch_cand[c]] == 12) ? dut.u_high_dynamic.u_engine.u_sign.busy :
-               (action[ch_cand[c]] == 13) ? dut.u_high_dynamic.full_valid : job_seen)) begin
+               (action[ch_cand[c]] == 13) ? dut.u_high_dynamic.full_valid :
+               (action[ch_cand[c]] == 14) ? out_last_seen : job_seen)) begin
             ch_abort_at[c] = ch_abort_at[c] - 1;
           end
           if (ch_abort_at[c] == 0) begin
@@ -507,6 +510,10 @@ module tb_itz_facq;
               $display("[%0d] %s revoke channel %0d during the rate stage", cycle_count, case_name,
                        c);
               release_channel(c, 20);
+            end else if (action[ch_cand[c]] == 14) begin
+              $display("[%0d] %s stop channel %0d, %0d cycles after the last output beat",
+                       cycle_count, case_name, c, ch_cand[c] + 1);
+              send_stop(c);
             end else if (action[ch_cand[c]] == 13) begin
               $display("[%0d] %s revoke channel %0d as the engine takes its slot", cycle_count,
                        case_name, c);
@@ -567,6 +574,15 @@ module tb_itz_facq;
   always @(posedge clk) begin
     if (rst_n && fft_job_valid && fft_job_ready) begin
       job_seen <= 1'b1;
+    end
+    if (rst_n && fft_out_valid && fft_out_ready && fft_out_last) begin
+      out_last_seen <= 1'b1;
+      if (case_name == "abort_at_done") begin
+        $display("[%0d] %s last output beat", cycle_count, case_name);
+      end
+    end
+    if (rst_n && fft_done && case_name == "abort_at_done") begin
+      $display("[%0d] %s fft_done", cycle_count, case_name);
     end
     if (rst_n && fft_job_abort) begin
       job_aborts <= job_aborts + 1;
@@ -724,7 +740,7 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7, 11, 12, 13: begin
+      1, 6, 7, 11, 12, 13, 14: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
