@@ -349,7 +349,7 @@ open, and stands in the known issues of the README.
      - An abort decided in the cycle of ``fft_job_ready`` was sent while ``itz_fft`` was still idle and was ignored, and an abort in the cycle of the job's ``done`` was ignored too. Waiting for a ``done`` after either abort would hang the engine and keep the slot.
      - critical
      - A job counts as granted in the cycle of ``fft_job_valid`` and ``fft_job_ready``, and the abort is decided only after it. The engine latches ``fft_done`` of its job whenever it comes, so a ``done`` before or in the cycle of the abort ends the wait (Release and abort). ``itz_facq_resid`` already latches ``done`` (``done_seen_reg``) and decides the abort only in the states after the grant.
-     - ``facq`` unit test, ``abort_processing`` and ``boc_4092_abort`` (one timing point each). Open: no test sweeps the cycle of the cancel around ``fft_job_ready`` and ``done``.
+     - ``facq`` unit test, ``abort_at_done`` (eight stops from one cycle before the first job's ``fft_done`` to six after it, so that ``fft_job_abort`` meets an idle FFT in five of them), each ending with exactly one aborted record and the FFT serving the next candidate, and ``abort_processing`` and ``boc_4092_abort``. Open: no test sweeps the cancel around ``fft_job_ready``, which needs a coarse-search client on the FFT.
    * - S4
      - The residual input streams in the FFT's input order, where lane ``l`` of beat ``n`` holds sample ``n + l Nf/4``, but the schedule formed ``psi`` with one recursion in sample order. At ``T = 20``, ``NB = 1`` and ``Nf = 64`` beat 0 needs ``x(0)`` and ``x(16)``, which one recursion cannot give without a reorder buffer.
      - major

@@ -41,9 +41,11 @@ Features not built
   = 1 runs on for about 2,000 cycles after a release (a reading of
   ``itz_facq_engine.v``, no test bounds it, design review S7).
 - No ``facq`` test cancels a fine job that waits behind a coarse-search job
-  or sweeps the cancel around ``fft_job_ready`` and ``fft_done``, because
-  the unit testbench has no search client on the FFT (design review S2 and
-  S3).
+  or around ``fft_job_ready``, because the unit testbench has no search
+  client on the FFT (design review S2 and S3).
+- The reduced ``itz_facq`` run ``red_facq_after`` has 112 ps of WC setup
+  slack against 352 ps before the slot and stage changes, on one-cycle
+  products that the change does not touch, and the cause is not known.
 - No test holds the handover queue full while the host releases a channel
   that has just been handed over, so that order is checked by reading only
   (design review S5).
@@ -132,9 +134,9 @@ Targets and tests not met
   their reduced sizes, so they cannot be laid out in the memory that one run
   can have on the build machine. ``itz_loop`` has 58,635 cells at 16
   channels and 55,912 at four, ``itz_host`` 50,459 at 33 channels and
-  ``itz_facq`` 193,658 at two fine slots (``REDUCED=1 scripts/synth.sh
-  itz_<unit> rtl/<unit>/<unit>.f "" red_<unit>``, and ``red_loop_c4`` for
-  four channels). Most of their cells are in logic that every channel or
+  ``itz_facq`` 190,803 at two fine slots (``REDUCED=1 scripts/synth.sh
+  itz_<unit> rtl/<unit>/<unit>.f "" red_<unit>``, ``red_loop_c4`` for four
+  channels and ``red_facq_after`` for ``itz_facq``). Most of their cells are in logic that every channel or
   slot shares and that no size macro reaches: the discriminators, filter and
   multiplier of the loop engine, the global registers and the three record
   rings, and the rate transform, symbol signs and residual Doppler client of

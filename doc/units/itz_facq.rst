@@ -1079,6 +1079,11 @@ from the model's own.
        data at 45 dB-Hz
      - exactly one aborted record and no processing of the released slot,
        then a pass against the model
+   * - ``abort_at_done``
+     - T = 20 ms, eight candidates at 50 dB-Hz, stopped 1 to 8 cycles after
+       the last output beat of their first residual job, which places the
+       stops from one cycle before that job's ``fft_done`` to six after it
+     - exactly one aborted record each, no wait for a second ``fft_done``
 
 A 4,092-chip code at 30 dB-Hz misses a few trials by the method itself, so
 ``boc_4092`` is checked against the success rate of the model rather than

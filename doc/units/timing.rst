@@ -903,12 +903,12 @@ parameter. Wall time and peak memory are those of the synthesis run.
      - ``red_host``
    * - ``itz_facq``
      - 2 fine slots
-     - 193,658
-     - 33,761
+     - 190,803
+     - 33,488
      - 33 x ``fakeregfile_128x64``
-     - 352
-     - 1,041 s, 897 MB
-     - ``red_facq``
+     - 112
+     - 687 s, 888 MB
+     - ``red_facq_after``
 
 The shares below are counted before flattening, by a Yosys run on the same
 files and defines that keeps the hierarchy and stops at generic gates. They
@@ -1042,6 +1042,14 @@ took 14,266 cells (the second and third ``itz_trk`` rows), and it is cut to
 two records, which keeps both pointers and the full and empty flags. With
 one lane the ring slot, write-back and dump multiplexers between lanes
 reduce to wires, so the layout does not show their timing.
+
+The ten worst WC setup paths of ``red_facq_after`` (112 to 203 ps) end in
+the one-cycle products of the result conversion (``time_rate_reg``), the
+symbol setup (``centre_product_reg``) and the rate threshold
+(``rhs_low_reg``, ``rhs_high_reg``). The run of the tree before the slot and
+stage changes gave 193,658 cells and 352 ps on the same endpoints
+(``red_facq_before``), and why the slack fell by 240 ps on paths that the
+change does not touch has not been looked into.
 
 ``itz_loop``, ``itz_host`` and ``itz_facq`` stay past 40,000 cells, because
 most of their logic is shared by every channel or slot and no size macro
