@@ -32,6 +32,23 @@ Features not built
   settings, and the top-level BOC cases keep the chi-square values (T = 20
   ms in CI, T = 100 ms with NB0 = 8 in the long cases of ``make test-long``
   and ``boc_mem_r8``, which no noise run covers).
+- The time-shared schedule of ``itz_facq`` (its unit document, Processing)
+  is not built, so the RTL still runs the dedicated multipliers of the rate,
+  symbol and residual stages and stays at 179,364 generic gates at eight
+  slots (the Yosys count of ``doc/units/timing.rst``, Reduced sizes).
+- Until the schedule is built, the ``itz_facq`` engine samples a cancel
+  between passes, not before each item, so a bin pass at T = 500 ms and NB
+  = 1 runs on for about 2,000 cycles after a release (a reading of
+  ``itz_facq_engine.v``, no test bounds it, design review S7).
+- No ``facq`` test cancels a fine job that waits behind a coarse-search job
+  or around ``fft_job_ready``, because the unit testbench has no search
+  client on the FFT (design review S2 and S3).
+- The reduced ``itz_facq`` run ``red_facq_after`` has 112 ps of WC setup
+  slack against 352 ps before the slot and stage changes, on one-cycle
+  products that the change does not touch, and the cause is not known.
+- No test holds the handover queue full while the host releases a channel
+  that has just been handed over, so that order is checked by reading only
+  (design review S5).
 
 Targets and tests not met
 -------------------------
@@ -108,24 +125,21 @@ Targets and tests not met
   (``make pnr U=trk``: 39,762 cells and 32 macros, every net routed, no DRC,
   0.9 ps of hold slack at BC). ``itz_fft`` has not been laid out at its
   reduced size (34,373 cells at 256 points and a working width of 12 bits),
-  because the other layouts took the time. The reduced RTL has not been
-  simulated. Every reduced size has been synthesized (``REDUCED=1
+  because the other layouts took the time. Apart from ``itz_facq`` at two
+  fine slots, the reduced RTL has not been simulated. Every reduced size has been synthesized (``REDUCED=1
   scripts/synth.sh``) and passes the layout-size pass of ``make elab``.
   With one lane, the multiplexers between lanes are not in the ``itz_trk``
   layout. The bound checkers of ``itz_trk`` and ``itz_loop`` keep the full
-  channel and lane widths, so they do not apply at a reduced size. At two
-  fine slots, Verilator reports 74 places in ``itz_facq`` where a 3-bit
-  slot number indexes a two-entry array, and whether a slot number can
-  exceed 1 there has not been checked. A reduced width shortens the
+  channel and lane widths, so they do not apply at a reduced size. A reduced width shortens the
   multipliers of ``itz_fft``, so its layout would not show the timing of
   the full-width datapath after routing.
 - ``itz_loop``, ``itz_host`` and ``itz_facq`` stay above 40,000 cells at
   their reduced sizes, so they cannot be laid out in the memory that one run
   can have on the build machine. ``itz_loop`` has 58,635 cells at 16
   channels and 55,912 at four, ``itz_host`` 50,459 at 33 channels and
-  ``itz_facq`` 193,658 at two fine slots (``REDUCED=1 scripts/synth.sh
-  itz_<unit> rtl/<unit>/<unit>.f "" red_<unit>``, and ``red_loop_c4`` for
-  four channels). Most of their cells are in logic that every channel or
+  ``itz_facq`` 190,803 at two fine slots (``REDUCED=1 scripts/synth.sh
+  itz_<unit> rtl/<unit>/<unit>.f "" red_<unit>``, ``red_loop_c4`` for four
+  channels and ``red_facq_after`` for ``itz_facq``). Most of their cells are in logic that every channel or
   slot shares and that no size macro reaches: the discriminators, filter and
   multiplier of the loop engine, the global registers and the three record
   rings, and the rate transform, symbol signs and residual Doppler client of
@@ -394,6 +408,14 @@ Targets and tests not met
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
+- Eight 4,092-chip candidates of T = 20 ms that complete together fit the
+  fine schedule with less than 2 % of their 27 ms record to spare
+  (``python3 dv/tb/facq/schedule.py``), because each of their nine FFT jobs
+  can wait behind five 16,384-point search jobs.
+- A C/A candidate among seven long-code candidates misses the fine schedule
+  in 36 settings of T from 20 to 23 ms with a register NB of 1 to 3, by up
+  to 16 % of its record (``python3 dv/tb/facq/schedule.py``, design review
+  S1), because the long codes' FFT waits fill the engine.
 - A coarse-search cell saturates at 2^32 - 1 in the model and the RTL, but
   no search can reach it (at most 504 jobs, each adding a power below 2^23 +
   2^10), so no test exercises the saturation.

@@ -325,8 +325,8 @@ The hardware forms ``u`` without a multiply per dump. It keeps the phase in
 q_k (L - 2)``, and after every dump adds the increment to the phase and
 ``8 q_k`` to the increment, both modulo 2^35. ``u`` is bits 34 to 27 of the
 phase. A decision must be written before the projection of the next symbol
-reads the reference, and one dump is taken every fourth cycle in every
-pass.
+reads the reference, and one dump is taken every fifth cycle in every
+pass (see Passes).
 
 Residual transform input. The window holds ``L = J NB`` dumps from ``b0*``.
 For ``m = 0 .. Nf-1``, with ``n = b0* + m`` and bit ``j = floor(m / NB)``:
@@ -528,18 +528,240 @@ not started, and the candidate ends with an aborted record.
 Processing
 ----------
 
-The engine takes the full slots in slot order. One candidate needs about
-``3 (NB0 + 1) (T + 2 NB + 20)`` cycles for the rate stage and up to six
-residual jobs (three at ``NB = 1``) of about ``4 Nf`` cycles of streaming
-each, plus the FFT time. At ``T = 500``, ``NB = 20`` and ``NB0 = 64`` this is
-about 150,000 cycles (0.35 ms), so the engine keeps up with eight slots that
-each collect for 0.5 s. For ``NB`` below 4 the block-sign update of a
-hypothesis must finish before its next block enters, so products are then
-issued every fourth cycle. A long code (``NB = 4``) takes about ``3 (NB0 +
-1) (T + 28)`` cycles for the rate stage and up to nine residual jobs of one
-polarity each, and each job is preceded by nine passes of its symbol
-decisions of about ``4 Wd + 20`` cycles each (18,200 at ``T = 500``), about
-300,000 cycles (0.7 ms) in all at ``T = 500`` and ``Nf = 1,024``.
+One engine processes the collected slots, one candidate at a time. It takes
+the lowest-numbered full slot whenever it is idle. The engine is a single
+sequencer that runs the passes of a candidate one after another on a small
+set of shared resources. No pass overlaps another, so one multiplier serves
+every pass in turn. The arithmetic is that of the sections above, and every
+record and handover is bit-identical to the bit-accurate model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Contents
+     - Used by
+   * - Multiplier
+     - One signed 25 x 25 bit multiplier with an operand stage, a product
+       stage, an adder stage that adds or subtracts two successive products
+       and a rounding constant, and a result stage for shift and
+       saturation. It takes one product a cycle and returns it four cycles
+       later.
+     - Differential products and noise squares, derotation, block dot
+       products and cell statistics of the rate stage, derotation, energy and
+       decisions of the symbol passes, derotation and input energy of the
+       residual input, powers of the residual output
+   * - Sequential multiplier
+     - ``itz_facq_mul`` (64 x 64 bits). A product takes at most 133 cycles
+       from its start to ``done`` (``scripts/run_tests.sh facq_mul``
+       reports a latency of 132 cycles).
+     - First bin of a bin range, rate test, residual test, setup of the
+       symbol decisions of a bin, result conversion
+   * - Sine table
+     - One quarter-wave table (``itz_facq_sincos``)
+     - Every derotation
+   * - Work RAM
+     - 540 words of ``d(n)``, 36 bits
+     - Product pass writes, bin passes read
+   * - Edge RAM
+     - 32 words of 124 bits: the running sum ``NB`` products back (modulo
+       32) and the coherent sum ``C`` of every edge ``b0``
+     - Bin passes, at most two reads and two writes per product
+   * - Sign RAM
+     - 16 words of 32 bits
+     - Data signs of the bin under test (C/A) or decided symbol signs (long
+       code), read by the residual input
+   * - Power RAM
+     - Powers of the job in flight
+     - Residual output and peak neighbours
+   * - Peak RAM
+     - The nine job peaks ``Pa*`` of the evaluated bins
+     - Quarter-bin rate step ``h``
+
+The dispatch keeps a sequential multiplier of its own, because it works on
+the next candidate while the engine processes the present one.
+
+Passes
+~~~~~~
+
+The multiplier takes a fixed number of issue slots per item of a pass. The
+issue interval ``Tp`` of the bin passes is 6 cycles, and 8 cycles at ``NB =
+1``, where the coherent sum of an edge must be written back before the dot
+product of its next block is issued. With ``Np = T + NB - 1``, ``L = J NB``,
+and ``Wd = min(L, Nf)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Runs
+     - Products per item
+     - Cycles
+   * - Product pass
+     - once per tap
+     - 4 for ``p`` and 2 for ``d_I^2 + d_Q^2``
+     - ``6 Np + 16``
+   * - Bin pass
+     - per tap and bin
+     - 4 for the derotation and 2 for the dot product of the block that ends,
+       then 6 per edge for ``M`` (three 15-bit partial products per
+       component)
+     - ``Tp Np + 6 NB + 16``, after a bin setup
+   * - Bin setup
+     - before a bin pass
+     - ``a_k``, ``q_k`` and ``inc_k``. The first bin of a range takes three
+       sequential products, the next bins add ``STEP[NB0]`` and its product
+       by 1,099,512 and take ``NB q_k`` in two multiplier products.
+     - 407 for the first bin, 12 for the next
+   * - Re-stream
+     - per residual bin
+     - as the bin pass, without the statistics. It writes the sign RAM
+       (C/A) or keeps ``C`` of ``b0*`` (long code). Two sequential
+       products start the residual phase.
+     - ``Tp Np + 282``
+   * - Symbol decisions
+     - nine per residual bin of a long code (eight energy passes and the
+       decision pass)
+     - 4 for the derotation of a dump, 2 per symbol for its energy or its
+       dot product with ``Y``
+     - ``5 Wd + 24``, after a setup of 552 cycles per bin
+   * - Residual input
+     - per job
+     - 4 for the derotation and 2 for ``x_I^2 + x_Q^2`` of a sample ``m <
+       L``, none for a zero sample
+     - ``6 Wd + (Nf - Wd) + 16``
+   * - Residual output
+     - per job
+     - 2 per bin for ``Pw``
+     - ``2 Nf + 32``
+
+The rate stage runs the product pass and then the bin passes of a tap, for
+the taps 0, 1 and 2 in turn, and closes with the rate test. The residual
+stage then runs, for each bin from ``k*-W`` to ``k*+W``, its re-stream, the
+symbol decisions of a long code, and its jobs in the order of the Residual
+stage section. The result conversion follows. Cells and jobs are therefore
+visited in the order that the tie rules above assume.
+
+The differential products read ``R(n)`` and ``R(n + NB)`` from the slot's
+buffer in two reads, so no delay line of ``NB`` dumps is kept.
+
+The residual input is issued in the input order of the FFT, where lane
+``l`` of beat ``n`` holds sample ``m = n + l Nf/4``. The residual phase
+``psi`` is formed without a multiplier, with one recursion per lane, each
+kept modulo 2^35. With ``P = q_k (1 - L)`` from the sequential multiplier
+and ``Nf = 2^s``, lane ``l`` starts at
+
+``psi_l = q_k (L - 1)^2 + l P 2^s + l^2 q_k 2^(2s-2)``
+
+with the increment ``4 (P + q_k) + l q_k 2^(s+1)``, and after each of its
+samples adds the increment to the phase and ``8 q_k`` to the increment.
+Both start values take shifts and adds only, because ``l^2`` is 0, 1, 4 or
+9. ``u`` is bits 34 to 27 of the lane's phase, and every lane gives ``q_k
+v^2`` with ``v = 2m + 1 - L`` exactly. ``python3 dv/tb/facq/schedule.py``
+checks the four recursions against the direct product for every ``Nf``
+from 64 to 1,024.
+
+FFT jobs
+~~~~~~~~
+
+The engine requests a residual job when its re-stream and symbol decisions
+are done, and streams the input as the multiplier forms it. The coarse search
+keeps priority at job boundaries, and a waiting fine job is granted after at
+most four search jobs, so a fine job waits at most five search jobs of
+28,744 cycles (16,384 points, ``make unit U=fft``). The engine holds the FFT
+for ``H = 6 Wd + (Nf - Wd) + 48 + F(Nf) + 2 Nf`` cycles. ``F(Nf)`` is the
+job time of ``make unit U=fft``, 80 cycles at 64 points, and the 2,048-point
+figure of 3,134 cycles is taken for the sizes that it does not list. That is 6,354 cycles for the jobs of
+``top:e2e_search_fine`` (``T = 20``, ``NB = 1``, ``Nf = 1,024``) and 8,754
+cycles at ``T = 500`` and ``Nf = 1,024``. The target search of
+``top:e2e_search_fine``, with the residual jobs of eight candidates on the
+FFT, must finish within 2,000,000 cycles (``SRCH_CYCLES``).
+
+Cycles per candidate
+~~~~~~~~~~~~~~~~~~~~
+
+With ``Nr`` the residual bins (3, or 9 for a long code), ``G`` the jobs (6, 3
+at ``NB = 1``, 9 for a long code), ``Tp`` the issue interval and ``NB0``
+after the limits of Notation (0 in the terrestrial build), the worst case
+per candidate is
+
+``Tc = 3 (6 Np + 16) + 3 (407 + 12 NB0) + 3 (NB0 + 1) (Tp Np + 6 NB + 16) +
+274 + 407 + 12 (Nr - 1) + Nr (Tp Np + 282) + Sd + G (H + 143,720) + 1,064``
+
+where ``Sd = Nr (552 + 9 (5 Wd + 24))`` for a long code and 0 otherwise, and
+``143,720 = 5 x 28,744`` is the FFT wait of one job. The engine keeps up
+when eight candidates that complete in the same cycle are all processed
+within the record time of ``D = T + 2 NB - 1`` dumps of 1 ms, that is ``8 Tc
+<= 425,000 D``. ``python3 dv/tb/facq/schedule.py`` evaluates the formula,
+here at ``NB0 = 64``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - ``Tc`` (cycles)
+     - Of which FFT waits
+     - ``8 Tc``
+     - ``425,000 D``
+   * - C/A, ``T = 20``, ``NB = 20``, ``Nf = 64``
+     - 944,582
+     - 862,320
+     - 7,556,656
+     - 25,075,000
+   * - C/A, ``T = 500``, ``NB = 20``, ``Nf = 1,024``
+     - 1,573,466
+     - 862,320
+     - 12,587,728
+     - 229,075,000
+   * - Long code, ``T = 500``, ``Nf = 1,024``
+     - 2,222,156
+     - 1,293,480
+     - 17,777,248
+     - 215,475,000
+   * - Long code, ``T = 20``, ``Nf = 64``
+     - 1,356,590
+     - 1,293,480
+     - 10,852,720
+     - 11,475,000
+
+The script also sweeps every ``T`` from 20 to 500, every ``NB`` and every
+``Nf`` from 64 to 1,024 at ``NB0 = 64``. For slots of one code the largest
+share of the record time is 0.983, for eight long-code candidates at ``T =
+20`` and ``Nf = 1,024``, and most of it is FFT waiting.
+
+``FA_CFG`` is common to all slots, so C/A slots run at the ``NB`` of the
+register and long-code slots at ``NB = 4``, with the same ``T`` and ``Nf``.
+A slot that the engine frees first is full again one record time later,
+and the engine must have finished the seven others by then. For a mix the
+rule is therefore ``Tc + 7 max(Tc_C/A, Tc_long) <= 425,000 D``, with ``Tc``
+and ``D`` of the candidate in the freed slot. The script sweeps this rule as
+well. It fails in 36 settings, all C/A candidates at ``T`` from 20 to 23 ms
+and a register ``NB`` of 1 to 3, with a largest share of 1.161 at ``T =
+20``, ``NB = 1`` and ``Nf = 1,024``. There the next C/A record waits for the
+engine (see Known limits).
+
+Release and abort
+~~~~~~~~~~~~~~~~~
+
+A revoke or stop of the slot being processed raises its cancel. The
+sequencer samples the cancel before it issues each item, so a pass issues
+no item and no read of the slot buffer after the cycle that follows the
+cancel. The items in flight drain through the multiplier for 16 cycles, and
+their results are discarded, so no RAM write of the cancelled candidate
+lands after the drain. A sequential product in flight runs to its ``done``
+(at most 133 cycles) and is discarded.
+
+The FFT handshake does not let a client withdraw a request, and ``itz_fft``
+ignores ``job_abort`` while it serves the other client. A requested job
+therefore keeps ``fft_job_valid`` until ``fft_job_ready``, also after a
+cancel, and a job is granted in the cycle of ``fft_job_valid`` and
+``fft_job_ready``. The engine ends a granted job with one ``fft_job_abort``
+pulse and sends no further input. It latches ``fft_done`` of its job
+whenever it comes, so a ``done`` in the cycle of the abort, or before it,
+also ends the wait. Only then is the aborted record queued and the slot
+freed, so no read of the cancelled candidate reaches the buffer of a new
+candidate in the same slot. A release of a slot that is still collecting or
+waiting for the engine does not involve the engine (see Aborts).
 
 Handover
 --------
@@ -624,7 +846,17 @@ Aborts
 
 A ``revoke_valid`` or a ``stop_valid`` naming the channel of a slot after
 its start ends the candidate with an aborted record. A revoked channel is
-not returned (the host has freed it), and a stopped one is. A stop of a
+not returned (the host has freed it), and a stopped one is. A full slot
+that waits for the engine is closed at once and is never processed. This
+holds also when the release comes in the cycle in which the idle engine
+would take the slot, because the engine then takes the next full slot or
+none. The engine stops a slot that it is processing as described in Release
+and abort.
+
+When the engine has finished a candidate, the unit sends ``ho_*`` and then
+queues the record, which can wait for a free queue entry. From one cycle
+before ``ho_valid`` rises, a release no longer changes the candidate. Its
+record keeps the result, a revoked channel is not returned, and a stop of a
 channel that has been handed over as a pass is ignored.
 
 A channel can still be running its previous use when it is claimed again,
@@ -634,10 +866,7 @@ stops and dumps of its channel only once ``chan_active`` of the channel has
 been low and then high again since the slot opened. Stops and dumps before
 that belong to the previous use and are dropped. The same rule keeps the
 stop of a failed candidate from aborting a later candidate on the same
-channel. When the slot is
-being processed, the engine stops at its next step. An FFT job in flight is
-ended with ``fft_job_abort``, and the engine waits for ``fft_done`` before it
-takes the next slot.
+channel.
 
 Known limits
 ------------
@@ -658,8 +887,15 @@ Known limits
   record holds only while ``|alpha| T / 2`` stays well below the 125 Hz of a
   symbol alias (about 25 Hz, T = 100 ms at 400 Hz/s).
 - BOC candidates searched at two samples per chip are retired with status 5.
+- The FFT wait of the schedule takes search jobs of at most 28,744 cycles,
+  the 16,384-point job of ``make unit U=fft`` without output backpressure. A
+  coarse search that holds its output longer lengthens every fine wait.
 - A channel whose fine start never reaches the tracking unit sends no dump,
   and its slot waits for a revoke.
+- With C/A and long-code candidates together, the engine does not keep up
+  in 36 settings of ``T`` from 20 to 23 ms with a register ``NB`` of 1 to 3
+  (Cycles per candidate). The nine FFT waits of a long code take most of its
+  time.
 
 Verification
 ------------
@@ -684,6 +920,12 @@ trials drawn with a fixed seed, and every corner case. Add ``+trials=200`` to
 the simulation command to run all 200 trials, for example
 ``build/facq/obj/Vtb_itz_facq +vec_dir=build/facq +trials=200`` after ``make
 unit U=facq``.
+
+The same test runs at the layout size of two fine slots with
+``BUILD=build/slots2 RTL_DEFINES=ITZ_FA_SLOTS=2 scripts/run_tests.sh facq``.
+``RTL_DEFINES`` takes a list of macros for the testbench build, and the
+separate ``BUILD`` folder keeps that build apart from the full-size one. It
+is not part of CI.
 
 The sequential multiplier that the dispatch and the result conversion share
 (``itz_facq_mul``) has a testbench of its own (``dv/tb/facq_mul``), which you
@@ -831,6 +1073,17 @@ from the model's own.
      - NB = 1, 42 dB-Hz, constant data, two candidates drawn from a seed of
        their own, where running both polarities picks the 500 Hz alias
      - as the target, and records and handovers against the model
+   * - ``revoke_at_pick``
+     - T = 20 ms, host release in the cycle in which the slot first reads
+       full and the idle engine would take it, then a candidate with constant
+       data at 45 dB-Hz
+     - exactly one aborted record and no processing of the released slot,
+       then a pass against the model
+   * - ``abort_at_done``
+     - T = 20 ms, eight candidates at 50 dB-Hz, stopped 1 to 8 cycles after
+       the last output beat of their first residual job, which places the
+       stops from one cycle before that job's ``fft_done`` to six after it
+     - exactly one aborted record each, no wait for a second ``fft_done``
 
 The cases below run their candidates as one group. Every candidate is
 pushed at once, and the testbench holds the last dump of each channel until

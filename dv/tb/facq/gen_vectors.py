@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 from itz_model import facq, stats  # noqa: E402
+import schedule  # noqa: E402
 
 SEED = 20260
 SUBSET_SEED = 4711
@@ -18,6 +19,8 @@ SUBSET_SIZE = 6
 ALIAS_SEED = 4
 OUTER_SEED = 1023
 RATE_BINS_SEED = 105
+PICK_SEED = 7
+ABORT_DONE_SEED = 11
 MEMORY_SEED = 4092
 SLOTS_SEED = 425
 FRESH_TRIALS = 1000
@@ -47,9 +50,6 @@ BOC_INC_LIMIT = 2**30
 SECONDARY_CODE = "0011100000001010110110010"
 TERRESTRIAL_CASES = ("terrestrial", "boc_terrestrial")
 UNIT_DOC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "doc", "units", "itz_facq.rst")
-# Worst case in cycles per candidate that the unit document states, by case. Empty while the document states
-# none, and then the limit is the collection time of the next record.
-STATED_WORST_CYCLES = {}
 
 # Tap offsets in chips and the noise correlation between the taps
 TAP_OFFSETS = (-0.5, 0.0, 0.5)
@@ -190,26 +190,28 @@ def model_line(job):
         result["record_rate"] & 0xFFFFFFFF, freq & 0xFFFFFFFF, freq >> 32, rate, step)
 
 
-def stated_worst(name):
-    """Worst case in cycles per candidate of the unit document for a case, 0 while the document states none."""
+def stated_worst(config, candidates):
+    """Latency bound of a group from the unit document's worst case per candidate, 0 while it states none.
+    The last of a group that completes together waits for every other candidate, so the bound is the group
+    size times the worst case of its longest code."""
     with open(UNIT_DOC) as handle:
         text = handle.read()
     # Look in the Processing section only, up to the next section title
     section = re.search(r"^Processing\n-+\n(.*?)^\S[^\n]*\n-+\n", text, re.S | re.M)
     if section is None:
         raise SystemExit("no Processing section in %s" % UNIT_DOC)
-    if "cycles per candidate" not in " ".join(section.group(1).split()):
+    if "cycles per candidate" not in " ".join(section.group(1).lower().split()):
         return 0
-    if name not in STATED_WORST_CYCLES:
-        raise SystemExit("%s: the unit document states a worst case in cycles per candidate, enter its figure for "
-                         "this case in STATED_WORST_CYCLES" % name)
-    return STATED_WORST_CYCLES[name]
+    t_ms, nb, nb0, nf_log2 = config[:4]
+    worst = max(schedule.candidate(t_ms, 4 if cand.get("boc", 0) else nb, nb0, nf_log2, bool(cand.get("boc", 0)))["total"]
+                for cand in candidates)
+    return len(candidates) * worst
 
 
 def write_case(handle, rng, name, config, candidates, sample_rate, modelled, pool, group=0, search=0):
     t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable = config
     hz_to_nco, nom_code_freq, period = rate_constants(sample_rate)
-    limit = stated_worst(name) if name.startswith("slots") else 0
+    limit = stated_worst(config, candidates) if name.startswith("slots") else 0
     handle.write("CASE %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
         name, t_ms, nb, nb0, nf_log2, rate_thr, res_thr, enable, len(candidates), hz_to_nco,
         nom_code_freq & 0xFFFFFFFF, nom_code_freq >> 32, period, group, search, limit))
@@ -457,6 +459,17 @@ def main():
             print("writing case %s (%d candidates)" % (name, len(candidates)), flush=True)
             write_case(handle, np.random.default_rng(SLOTS_SEED + seed), name, config, candidates, SAMPLE_RATE,
                        set(range(len(candidates))), pool, group=1, search=search)
+
+        # A release in the cycle in which the idle engine would take the full slot
+        if only is None or only == "revoke_at_pick":
+            print("writing case revoke_at_pick (2 candidates)", flush=True)
+            write_case(handle, np.random.default_rng(PICK_SEED), "revoke_at_pick", (20, 20, 64, 6, 4 * 256, 8 * 256, 1),
+                       [{"action": 19}, {"constant_data": True, "cn0": 45.0, "action": 4}], SAMPLE_RATE, {1}, pool)
+        # Stops swept across the end of the first residual job, one cycle apart
+        if only is None or only == "abort_at_done":
+            print("writing case abort_at_done (8 candidates)", flush=True)
+            write_case(handle, np.random.default_rng(ABORT_DONE_SEED), "abort_at_done", (20, 20, 64, 6, 4 * 256, 8 * 256, 1),
+                       [{"action": 20, "cn0": 50.0} for _ in range(8)], SAMPLE_RATE, set(), pool)
         handle.write("END\n")
     print("wrote %s" % path)
 

@@ -294,6 +294,7 @@ module tb_itz_facq;
   int     release_stop_delay;
   bit     revoke_next_grant;
   bit     job_seen;
+  bit     out_last_seen;
   int     job_aborts;
   bit     search_on;
   int     search_left;
@@ -449,9 +450,11 @@ module tb_itz_facq;
       6, 13: ch_abort_at[c] = 3000;
       7, 14: ch_abort_at[c] = 200;
       15, 16: ch_abort_at[c] = 100;
-      12: ch_abort_at[c] = 1;
+      12, 19: ch_abort_at[c] = 1;
+      20: ch_abort_at[c] = 1 + k;
       default: ch_abort_at[c] = 0;
     endcase
+    out_last_seen = 1'b0;
     ch_halt[c] = 0;
     ch_release[c] = 0;
     first_sample[k] = (ch_pos[c] == 0) ? start_sample[k] : start_sample[k] + 777;
@@ -533,6 +536,9 @@ module tb_itz_facq;
           case (action[ch_cand[c]])
             6, 13: ch_abort_at[c] = ch_abort_at[c] - 1;
             12: ch_abort_at[c] = ch_abort_at[c] - int'(dut.u_high_dynamic.u_engine.u_sign.busy);
+            // Action 19 releases the channel in the cycle in which its slot first reads full
+            19: ch_abort_at[c] = ch_abort_at[c] - int'(dut.u_high_dynamic.full_valid);
+            20: ch_abort_at[c] = ch_abort_at[c] - int'(out_last_seen);
             15, 16: ch_abort_at[c] = ch_abort_at[c] - int'(fine_waiting && search_ahead > 0);
             default: ch_abort_at[c] = ch_abort_at[c] - int'(job_seen);
           endcase
@@ -557,6 +563,14 @@ module tb_itz_facq;
               $display("[%0d] %s stop channel %0d while its FFT job waits behind %0d search jobs",
                        cycle_count, case_name, c, search_ahead);
               send_stop(c);
+            end else if (action[ch_cand[c]] == 20) begin
+              $display("[%0d] %s stop channel %0d, %0d cycles after the last output beat",
+                       cycle_count, case_name, c, ch_cand[c] + 1);
+              send_stop(c);
+            end else if (action[ch_cand[c]] == 19) begin
+              $display("[%0d] %s revoke channel %0d as the engine takes its slot", cycle_count,
+                       case_name, c);
+              release_channel(c, 20);
             end else if (action[ch_cand[c]] == 12) begin
               $display("[%0d] %s stop channel %0d during the dump signs", cycle_count, case_name,
                        c);
@@ -632,6 +646,15 @@ module tb_itz_facq;
     if (rst_n && fft_job_valid && fft_job_ready) begin
       job_seen <= 1'b1;
       if (trace) $display("[%0d] fine FFT job accepted", cycle_count);
+    end
+    if (rst_n && fft_out_valid && fft_out_ready && fft_out_last) begin
+      out_last_seen <= 1'b1;
+      if (case_name == "abort_at_done") begin
+        $display("[%0d] %s last output beat", cycle_count, case_name);
+      end
+    end
+    if (rst_n && fft_done && case_name == "abort_at_done") begin
+      $display("[%0d] %s fft_done", cycle_count, case_name);
     end
     if (rst_n && fft_job_abort) begin
       job_aborts <= job_aborts + 1;
@@ -843,7 +866,7 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7, 11, 12, 13, 14, 15, 16, 17: begin
+      1, 6, 7, 11, 12, 13, 14, 15, 16, 17, 19, 20: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
@@ -1286,7 +1309,7 @@ module tb_itz_facq;
         errors++;
       end
       if (stated_worst > 0 && latency > stated_worst) begin
-        $display("ERROR %s cand %0d: record %0d cycles after its last dump, the unit document states %0d",
+        $display("ERROR %s cand %0d: record %0d cycles after its last dump, the unit document bounds the group at %0d",
                  case_name, k, latency, stated_worst);
         errors++;
       end
@@ -1294,7 +1317,8 @@ module tb_itz_facq;
     $display("MEASURE facq_cycles_per_candidate_%s %0d", case_name, worst);
     $display("MEASURE facq_cycles_total_%s %0d", case_name, last_record - complete_cycle);
     if (stated_worst > 0) begin
-      $display("INFO %s: limit %0d cycles per candidate from the unit document", case_name, stated_worst);
+      $display("INFO %s: limit %0d cycles, the group size times the unit document's worst case per candidate",
+               case_name, stated_worst);
     end else begin
       $display("INFO %s: the unit document states no worst case, limit %0d cycles (collection of %0d dumps)",
                case_name, longint'(cand_dumps[0]) * CYCLES_PER_MS, cand_dumps[0]);
