@@ -522,8 +522,8 @@ Code loading
      - W
      - [9:0] G2 initial state (bit k holds G2 stage k+1; PRN 1 is 0x0DF),
        [31] go. Fills the slot with 1,023 C/A
-       chips and sets the length to 1,023. The subcarrier flag is not
-       changed. Refused while the slot is in use.
+       chips and sets the length to 1,023, which ``CODE_LEN`` then reads.
+       The subcarrier flag is not changed. Refused while the slot is in use.
    * - 0x210
      - ``CODE_SEC_LEN``
      - RW

@@ -185,6 +185,7 @@ module itz_host_glob #(
   localparam [2:0] CODE_KIND_GEN = 3'd2;
   localparam [2:0] CODE_KIND_SEC_LEN = 3'd3;
   localparam [2:0] CODE_KIND_SEC = 3'd4;
+  localparam [31:0] CA_LENGTH = 32'd1023;
 
   // Plain RW registers, stored in one table
   localparam [6:0] RW_CTRL = 7'd0;
@@ -532,6 +533,7 @@ module itz_host_glob #(
         case (code_taken_kind)
           CODE_KIND_DATA: code_ptr_reg <= code_ptr_reg + 7'd1;
           CODE_KIND_LEN: code_len_reg <= code_taken_data & 32'h0001_1FFF;
+          CODE_KIND_GEN: code_len_reg <= (code_len_reg & 32'h0001_0000) | CA_LENGTH;
           CODE_KIND_SEC_LEN: code_sec_len_reg <= code_taken_data & 32'h0000_007F;
           CODE_KIND_SEC: begin
             code_sec_reg[code_taken_index[1:0]] <= (code_taken_index[1:0] == 2'd3) ?

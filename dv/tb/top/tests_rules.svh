@@ -163,15 +163,12 @@
         fail($sformatf("channel %0d record of epoch %0d in epoch %0d", ch, records[ch][63:32], epoch_record[63:32]));
   endtask
 
-  // Length after CODE_GEN, which the specification sets to 1,023. The slot correlates over 1,023 chips
-  // (C/N0 of rules_code_write) while CODE_LEN reads the last written length, a known issue.
+  // Length after CODE_GEN, which the specification sets to 1,023 with the subcarrier flag kept
   task automatic rules_check_gen_len(input logic [31:0] written, input string what);
     logic [31:0] data;
     apb_read(REG_CODE_LEN, data);
-    if (data[12:0] == 13'd1023) $display("[%0t] %s: CODE_LEN reads 1023", $time, what);
-    else if (data[12:0] == written[12:0])
-      known($sformatf("%s: CODE_LEN reads the written length %0d, CODE_GEN sets the length to 1,023", what, data[12:0]));
-    else fail($sformatf("%s: CODE_LEN reads %h, expected 1023", what, data));
+    if (data == {15'd0, written[16], 3'd0, 13'd1023}) $display("[%0t] %s: CODE_LEN reads 1023", $time, what);
+    else fail($sformatf("%s: CODE_LEN reads %h, expected 1023 with the subcarrier flag %0d", what, data, written[16]));
   endtask
 
   // Code writes that meet a start waiting for the loop engine, and a generator that meets a start on its slot
