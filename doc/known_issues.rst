@@ -53,9 +53,6 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- ``make reset-x`` fails in both builds, because ``u_cacq.u_seq.scan_class``
-  and ``u_cacq.u_seq.scan_doppler_reg`` are unknown from the second edge
-  after reset and are not in the allow list of ``scripts/reset_x.sh``.
 - ``top:boc_rate_neg_long`` (``make test-long``, -450 Hz/s, high-dynamic
   build) fails at its second epoch: the Doppler error is 4.166 Hz against
   the 4.154 Hz bound, with the code error 0.062 chip (bound 0.092), PLL lock

@@ -9,8 +9,8 @@ rtl_root=${RTL_ROOT:-rtl}
 mkdir -p "$out"
 mapfile -t files < <(scripts/filelist.sh rtl/itz_gnss.f | sed "s#^rtl/#$rtl_root/#")
 
-# Registers with a reset that load RAM read data or pipeline data in every cycle. Each is read only under a
-# valid or active bit that holds its reset value while the inputs are idle.
+# Registers with a reset that load RAM read data, pipeline data or the latched search command in every cycle.
+# Each is read only under a valid bit or a state that holds its reset value while the inputs are idle.
 allow=(
   "dut.latch_ch"
   "dut.u_trk.u_sched.disp_ready_reg"
@@ -44,6 +44,8 @@ allow=(
   "dut.u_facq.u_engine.u_sign.dot_[iq]_reg"
   "dut.u_facq.u_engine.u_sign.plus_[iq]_reg"
   "dut.u_facq.u_engine.u_sign.minus_[iq]_reg"
+  "dut.u_cacq.u_seq.scan_doppler_reg"
+  "dut.u_cacq.u_seq.scan_class"
 )
 allow_args=()
 for pattern in "${allow[@]}"; do
