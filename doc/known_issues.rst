@@ -397,11 +397,6 @@ Targets and tests not met
   needs. Moving the epoch to 100 ms would add about 5 million cycles to it
   in each build.
 
-- ``CODE_LEN`` reads the last written length after a ``CODE_GEN``
-  (``top:rules_code_write`` reports it as KNOWN), while the specification
-  has the generator set the length to 1,023. The slot itself correlates over
-  1,023 chips, at the same C/N0 as a slot filled without a start on it.
-
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
