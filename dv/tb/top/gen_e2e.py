@@ -21,12 +21,13 @@ SLOT = 3
 PFA = 1e-3
 PERIOD = RATE / 1e3
 
-# Loop set 0 of the tracking case. A record of T = 20 ms cannot resolve the rate, so the handover may be
+# Loop set 0 of the tracking cases. A record of T = 20 ms cannot resolve the rate, so the handover may be
 # off by up to 500 Hz/s (1,000 Hz/s when noise picks the far end bin at NB0 = 1), and the frequency
-# extrapolated from the window centre to the switch by 25 to 50 Hz. In the loop model a 15 Hz PLL with a
-# 10 Hz FLL needs about 200 dumps to pull that in, a 30 Hz PLL with a 20 Hz FLL at most 70 (60 runs of
-# dv/tb/loop/pull_in.py), so the faster set is programmed and the epochs follow 100 ms after the handover.
-LOOP = {"pll_bw": 30.0, "fll_bw": 20.0, "dll_bw": 4.0}
+# extrapolated from the window centre to the switch by 25 to 50 Hz. From the handover of e2e_ca_short the loop
+# model holds lock from 89 ms at the latest over 200 seeds with a 30 Hz PLL and a 20 Hz FLL, and from 26 ms
+# with an 80 Hz PLL and a 30 Hz FLL. A 50 Hz FLL with the 80 Hz PLL loses some seeds altogether. The wider
+# PLL raises the Doppler bound of the epochs from 15.5 to 36.6 Hz.
+LOOP = {"pll_bw": 80.0, "fll_bw": 30.0, "dll_bw": 4.0}
 TICKS_MS = (100, 112, 124)
 # Start error of the code phase at the switch: half a resampled sample at 2.048 Msps
 CODE_START_ERROR = 0.25
@@ -41,18 +42,15 @@ SCENARIOS = {
     "e2e_ca": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=130, noise_signals=1),
     "e2e_noise": dict(seed=12, cn0=45.0, threshold=None, blocks=4, log2n=11, track=0, noise_signals=0),
     # The CI twin of e2e_ca (which runs in make test-long): the same signal, search, record and handover, with
-    # one early epoch and the release after three symbols, so it tracks for about half the periods. At 40 ms the
-    # loop model has not yet pulled in the 394 Hz/s rate error of the record in most seeds, so the lock of the
-    # model is printed and not checked there.
+    # one early epoch and the release after the fourth symbol, so it tracks for about two thirds of the periods
     "e2e_ca_short": dict(seed=11, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=None, noise_signals=1,
-                         ticks_ms=(40,), lock_unchecked="the epoch is kept at 40 ms for the CI time of the case"),
+                         ticks_ms=(40,)),
     # e2e_ca_short over five hypotheses at the lowered threshold of e2e_noise, so noise candidates fail beside
-    # the signal. Its record takes the +500 Hz/s bin for a true 105.7 Hz/s, and the epoch follows the model's
-    # lock as in e2e_ca.
+    # the signal. Its record takes the +500 Hz/s bin for a true 105.7 Hz/s.
     "e2e_ca_noise": dict(seed=11, cn0=45.0, threshold=None, blocks=4, log2n=11, track=None, noise_signals=1,
                          ticks_ms=(100,), dop_count=5),
     # e2e_ca_noise with the data bit edges moved one period after the switch. Its fine record takes the far rate
-    # bin (-500 Hz/s), and the epoch follows the model's lock.
+    # bin (-500 Hz/s).
     "e2e_ca_edge": dict(seed=11, cn0=45.0, threshold=None, blocks=4, log2n=11, track=None, noise_signals=1,
                         ticks_ms=(100,), dop_count=5, edge_after_switch=1),
     "e2e_ho_edge": dict(seed=13, cn0=45.0, threshold=6 * 256, blocks=4, log2n=11, track=0, noise_signals=0,
@@ -110,8 +108,12 @@ def bit_edge_truth(signal, reference, nb):
 RELEASE_MARGIN_MS = 3.0
 
 # Symbols that a short case completes before its release. The navigation check compares only symbols that
-# start after PLL lock, and a lock within the first symbol leaves two of three.
-RELEASE_SYMBOLS = 3
+# start after PLL lock, and the model's lock within the second symbol leaves the last two.
+RELEASE_SYMBOLS = 4
+
+# Noise seeds of the loop model per switch, and the symbols after its lock that the navigation check needs
+LOCK_SEEDS = 200
+LOCKED_SYMBOLS = 2
 
 
 def short_track_periods(settings, signal, fine_start, depth):
@@ -126,10 +128,48 @@ def short_track_periods(settings, signal, fine_start, depth):
     return int(math.ceil(max(max(settings["ticks_ms"]) + 2, symbols_end))) + 2
 
 
-def predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_bound):
-    """Loop model of gen_boc from each build's handover: over the noise seeds the Doppler and code errors at the
-    epochs must lie inside the bounds, and PLL lock must be held from LOCK_MARGIN_MS before the first epoch."""
+def lock_trials(coefficients, handover, signal, high_dynamic, epoch_dumps):
+    """Loop model of gen_boc from a handover over LOCK_SEEDS noise seeds per switch: the latest time from which
+    PLL lock is held (code periods after the collection), and per run the largest Doppler and code errors at the
+    epochs."""
     import gen_boc  # noqa: E402, the BOC generator imports this one
+    latest = 0
+    doppler = []
+    code = []
+    for switch in handover["switch"]:
+        t_switch = switch / RATE
+        freq_error = handover["doppler"] + handover["rate"] * (t_switch - handover["centre"]) - signal.doppler_at(
+            t_switch)
+        for seed in range(1, LOCK_SEEDS + 1):
+            sign = 1.0 if seed % 2 else -1.0
+            history = gen_boc.predict_tracking(coefficients, RATE, "ca", signal.cn0_dbhz, freq_error, signal.rate_hz_s,
+                                               handover["rate"], sign * handover["code_error"],
+                                               max(epoch_dumps[switch]) + 1, seed, high_dynamic)
+            unlocked = [dump for dump, entry in enumerate(history) if not entry[1]]
+            latest = max(latest, handover["lag"][switch] + (unlocked[-1] + 1 if unlocked else 0))
+            doppler.append(max(abs(history[dump][0]) for dump in epoch_dumps[switch]))
+            code.append(max(abs(history[dump][2]) for dump in epoch_dumps[switch]))
+    return latest, np.array(doppler), np.array(code)
+
+
+def symbol_starts(signal, first, last):
+    """Input samples at which the data symbols between two samples begin."""
+    period = int(math.ceil(float(signal.chips_at(np.array([first / RATE]))[0]) / siggen.CA_LEN))
+    period += (-(period + signal.bit_offset_periods)) % siggen.BIT_PERIODS
+    starts = []
+    while True:
+        sample = signal.time_of_chip(period * siggen.CA_LEN) * RATE
+        if sample >= last:
+            return starts
+        starts.append(sample)
+        period += siggen.BIT_PERIODS
+
+
+def predict_lock(name, signal, handovers, ticks, release, code_bound, doppler_bound):
+    """Loop model from each build's handover. The Doppler and code errors at the epochs must lie inside the
+    bounds over the seeds of gen_boc, PLL lock must be held over LOCK_SEEDS seeds from LOCK_MARGIN_MS before the
+    first epoch, and LOCKED_SYMBOLS symbols must start that long after the lock and end before the release."""
+    import gen_boc  # noqa: E402
     coefficients = loop_model.loop_coefficients(RATE, 1e-3, **LOOP)
     status = 0
     for suffix, handover in handovers.items():
@@ -138,25 +178,39 @@ def predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_b
         handover["lag"] = {switch: (switch - end) / PERIOD for switch in handover["switch"]}
         epoch_dumps = {switch: [gen_boc.tracking_dumps(tick, end, handover["lag"][switch], PERIOD) for tick in ticks]
                        for switch in handover["switch"]}
-        latest, doppler_worst, code_worst = gen_boc.predict_case(coefficients, RATE, "ca", settings["cn0"], handover,
-                                                                 signal, suffix == "hd", epoch_dumps)
-        first_ms = (ticks[0] - handover["collect_end"]) / RATE * 1e3
-        print(f"gen_e2e: {name} {suffix} loop model: PLL lock held from {latest:g} ms after the collection at the "
-              f"latest, first epoch at {first_ms:.1f} ms, Doppler error up to {doppler_worst:.2f} Hz (bound "
-              f"{doppler_bound:.2f}), code error up to {code_worst:.4f} chip (bound {code_bound:.4f})")
+        _, doppler_worst, code_worst = gen_boc.predict_case(coefficients, RATE, "ca", signal.cn0_dbhz, handover,
+                                                            signal, suffix == "hd", epoch_dumps)
+        latest, doppler, code = lock_trials(coefficients, handover, signal, suffix == "hd", epoch_dumps)
+        first_ms = (ticks[0] - end) / RATE * 1e3
+        print(f"gen_e2e: {name} {suffix} loop model over {gen_boc.PREDICT_SEEDS} seeds per switch: Doppler error up "
+              f"to {doppler_worst:.2f} Hz (bound {doppler_bound:.2f}), code error up to {code_worst:.4f} chip (bound "
+              f"{code_bound:.4f})")
+        print(f"gen_e2e: {name} {suffix} loop model over {LOCK_SEEDS} seeds per switch: PLL lock held from "
+              f"{latest:g} ms after the collection at the latest, first epoch at {first_ms:.1f} ms, Doppler error "
+              f"up to {doppler.max():.2f} Hz ({np.sum(doppler > doppler_bound)} of {len(doppler)} runs beyond the "
+              f"bound), code error up to {code.max():.4f} chip ({np.sum(code > code_bound)} beyond)")
         if doppler_worst > doppler_bound or code_worst > code_bound:
             print(f"gen_e2e: the epochs of {name} are too early for the {suffix} build, move them")
             status = 1
 
         # The run checks PLL lock at the epoch, so the model must hold lock from before it in every seed
         if latest + gen_boc.LOCK_MARGIN_MS > first_ms:
-            if "lock_unchecked" in settings:
-                print(f"gen_e2e: the model's lock comes after the epoch of {name} in the {suffix} build and is not "
-                      f"checked, because {settings['lock_unchecked']}")
-            else:
-                print(f"gen_e2e: the first epoch of {name} comes less than {gen_boc.LOCK_MARGIN_MS:g} ms after the "
-                      f"model's lock in the {suffix} build, move it")
-                status = 1
+            print(f"gen_e2e: the first epoch of {name} comes less than {gen_boc.LOCK_MARGIN_MS:g} ms after the "
+                  f"model's lock in the {suffix} build, move it")
+            status = 1
+
+        # Count the symbols that start after the lock with the same margin and end before the release
+        locked_from = end + (latest + gen_boc.LOCK_MARGIN_MS) * PERIOD
+        starts = symbol_starts(signal, end, release)
+        symbol = siggen.BIT_PERIODS * PERIOD
+        locked = [start for start in starts if start >= locked_from and start + symbol <= release]
+        print(f"gen_e2e: {name} {suffix} symbols start at "
+              f"{', '.join(f'{(start - end) / PERIOD:.1f}' for start in starts)} ms after the collection, "
+              f"release at {(release - end) / PERIOD:.1f} ms, {len(locked)} whole symbols after the model's lock")
+        if len(locked) < LOCKED_SYMBOLS:
+            print(f"gen_e2e: {name} releases its channel before {LOCKED_SYMBOLS} symbols that start "
+                  f"{gen_boc.LOCK_MARGIN_MS:g} ms after the model's lock in the {suffix} build, move the release")
+            status = 1
     return status
 
 
@@ -341,7 +395,7 @@ def build(out_dir, name, settings):
         expect["release"] = int(handover + (settings["track"] - 2) * PERIOD)
         if "ticks_ms" in settings:
             expect["ticks"] = len(ticks)
-            status |= predict_lock(name, settings, signal, handovers, ticks, code_bound, doppler_bound)
+        status |= predict_lock(name, signal, handovers, ticks, expect["release"], code_bound, doppler_bound)
 
         # data bits by input sample, for the symbols
         bit_lines = []
