@@ -64,38 +64,39 @@ BOC_SIGNAL = (2900.0, 15.0, 48.0)
 BOC_ERRORS = dict(carrier_cycles=0.02, doppler_hz=0.3, rate_hz_s=1.0, code_chips=0.125)
 
 # Test settings. The 8.184 Msps cases strobe every 12 cycles instead of every 52, because tracking does not
-# depend on the strobe cadence. The CI cases run 4.5 to 15 ms (track_commit_race 34 ms) with a 30 Hz PLL, a
-# 5 Hz DLL and C/N0 of 47 to 50 dB-Hz, so lock comes within about 3 ms. track_lock_r8_short has an 80 Hz PLL,
-# so that its last epoch comes after 1 / B_p. The 32.736 Msps case strobes at the real rate. The cases of
-# make test-long run 35 to 152 ms.
+# depend on the strobe cadence. The CI cases run 7.1 to 26 ms (track_commit_race 34 ms) with a 30 Hz PLL, a
+# 5 Hz DLL and C/N0 of 47 to 50 dB-Hz, so lock comes within about 4 ms. An epoch that needs PLL lock comes
+# LOCK_MARGIN_UPDATES updates after the latest lock of the loop model over LOCK_SEEDS seeds (lock_rule).
+# track_lock_r8_short has an 80 Hz PLL, so that its last epoch comes after 1 / B_p. The 32.736 Msps case
+# strobes at the real rate. The cases of make test-long run 35 to 152 ms.
 CASES = {
     "track_lock_r8": dict(rate=8.184e6, bits=4, seed=21, signals=[0, 1, 2, 3], channels=[3, 17, 30, 46],
                           run_ms=48.0, epochs_ms=[10.0, 20.0, 30.0, 40.0], nav=True, strobe=12.0),
     "track_lock_r8_short": dict(rate=8.184e6, bits=4, seed=21, signals=[0, 1, 2, 3], channels=[3, 17, 30, 46],
-                                run_ms=14.0, epochs_ms=[5.0, 13.0], nav=False, strobe=12.0, pll_bw=80.0),
+                                run_ms=14.0, epochs_ms=[6.5, 13.0], nav=False, strobe=12.0, pll_bw=80.0),
     "track_lock_r32": dict(rate=32.736e6, bits=2, seed=22, signals=[0, 2, 3], channels=[1, 24, 47],
-                           run_ms=4.5, epochs_ms=[3.2, 3.6, 4.0], nav=False, strobe=425.0 / 32.736),
+                           run_ms=7.1, epochs_ms=[5.8, 6.2, 6.6], nav=False, strobe=425.0 / 32.736),
     "track_code_wrap": dict(rate=8.184e6, bits=3, seed=23, signals=[1, 4], channels=[6, 33], run_ms=44.0,
                             nav=False, strobe=12.0, hold=True, first_edge_ms=0.5),
     "track_code_wrap_short": dict(rate=8.184e6, bits=3, seed=23, signals=[1, 4], channels=[6, 33], run_ms=13.0,
                                   nav=False, strobe=12.0, hold=True, no_data=True, code_len=256),
     "track_stop": dict(rate=8.184e6, bits=4, seed=24, signals=[0, 1, 2, 3, 4, 5], channels=[2, 9, 15, 28, 36, 44],
-                       run_ms=11.0, epochs_ms=[9.9, 10.5], nav=False, strobe=12.0, aligned=True),
+                       run_ms=12.4, epochs_ms=[11.3, 11.9], nav=False, strobe=12.0, aligned=True),
     "track_reassign": dict(rate=8.184e6, bits=4, seed=25, signals=[0, 1, 2, 3, 4, 5, 6, 7],
-                           channels=[2, 9, 15, 28, 36, 44], run_ms=11.0, epochs_ms=[9.9, 10.5], nav=False,
+                           channels=[2, 9, 15, 28, 36, 44], run_ms=12.4, epochs_ms=[11.3, 11.9], nav=False,
                            strobe=12.0, aligned=True),
-    "track_commit_len": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=50.0,
-                             epochs_ms=[5.0, 31.0, 47.0], nav=False, strobe=12.0, pll_bw=10.0, no_data=True,
+    "track_commit_len": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=50.5,
+                             epochs_ms=[6.0, 31.5, 47.5], nav=False, strobe=12.0, pll_bw=10.0, no_data=True,
                              commit_len=20),
-    "track_commit_len_short": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=15.0,
-                                   epochs_ms=[3.4, 9.5, 14.0], nav=False, strobe=12.0, pll_bw=10.0,
-                                   no_data=True, commit_len=4, commit_ms=4.0),
+    "track_commit_len_short": dict(rate=8.184e6, bits=4, seed=26, signals=[2, 5], channels=[9, 40], run_ms=17.5,
+                                   epochs_ms=[6.0, 12.0, 16.5], nav=False, strobe=12.0, pll_bw=10.0,
+                                   no_data=True, commit_len=4, commit_ms=6.5),
     "track_commit_race": dict(rate=8.184e6, bits=4, seed=27, signals=[3], channels=[12], run_ms=34.0, nav=False,
                               strobe=12.0),
     "track_boc_lock": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=152.0,
                            epochs_ms=[110.0, 130.0, 145.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True),
-    "track_boc_lock_short": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=15.0,
-                                 epochs_ms=[10.0, 13.0, 14.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True,
+    "track_boc_lock_short": dict(rate=8.184e6, bits=4, seed=28, signals=[0], channels=[21], run_ms=26.0,
+                                 epochs_ms=[21.0, 24.0, 25.0], nav=False, strobe=12.0, pll_bw=15.0, boc=True,
                                  cn0_window_log2=2),
     "track_code_step": dict(rate=8.184e6, bits=4, seed=29, signals=[4, 6], channels=[11, 38], run_ms=12.5,
                             epochs_ms=[2.6, 5.6, 7.6, 11.6], nav=False, strobe=12.0, code_step=True),
@@ -118,7 +119,7 @@ BLOCK = 512
 BATCH_MS = 3.5
 RESTART_MS = 5.5
 # Commit of the integration length
-COMMIT_MS = 6.0
+COMMIT_MS = 6.5
 # First bit edge with a transition, after PLL lock is expected
 FIRST_EDGE_MS = 5.5
 # Code phase step case: the first channel starts 0.3 chip ahead and a host commit steps it back by that much, the
@@ -138,6 +139,10 @@ STEP_FORWARD_CHIPS = 0.06
 LATCH_BLOCK_OFFSET = 470
 LATCH_CHANGE_LIMIT = 260
 LATCH_MIN_EPOCHS = 3
+# Lock rule of the cases that need PLL lock at every epoch: noise seeds of the behavioral loop model, and the
+# updates by which an epoch must follow the latest lock over them
+LOCK_SEEDS = 200
+LOCK_MARGIN_UPDATES = 2
 
 
 def ms_sample(ms, rate):
@@ -377,7 +382,10 @@ def main(out_dir, name):
     if hold:
         lines += code_wrap_lines(channels, rate, run_samples)
     elif case.get("aligned"):
-        lines += restart_lines(name, case, channels, signals, rate, bound_of, out_dir, samples, high_dynamic)
+        restart, status = restart_lines(name, case, channels, signals, rate, bound_of, out_dir, samples, high_dynamic)
+        if status:
+            return 1
+        lines += restart
     else:
         epochs = [epoch_sample(ms, rate, k) for k, ms in enumerate(case.get("epochs_ms", []))]
         if case.get("lock_latch"):
@@ -418,6 +426,14 @@ def main(out_dir, name):
                         return 1
         if case.get("code_step") or case.get("flags") or case.get("lock_latch"):
             lines += flag_lines(channels, epochs, exact)
+        elif epochs:
+            # The other cases need PLL lock at every epoch, and the committed channel at its commit, up to which
+            # it is modelled
+            points, until = epochs, None
+            if "commit_len" in case:
+                points, until = sorted(epochs + [commit_sample]), {channels[0].number: commit_sample}
+            if lock_rule(name, case, channels, points, rate, high_dynamic, until):
+                return 1
         if case.get("lock_latch"):
             write_held(out_dir, channels, epochs, exact)
         lines += measurement_lines(lambda sample: channels, epochs, case, rate, bound_of,
@@ -439,6 +455,58 @@ def main(out_dir, name):
         handle.write("".join(lines))
     print(f"gen_track: {len(lines)} lines of expectations")
     return 0
+
+
+class StartPhase(np.random.Generator):
+    """Noise generator whose first uniform draw is a given value."""
+
+    def __init__(self, seed, value):
+        super().__init__(np.random.PCG64(seed))
+        self.value = value
+
+    def uniform(self, *args, **kwargs):
+        value, self.value = self.value, None
+        return super().uniform(*args, **kwargs) if value is None else value
+
+
+def lock_rule(name, case, channels, epochs, rate, high_dynamic, until=None):
+    """Latest PLL lock of the behavioral loop model of gen_boc over LOCK_SEEDS seeds from each channel's start
+    errors. Returns 1 when an epoch (or another sample that needs lock) comes less than LOCK_MARGIN_UPDATES updates
+    after it."""
+    import gen_boc  # noqa: E402
+    boc = bool(case.get("boc"))
+    update_ms = integration(case) * 1e3
+    coefficients = [value for _, value in coefficient_writes(rate, case)[:8]]
+    status = 0
+    for channel in channels:
+        last = until.get(channel.number, max(epochs)) if until else max(epochs)
+        modelled = [epoch for epoch in epochs if epoch <= last]
+        if not modelled:
+            continue
+        updates = int(math.ceil((last - channel.start) / rate * 1e3 / update_ms)) + 1
+        errors = channel.errors
+        latest = 0
+        for seed in range(1, LOCK_SEEDS + 1):
+            # The model draws the start carrier phase first, so the generator hands it the start error instead
+            # of a random phase
+            history = gen_boc.predict_tracking(coefficients, rate, "boc" if boc else "ca", channel.signal.cn0_dbhz,
+                                               errors.get("doppler_hz", 0.0), channel.signal.rate_hz_s,
+                                               channel.start_rate, errors.get("code_chips", 0.0), updates,
+                                               StartPhase(seed, errors.get("carrier_cycles", 0.0) % 1.0),
+                                               high_dynamic)
+            unlocked = [update for update, entry in enumerate(history) if not entry[1]]
+            latest = max(latest, unlocked[-1] + 1 if unlocked else 0)
+        # The first update of a run ends at the first period end after the start
+        period = channel.period_at(channel.start) + 1 + (latest + LOCK_MARGIN_UPDATES) * case.get("int_len", 1)
+        locked_ms = channel.boundary_sample(period) / rate * 1e3
+        first_ms = min(modelled) / rate * 1e3
+        print(f"gen_track: {name} channel {channel.number} loop model over {LOCK_SEEDS} seeds: PLL lock held from "
+              f"update {latest} at the latest, {locked_ms:.2f} ms with the margin, first epoch at {first_ms:.2f} ms")
+        if locked_ms > first_ms:
+            print(f"gen_track: the first epoch of {name} comes less than {LOCK_MARGIN_UPDATES} updates after the "
+                  f"model's lock on channel {channel.number}, move it")
+            status = 1
+    return status
 
 
 def epoch_sample(ms, rate, index):
@@ -473,7 +541,7 @@ def code_wrap_lines(channels, rate, run_samples):
 
 
 def restart_lines(name, case, channels, signals, rate, bound_of, out_dir, samples, high_dynamic):
-    """Restart plan of the stop and reassign cases and the expectations after it."""
+    """Restart plan of the stop and reassign cases, the expectations after it and the verdict of the lock rule."""
     restart = ms_sample(RESTART_MS, rate)
     lines = [f"param batch_sample {ms_sample(BATCH_MS, rate)}\n", f"param restart_sample {restart}\n"]
     after = []
@@ -495,7 +563,7 @@ def restart_lines(name, case, channels, signals, rate, bound_of, out_dir, sample
     exact = {channel.number: replay(samples, case, writes, channel, epochs, high_dynamic) for channel in after}
     lines += measurement_lines(lambda sample: after, epochs, case, rate, bound_of,
                                lambda channel: exact[channel.number])
-    return lines
+    return lines, lock_rule(name, case, after, epochs, rate, high_dynamic)
 
 
 def front_end_samples(fe_i, fe_q, case, if_hz_word, first_index):
