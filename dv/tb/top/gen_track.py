@@ -426,6 +426,10 @@ def main(out_dir, name):
                         return 1
         if case.get("code_step") or case.get("flags") or case.get("lock_latch"):
             lines += flag_lines(channels, epochs, exact)
+            if case.get("flags"):
+                # Print the rule for a case whose run compares lock with the closed-loop model, without
+                # stopping on it
+                lock_rule(name, case, channels, epochs, rate, high_dynamic, checked=False)
         elif epochs:
             # The other cases need PLL lock at every epoch, and the committed channel at its commit, up to which
             # it is modelled
@@ -469,10 +473,10 @@ class StartPhase(np.random.Generator):
         return super().uniform(*args, **kwargs) if value is None else value
 
 
-def lock_rule(name, case, channels, epochs, rate, high_dynamic, until=None):
+def lock_rule(name, case, channels, epochs, rate, high_dynamic, until=None, checked=True):
     """Latest PLL lock of the behavioral loop model of gen_boc over LOCK_SEEDS seeds from each channel's start
     errors. Returns 1 when an epoch (or another sample that needs lock) comes less than LOCK_MARGIN_UPDATES updates
-    after it."""
+    after it, unless the rule is only printed (checked False)."""
     import gen_boc  # noqa: E402
     boc = bool(case.get("boc"))
     update_ms = integration(case) * 1e3
@@ -502,7 +506,11 @@ def lock_rule(name, case, channels, epochs, rate, high_dynamic, until=None):
         first_ms = min(modelled) / rate * 1e3
         print(f"gen_track: {name} channel {channel.number} loop model over {LOCK_SEEDS} seeds: PLL lock held from "
               f"update {latest} at the latest, {locked_ms:.2f} ms with the margin, first epoch at {first_ms:.2f} ms")
-        if locked_ms > first_ms:
+        if locked_ms > first_ms and not checked:
+            print(f"gen_track: the first epoch of {name} comes less than {LOCK_MARGIN_UPDATES} updates after the "
+                  f"model's lock on channel {channel.number}, not checked because the run compares lock with the "
+                  f"closed-loop model")
+        elif locked_ms > first_ms:
             print(f"gen_track: the first epoch of {name} comes less than {LOCK_MARGIN_UPDATES} updates after the "
                   f"model's lock on channel {channel.number}, move it")
             status = 1
