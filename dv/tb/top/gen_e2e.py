@@ -24,7 +24,7 @@ PERIOD = RATE / 1e3
 # Loop set 0 of the tracking cases. A record of T = 20 ms cannot resolve the rate, so the handover may be
 # off by up to 500 Hz/s (1,000 Hz/s when noise picks the far end bin at NB0 = 1), and the frequency
 # extrapolated from the window centre to the switch by 25 to 50 Hz. From the handover of e2e_ca_short the loop
-# model holds lock from 89 ms at the latest over 200 seeds with a 30 Hz PLL and a 20 Hz FLL, and from 26 ms
+# model holds lock from 93 ms at the latest over 200 seeds with a 30 Hz PLL and a 20 Hz FLL, and from 26 ms
 # with an 80 Hz PLL and a 30 Hz FLL. A 50 Hz FLL with the 80 Hz PLL loses some seeds altogether. The wider
 # PLL raises the Doppler bound of the epochs from 15.5 to 36.6 Hz.
 LOOP = {"pll_bw": 80.0, "fll_bw": 30.0, "dll_bw": 4.0}
