@@ -15,8 +15,8 @@ TOP_TESTS := top_terr:e2e_ca_short top+points:e2e_ca_short top+points:e2e_noise 
              top+points:e2e_search_fine top_terr:boc_rate_pos top+points:boc_rate_pos top+points:e2e_ho_before \
              top+points:e2e_repeat_slow top+points:track_commit_race top+points:e2e_repeat_fast
 TOP_TESTS += top+points:search_time top+points:boc_ca_r8_short top+points:obs_fine_abort top+points:acq_r32 \
-             top+points:track_lock_r32 top+points:obs_boc16k_power top+points:obs_boc16k_width \
-             top+points:track_boc_lock_short top+points:track_lock_r8_short top+points:track_commit_len_short \
+             top+points:track_lock_r32 top+points:track_boc_lock_short top+points:obs_boc16k_power \
+             top+points:obs_boc16k_width top+points:track_commit_len_short top+points:track_lock_r8_short \
              top+points:obs_agc top+points:track_code_step top+points:track_code_step_fwd \
              top+points:track_code_wrap_short top+points:track_reassign top+points:acq_r8 top+points:obs_irq_sync \
              top+points:track_stop top+points:track_lock_latch_short

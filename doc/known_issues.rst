@@ -261,13 +261,16 @@ Targets and tests not met
   1,242 CPU seconds (``top_terr:e2e_ca_short``), 891
   (``top+points:e2e_ca_short``), 467 (``top+points:e2e_noise``) and 357
   (``top_terr:boc_rate_pos``). The chain cases need a fine record of 59
-  dumps and tracking up to a third navigation symbol (about 14.3 million
-  cycles each), because the navigation check compares only symbols that
-  start after PLL lock, and their 40 ms epoch already comes before the
-  lock that the loop model holds in most seeds (``e2e_ca_short`` in the
-  end-to-end item below). That run took 2,413 s beside three gate-level
-  runs. The longest case bounds it, and on an idle machine the earlier tree
-  with the shorter ``e2e_ca_short`` took 1,492 s.
+  dumps and tracking up to a fourth navigation symbol (about 16.3 million
+  cycles each), because the navigation check needs two symbols that start
+  8 ms after the latest lock of the loop model (26 ms after the
+  collection). Run on their own beside other jobs, they took 1,509 and
+  1,090 CPU seconds (``COVERAGE=1 scripts/run_tests.sh
+  top_terr:e2e_ca_short top+points:e2e_ca_short``). The CI run of
+  ``0f07d0f`` took 2,413 s beside three gate-level runs, the longest case
+  bounds it, and on an idle machine an earlier tree with a shorter
+  ``e2e_ca_short`` took 1,492 s. No CI run has been made since the case
+  grew.
 - The top-level testbench simulates about 10,000 cycles per CPU second with
   coverage and about 15,400 without (``top:acq_r8``, section Simulation
   speed of ``doc/verification.rst``). The build options gain about 5 %,
@@ -365,23 +368,28 @@ Targets and tests not met
   -0.0003 chip, 0.49 and 0.59 Hz, four symbols each), the second of which is
   not in the release set. These runs and the high-dynamic run of
   ``e2e_ca_noise`` were made under the former check and not repeated.
-- The CI case ``top:e2e_ca_short`` keeps its epoch 40 ms after the
-  collection for its CI time, and its generator prints that the model's lock
-  is not checked there. Its release now waits for a third symbol, which
-  changed its sample file and its handover records. On the new samples the
-  behavioral loop model leaves 141 (switch at 2 periods) and 145 (3
-  periods) of 200 seeds without lock at that epoch, and the replay locks
-  16 to 17 ms after the collection at half of the start phases and not
-  before the epoch at the others (``python3 dv/tb/top/loop_trials.py
-  e2e_ca_short --replay 8``). The RTL run locked 21.1 ms after the
-  collection (``RUN_ARGS=+nav_flip_locked=0 scripts/run_tests.sh
-  top:e2e_ca_short``), so the case passes on the carrier phase that its
-  record hands over, and a change of the fine record can make it fail
-  without a fault in the tracking. The same holds for its navigation check.
-  Its symbols start 4, 24 and 44 ms after the collection, and a lock later
-  than 24 ms leaves one symbol after lock, fewer than the two the check
-  needs. Moving the epoch to 100 ms would add about 5 million cycles to it
-  in each build.
+- The generators hold the errors at the epochs of an end-to-end case
+  against the bounds over the 12 seeds of ``gen_boc.py`` only, not over the
+  200 seeds of the lock rule. Over 200 seeds per switch the behavioral loop
+  model exceeds the Doppler bound in 1 to 3 of 400 runs of each case, up to
+  43.6 Hz against 36.6 Hz in the high-dynamic ``e2e_ca_short``
+  (generator log), a tail heavier than the five-sigma bound of the
+  interface specification assumes.
+- ``top:track_cn0_35`` (``make test-long``) does not meet the lock rule of
+  ``gen_track.py``. At 35 dB-Hz with a PLL lock threshold of 0.3 the
+  behavioral model holds lock over 200 seeds only from 39.1 ms with the
+  margin, after its first epoch at 33.6 ms (generator log), and with the
+  epochs moved to 45 and 80 ms some seed still dropped lock shortly before
+  each. Its run compares lock with the closed-loop model on the case's own
+  samples, so the generator prints the rule and does not stop on it.
+- ``gen_track.py`` starts the behavioral model of ``gen_boc.py`` from a
+  channel's start phase error by handing it a noise generator whose first
+  uniform draw is that error (``StartPhase``), because ``predict_tracking``
+  draws a random start phase first. A change of the order of its draws
+  would start the model from another phase without an error.
+- The margins of the lock rule (8 ms after a handover, two updates after a
+  host start) are chosen, not derived from the difference between the
+  behavioral and the bit-accurate models.
 
 Interface specification
 -----------------------

@@ -104,24 +104,24 @@ from the same generators and models as the long case (``gen_e2e.py``,
        bit against the model and the truth, PLL lock, the three rings and
        the release with its navigation record. One epoch 40 ms after the
        collection instead of three at 100 to 124 ms, checked against the
-       truth within the bounds for that time (0.192 chip, 15.5 Hz), and the
-       release three periods after the channel's third complete symbol (67
-       periods after the collection instead of 128), so that two symbols
-       start after a PLL lock within the first symbol and follow the
-       generated bits under the rule of section End-to-end tests. The generator runs the loop
-       model of ``gen_boc.py`` from each build's handover and fails when
-       the model's errors at the epoch leave the bounds (10.1 Hz and 0.032
-       chip at most over 12 seeds). It prints the model's lock and does not
-       check it for this case, because at 40 ms the model holds lock in
-       about a third of its seeds (known issues)
-     - 1,191,208 against 1,690,432 input samples, about 14.3 against 20.3
-       million cycles. High-dynamic: passes (``RUN_ARGS=+nav_flip_locked=0
-       scripts/run_tests.sh top:e2e_ca_short``, 781 CPU seconds without
-       coverage, PLL lock 21.1 ms after the collection, three symbols of
-       which the last two start after lock, inverted copy rejected).
-       Terrestrial: passes (``scripts/run_tests.sh top_terr:e2e_ca_short``,
-       770 CPU seconds without coverage, lock 16.1 ms, the same three
-       symbols and two after lock)
+       truth within the bounds for that time (0.192 chip, 36.6 Hz), and the
+       release three periods after the channel's fourth complete symbol (87
+       periods after the collection instead of 128). Both cases program
+       loop set 0 of ``gen_e2e.py`` (80 Hz PLL, 30 Hz FLL, 4 Hz DLL). The
+       generator fails the case unless the loop model holds PLL lock over
+       200 seeds per switch from 8 ms before the epoch (from 26 ms in both
+       builds), two whole symbols start 8 ms after that lock and end before
+       the release (those from 44 and 64 ms), and the model's errors at the
+       epoch lie inside the bounds over 12 seeds (14.1 Hz and 0.028 chip at
+       most)
+     - 1,354,888 against 1,690,432 input samples, about 16.3 against 20.3
+       million cycles. High-dynamic: passes (``COVERAGE=1
+       scripts/run_tests.sh top+points:e2e_ca_short``, 1,090 CPU seconds,
+       PLL lock 20.1 ms after the collection, code error 0.0095 chip,
+       Doppler error 0.31 Hz, four symbols of which the last three start
+       after lock). Terrestrial: passes (``COVERAGE=1 scripts/run_tests.sh
+       top_terr:e2e_ca_short``, 1,509 CPU seconds, lock 12.1 ms, 0.0096
+       chip, 1.25 Hz, the same four symbols and three after lock)
    * - ``top:e2e_ca_noise``, ``top_terr:e2e_ca_noise``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` is ``e2e_ca_short`` searched over five hypotheses
@@ -129,23 +129,24 @@ from the same generators and models as the long case (``gen_e2e.py``,
        ``e2e_noise`` (3.25, three candidates), with the fine start at sample
        52,736 instead of 102,736. The generator fails unless the model fails
        both noise candidates and passes the signal. The signal's record
-       takes the +500 Hz/s rate bin for a true 105.7 Hz/s, so its epoch
-       lies 100 ms after the collection, as in ``e2e_ca``, after the lock
-       that the loop model holds from 89 ms (high-dynamic) and 62 ms
-       (terrestrial) at the latest over 12 seeds. The release follows the
+       takes the +500 Hz/s rate bin for a true 105.7 Hz/s. Its epoch lies
+       100 ms after the collection, as in ``e2e_ca``, after the lock that
+       the loop model holds from 23 ms (high-dynamic) and 21 ms
+       (terrestrial) at the latest over 200 seeds. The release follows the
        epoch
      - 16.5 million cycles in each build. High-dynamic: passes (901 CPU
        seconds without coverage, PLL lock 11.1 ms after the collection,
        code error -0.0004 chip, Doppler error -0.77 Hz, four symbols).
        Terrestrial: passes (920 CPU seconds, lock 12.1 ms, -0.0002 chip,
        0.49 Hz, four symbols). Both runs took one sign for all four
-       symbols and have not been made under the rule for symbols after lock
+       symbols, had the former loop set (30 Hz PLL, 20 Hz FLL) and have not
+       been made under the rule for symbols after lock
    * - ``top:e2e_ca_edge``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` with the data bit edges moved one period after the
        switch. Its record takes the -500 Hz/s bin, and its epoch lies 100 ms
-       after the collection, after the model's lock at 85 ms (high-dynamic)
-       and 53 ms (terrestrial)
+       after the collection, after the model's lock at 26 ms (high-dynamic)
+       and 23 ms (terrestrial) over 200 seeds
      - 16.5 million cycles in each build. High-dynamic: passes
        (``RUN_ARGS=+nav_flip_locked=1 scripts/run_tests.sh top:e2e_ca_edge``,
        938 CPU seconds without coverage, PLL lock 42.0 ms after the
@@ -156,7 +157,8 @@ from the same generators and models as the long case (``gen_e2e.py``,
        (known issues). ``top_terr:e2e_ca_edge``, which is not in the release
        set, passed when run on its own with one sign for all four symbols
        (928 CPU seconds, lock 12.1 ms, -0.0003 chip, 0.59 Hz), and has not
-       been run under the rule for symbols after lock
+       been run under the rule for symbols after lock. Both runs had the
+       former loop set (30 Hz PLL, 20 Hz FLL)
    * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``,
        ``top:boc_rate_neg_long`` and their terrestrial runs
      - ``top:boc_rate_pos``, ``top:boc_rate_neg``, ``top_terr:boc_rate_pos``
@@ -244,34 +246,34 @@ from the same generators and models as the long case (``gen_e2e.py``,
      - ``top:track_lock_r8_short``
      - The same four signals, channels, start errors and sample file
        settings, on an 80 Hz PLL instead of 30 Hz, so that ``1 / B_p`` is
-       12.5 ms. PLL lock, and epochs at 5 and 13 ms against the closed-loop
+       12.5 ms. PLL lock, and epochs at 6.5 and 13 ms against the closed-loop
        model bit for bit, the second also against the truth within the
        measurement accuracy bounds of the interface specification for that
        PLL. The navigation symbols need a transition after lock and two
        more bit edges (about 45 ms), so they stay in the long case. In CI,
        symbols after a fine handover are checked in ``top:e2e_ca_short`` and
        bit sync from signs in ``top:obs_irq_sync``
-     - 1.28 million cycles, 132 CPU seconds with coverage, against 4.6 million
+     - 1.28 million cycles, 92 CPU seconds with coverage, against 4.6 million
    * - ``top:track_boc_lock``
      - ``top:track_boc_lock_short``
      - The same BOC(1,1) channel (4,092-chip memory code, 25-chip secondary
        code, host start 1/8 chip off at 2,900 Hz, 4 ms set with
-       bump-jumping), PLL lock, and three epochs at 10, 13 and 14 ms against
+       bump-jumping), PLL lock, and three epochs at 21, 24 and 25 ms against
        the closed-loop model bit for bit and against the truth within the
        continuity bounds (1/4 cycle, 1/4 chip, 25 Hz). The C/N0 window is 4
        dumps instead of 16, so an estimate reaches the records. The accuracy
        bounds, which hold from ``1 / B_p`` (67 ms for the 15 Hz PLL), are
        checked in the long case only
-     - 1.38 million cycles, 135 CPU seconds with coverage, against 14.2 million
+     - 2.46 million cycles, 168 CPU seconds with coverage, against 14.2 million
    * - ``top:track_commit_len``
      - ``top:track_commit_len_short``
      - The same two channels on the 10 Hz PLL set. The commit of
-       ``CH_MODE`` byte 1 alone is written at 4 ms and sets 4 code periods
-       instead of 20 at 6 ms. ``CH_COMMIT_AT`` must be a code period end,
+       ``CH_MODE`` byte 1 alone is written at 6.5 ms and sets 4 code periods
+       instead of 20. ``CH_COMMIT_AT`` must be a code period end,
        PLL lock must hold on every status read through two whole 4 ms
-       integrations, and epochs at 3.4, 9.5 and 14 ms check the committed
+       integrations, and epochs at 6, 12 and 16.5 ms check the committed
        channel for continuity and the other against the model
-     - 1.38 million cycles, 132 CPU seconds with coverage, against 4.6 million
+     - 1.62 million cycles, 114 CPU seconds with coverage, against 4.6 million
    * - ``top:track_code_wrap``
      - ``top:track_code_wrap_short``
      - Two hold-mode channels with 20-period integrations, 19 epochs one
@@ -414,9 +416,13 @@ cores) passed every part in 2,413 s, beside three gate-level runs in
 Icarus and the start of a layout. It took 11,017 CPU seconds (builds
 1,921, runs 7,528, mutants 1,134 with 28 killed and 2 waived, proofs 221).
 Its longest cases were ``top_terr:e2e_ca_short`` (1,242 CPU seconds) and
-``top+points:e2e_ca_short`` (891), which now track up to a third symbol.
+``top+points:e2e_ca_short`` (891), which then tracked up to a third symbol.
 Coverage gave 98.0 % of lines, 91.2 % of branches and 38 of 38 cover
-points.
+points. Since then ``e2e_ca_short`` tracks up to a fourth symbol, so that two
+symbols start after the loop model's latest lock. Run on their own beside
+other jobs on the machine, the two cases took 1,509 and 1,090 CPU seconds
+(``COVERAGE=1 scripts/run_tests.sh top_terr:e2e_ca_short
+top+points:e2e_ca_short``). No CI run of that tree has been made.
 
 The same set under ``taskset -c 0,1`` (``a86fdee``, the same RTL and tests,
 ``nproc`` 2, so two jobs), beside ``make test-long`` on the other six cores,
@@ -839,23 +845,25 @@ Tests
      - the signals, channels and start errors of ``track_lock_r8`` without
        the navigation check, on loop set 0 with an 80 Hz PLL, so that the
        accuracy bounds hold from 12.5 ms after the start. PLL lock, and
-       epochs at 5 and 13 ms whose records equal the closed-loop model bit
+       epochs at 6.5 and 13 ms whose records equal the closed-loop model bit
        for bit, the second also within the bounds of the interface
        specification for that PLL (0.036 to 0.048 cycle, 0.048 to 0.065
        chip, 18.8 to 26.7 Hz)
      - closed-loop tracking, measurement accuracy
-     - passes (1.28 million cycles, 132 CPU seconds with coverage, PLL lock at 2.6 to 3.3 ms, errors at 13 ms
-       at most 0.0186 chip, 0.0174 cycle and 4.4 Hz)
+     - passes (``COVERAGE=1 scripts/run_tests.sh
+       top+points:track_lock_r8_short``, 1.28 million cycles, 92 CPU
+       seconds, PLL lock at 2.6 to 3.3 ms, errors at 13 ms at most 0.0186
+       chip, 0.0174 cycle and 4.4 Hz)
    * - ``track_lock_r32``
      - three of the signals at 32.736 Msps (2-bit input), PLL lock and three
-       epochs at 3.2, 3.6 and 4.0 ms against the model bit for bit and
+       epochs at 5.8, 6.2 and 6.6 ms against the model bit for bit and
        against the truth within the continuity bounds. Navigation symbols
        are not checked, because the first complete symbol needs about 45 ms
        (19 million cycles)
      - as above at the highest rate
-     - passes (1.70 million cycles, 166 CPU seconds with coverage, PLL lock at 2.4 to 2.6 ms). The case was
-       shortened in place from epochs at 6, 9 and 11.5 ms (4.9 million
-       cycles), which were also checked for continuity only, because the
+     - passes (``COVERAGE=1 scripts/run_tests.sh top+points:track_lock_r32``,
+       2.81 million cycles, 200 CPU seconds, PLL lock read at 2.4 to 2.7
+       ms). The epochs are checked for continuity only, because the
        accuracy bounds hold from 33 ms
    * - ``track_code_wrap``
      - two hold-mode channels with 20-period integrations started on a bit
@@ -884,18 +892,20 @@ Tests
        no overrun. The model starts each channel afresh from its restart, so
        any state kept from before the stop shows as a mismatch
      - design-review row 2 (dump in the FIFO and in the loop engine)
-     - passes, every channel command within 16 cycles (1.04 million cycles, 97 CPU seconds with coverage).
-       The case was shortened in place: the stop acts on the batch after
+     - passes (``COVERAGE=1 scripts/run_tests.sh top+points:track_stop``,
+       1.18 million cycles, 91 CPU seconds, PLL lock read at 8.0 ms on
+       every channel). The case was shortened in place: the stop acts on the batch after
        3.5 ms instead of 5 ms, the restart is at 5.5 ms instead of 7 ms, and
-       the epochs at 9.9 and 10.5 ms instead of 13 and 16 ms are, as
-       before, the first after every restarted channel shows PLL lock
+       the epochs are at 11.3 and 11.9 ms instead of 13 and 16 ms
    * - ``track_reassign``
      - as ``track_stop``, but the six channels are released in one
        ``OWN_RELEASE`` write, claimed again and started on other signals,
        two of them not tracked before. A stale update would carry a Doppler
        at least 1 kHz off
      - design-review row 2 (reassignment)
-     - passes (1.04 million cycles, 101 CPU seconds with coverage, shortened in place as ``track_stop``)
+     - passes (``COVERAGE=1 scripts/run_tests.sh top+points:track_reassign``,
+       1.18 million cycles, 85 CPU seconds, PLL lock read at 8.05 ms on
+       every channel, shortened in place as ``track_stop``)
    * - ``track_commit_len``
      - two channels without data bits on a 10 Hz PLL set. On the locked
        channel 9 a write of ``CH_MODE`` byte 1 alone (20 code periods, loop
@@ -906,17 +916,20 @@ Tests
        chip and 1/4 cycle, because the set is made for 1 ms). The other
        channel's records equal the model
      - design-review row 1
-     - passes (4.62 million cycles, 447 CPU seconds with coverage). Runs in
+     - passed (4.62 million cycles, 447 CPU seconds with coverage) with
+       the epoch at 5 ms and the commit at 6 ms, and has not been run with
+       the epochs at 6, 31.5 and 47.5 ms and the commit at 6.5 ms. Runs in
        ``make test-long``
    * - ``track_commit_len_short``
-     - ``track_commit_len`` with the commit written at 4 ms and 4 code
-       periods instead of 20. ``CH_COMMIT_AT`` must be a code period end,
-       PLL lock must hold on every status read through two whole 4 ms
-       integrations, and the epochs at 3.4, 9.5 and 14 ms are checked as in
-       the long case
+     - ``track_commit_len`` with 4 code periods instead of 20.
+       ``CH_COMMIT_AT`` must be a code period end, PLL lock must hold on
+       every status read through two whole 4 ms integrations, and the
+       epochs at 6, 12 and 16.5 ms are checked as in the long case
      - design-review row 1
-     - passes (1.38 million cycles, 132 CPU seconds with coverage, the commit written at sample
-       32,541 took effect at sample 45,081)
+     - passes (``COVERAGE=1 scripts/run_tests.sh
+       top+points:track_commit_len_short``, 1.62 million cycles, 114 CPU
+       seconds, the commit written at sample 53,021 took effect at sample
+       61,449)
    * - ``track_commit_race``
      - a hold-mode channel with 1 ms integrations and eleven commits of
        carrier phase step, code phase step, carrier frequency and code
@@ -937,12 +950,13 @@ Tests
        ``make test-long``
    * - ``track_boc_lock_short``
      - the channel of ``track_boc_lock`` with a C/N0 window of 4 dumps. PLL
-       lock, and three epochs at 10, 13 and 14 ms against the closed-loop
+       lock, and three epochs at 21, 24 and 25 ms against the closed-loop
        model bit for bit and against the truth within the continuity
        bounds. The C/N0 field is printed
      - BOC(1,1) tracking on the main peak
-     - passes (1.38 million cycles, 135 CPU seconds with coverage, PLL lock at 8.7 ms, C/N0 field
-       33 dB-Hz)
+     - passes (``COVERAGE=1 scripts/run_tests.sh
+       top+points:track_boc_lock_short``, 2.46 million cycles, 168 CPU
+       seconds, PLL lock at 8.7 ms, C/N0 field 34 dB-Hz)
    * - ``track_code_step``
      - two C/A channels at 8.184 Msps and 48 dB-Hz. Channel 11 starts 0.3
        chip ahead of the signal, and a commit written half a code period
@@ -1088,7 +1102,7 @@ million cycles, however narrow its search. ``boc_ca_r8_short`` (a one-block
 search and 21 dumps) took 2,428,468 cycles and 247 CPU seconds with coverage
 (``COVERAGE=1 scripts/run_tests.sh top:boc_ca_r8_short``). In the last CI run
 with coverage ``e2e_ca_short`` (59 dumps and 47 periods of tracking for two
-symbols, before its release moved to the third symbol) took about 1,100 CPU
+symbols, before its release moved to the fourth symbol) took about 1,100 CPU
 seconds in each build, ``e2e_noise`` 717 (59
 dumps), ``e2e_search_fine`` 411 (the target search of 1.75 million cycles
 follows a 21-dump collection) and ``e2e_repeat_fast`` 288. ``e2e_ca`` drives
@@ -1120,8 +1134,8 @@ check rejects that copy.
 The generators choose the epochs of a tracking case from a behavioral loop
 model (``predict_tracking`` of ``dv/tb/top/gen_boc.py``). It runs the loop
 model ``dv/tb/loop/loop_model.py`` on correlator outputs computed from the
-code and carrier errors of the handover, with Gaussian noise for the C/N0
-of the case, over 12 seeds and a random start phase. You follow a failing
+code and carrier errors of the handover or the host start, with Gaussian
+noise for the C/N0 of the case. You follow a failing
 or marginal case further with ``python3 dv/tb/top/loop_trials.py <case>
 [--terrestrial]``, which writes the case's vectors (to ``--out`` or a
 temporary folder) and runs, from the handover of the model's record:
@@ -1157,6 +1171,95 @@ purpose is to show whether the RTL departs from the models on the noise of
 the case itself, and the known issues give its figures for the cases that
 fail.
 
+A case must not pass on the noise of its own samples, so every epoch at
+which the testbench needs PLL lock follows the latest lock of the model over
+200 seeds, with a margin, and ``gen_e2e.py`` and ``gen_track.py`` stop when
+it does not:
+
+- After a fine handover (``gen_e2e.py``) the model runs 200 seeds from each
+  of the two switch dumps, with a random start phase and both code error
+  signs. The epoch must come 8 ms after the latest lock, as in
+  ``gen_boc.py``, and two whole navigation symbols must start at least that
+  late and end before the release. The errors at the epochs must lie inside
+  the bounds over the 12 seeds of ``gen_boc.py``.
+- After a host start (``gen_track.py``) the model runs 200 seeds from each
+  channel's own start errors, and an epoch must come two loop updates after
+  the end of the update from which lock is held. The first update ends at
+  the first code period end after the start. In ``track_commit_len`` and
+  its twin the commit sample also needs lock.
+
+A case whose records carry lock and slip as the closed-loop model has them
+(``flags`` lines) needs no lock at an epoch, and the rule is not applied to
+it. The table gives each case's figures from its generator log (``gen.log``
+in the case's folder under ``build/``, written by ``scripts/run_tests.sh``).
+Times are after the last collected dump for a handover and after the start
+of the sample file for a host start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 22 22
+
+   * - Case
+     - Latest lock of the model over 200 seeds
+     - Lock with the margin
+     - First epoch
+   * - ``e2e_ca_short``, ``e2e_ca``
+     - 26 ms in both builds
+     - 34 ms
+     - 40.4 ms (``e2e_ca`` 100.4 ms)
+   * - ``e2e_ca_noise``
+     - 23 ms (high-dynamic), 21 ms (terrestrial)
+     - 31 ms
+     - 100.4 ms
+   * - ``e2e_ca_edge``
+     - 26 ms (high-dynamic), 23 ms (terrestrial)
+     - 34 ms
+     - 100.4 ms
+   * - ``track_lock_r8``
+     - the end of update 4 (channel 17), 3 (channels 3 and 46) and 2
+       (channel 30)
+     - 6.80 ms
+     - 9.95 ms
+   * - ``track_lock_r8_short``
+     - the end of update 3 (channels 3, 17 and 46) and 2 (channel 30)
+     - 6.22 ms
+     - 6.45 ms
+   * - ``track_lock_r32``
+     - the end of update 3 on every channel
+     - 5.63 ms
+     - 5.79 ms
+   * - ``track_stop``, ``track_reassign``
+     - the end of update 3 after the restart at 5.5 ms
+     - 11.00 ms
+     - 11.27 ms
+   * - ``track_commit_len``, ``track_commit_len_short``
+     - the end of update 3 (channel 40) and 2 (channel 9)
+     - 5.93 ms
+     - 5.95 ms, commit at 6.5 ms
+   * - ``track_boc_lock_short``
+     - the end of update 3 (4 ms updates)
+     - 20.59 ms
+     - 20.96 ms
+   * - ``track_boc_lock``
+     - the end of update 3 (4 ms updates)
+     - 20.59 ms
+     - 109.99 ms
+   * - ``track_cn0_35``
+     - not held: at 35 dB-Hz some seed drops lock before every epoch tried
+       up to 80 ms (known issues)
+     - none
+     - 33.6 ms (lock and slip as the closed-loop model has them)
+   * - ``track_code_step``, ``track_code_step_fwd``, ``track_lock_latch``,
+       ``track_lock_latch_short``
+     - not applied, lock and slip as the closed-loop model has them
+     -
+     -
+   * - ``track_code_wrap``, ``track_code_wrap_short``
+     - not applied, hold mode with PLL lock read after two 20-period
+       integrations, which the behavioral model does not cover
+     -
+     -
+
 .. list-table::
    :header-rows: 1
    :widths: 12 48 20 20
@@ -1172,14 +1275,15 @@ fail.
        handover record bit for bit against the model, and against the truth:
        bit edge, reference sample, Doppler at the window centre within half
        a residual bin. The rate is printed and not compared, because a
-       20 ms record cannot resolve it. Loop set 0 has a 30 Hz PLL, a 20 Hz
-       FLL and a 4 Hz DLL, for the pull-in after a 20 ms record (``itz_loop``
-       unit document, Pull-in after a handover). The channel reaches track
+       20 ms record cannot resolve it. Loop set 0 has an 80 Hz PLL, a 30 Hz
+       FLL and a 4 Hz DLL, so that the loop model pulls in the rate error of
+       the record and holds lock from 26 ms after the collection over 200
+       seeds. The channel reaches track
        mode and PLL lock, three epochs 100, 112 and 124 ms after the
        collection give epoch and channel records with PLL and code lock, and
        the code phase and Doppler of each are compared with the truth within
        the bounds of the measurement accuracy table (0.111 chip, including a
-       start error of 0.25 chip decayed over 100 ms, and 15.5 Hz). A release of the channel closes its symbol group, and the
+       start error of 0.25 chip decayed over 100 ms, and 36.6 Hz). A release of the channel closes its symbol group, and the
        navigation record carries the fine-acquisition edge flag and symbols
        that follow the generated bits under the rule of section End-to-end
        tests
@@ -1193,7 +1297,9 @@ fail.
        before the rule compared only symbols after lock, and not run again
        since). Passes in the high-dynamic build. The
        terrestrial run was ended by the wall-clock guard after PLL lock and
-       a passing first epoch. In ``make test-long`` since this release, with
+       a passing first epoch. Both runs had the former loop set (30 Hz PLL,
+       20 Hz FLL, 15.5 Hz bound) and have not been repeated with the
+       present one. In ``make test-long`` since this release, with
        ``e2e_ca_short`` as its CI twin (section CI and release sets)
    * - ``boc_mem_r8``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
