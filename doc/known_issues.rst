@@ -390,6 +390,10 @@ Targets and tests not met
 - The margins of the lock rule (8 ms after a handover, two updates after a
   host start) are chosen, not derived from the difference between the
   behavioral and the bit-accurate models.
+- ``dv/tb/top/loop_trials.py`` takes the Doppler bound of every C/A case
+  from the loop set of ``gen_e2e.py``, so for the C/A cases of
+  ``gen_boc.py`` (35 Hz PLL, 25 Hz FLL) it prints the bound of the 80 Hz
+  set. The generators compute their own bounds and are not affected.
 
 Interface specification
 -----------------------
