@@ -367,7 +367,11 @@ Targets and tests not met
   top_terr:e2e_ca_noise top_terr:e2e_ca_edge``, lock 12.1 ms, -0.0002 and
   -0.0003 chip, 0.49 and 0.59 Hz, four symbols each), the second of which is
   not in the release set. These runs and the high-dynamic run of
-  ``e2e_ca_noise`` were made under the former check and not repeated.
+  ``e2e_ca_noise`` were made under the former check and loop set. With the
+  present loop set (80 Hz PLL, 30 Hz FLL) both high-dynamic cases pass, with
+  PLL lock 10.0 and 19.1 ms after the collection and three symbols after
+  lock each (``scripts/run_tests.sh top:e2e_ca_noise top:e2e_ca_edge``).
+  The terrestrial runs have not been repeated.
 - The generators hold the errors at the epochs of an end-to-end case
   against the bounds over the 12 seeds of ``gen_boc.py`` only, not over the
   200 seeds of the lock rule. Over 200 seeds per switch the behavioral loop

@@ -134,13 +134,14 @@ from the same generators and models as the long case (``gen_e2e.py``,
        the loop model holds from 23 ms (high-dynamic) and 21 ms
        (terrestrial) at the latest over 200 seeds. The release follows the
        epoch
-     - 16.5 million cycles in each build. High-dynamic: passes (901 CPU
-       seconds without coverage, PLL lock 11.1 ms after the collection,
-       code error -0.0004 chip, Doppler error -0.77 Hz, four symbols).
-       Terrestrial: passes (920 CPU seconds, lock 12.1 ms, -0.0002 chip,
-       0.49 Hz, four symbols). Both runs took one sign for all four
-       symbols, had the former loop set (30 Hz PLL, 20 Hz FLL) and have not
-       been made under the rule for symbols after lock
+     - 16.5 million cycles in each build. High-dynamic: passes
+       (``scripts/run_tests.sh top:e2e_ca_noise``, 1,001 CPU seconds
+       without coverage, PLL lock 10.0 ms after the collection, code error
+       -0.0005 chip, Doppler error -0.34 Hz, four symbols of which the last
+       three start after lock). Terrestrial: passed with the former loop
+       set (30 Hz PLL, 20 Hz FLL), 920 CPU seconds, lock 12.1 ms, -0.0002
+       chip, 0.49 Hz and one sign for all four symbols, and has not been run
+       with the present set
    * - ``top:e2e_ca_edge``
      - ``top:e2e_ca_short``, ``top:e2e_noise``
      - ``e2e_ca_noise`` with the data bit edges moved one period after the
@@ -148,17 +149,15 @@ from the same generators and models as the long case (``gen_e2e.py``,
        after the collection, after the model's lock at 26 ms (high-dynamic)
        and 23 ms (terrestrial) over 200 seeds
      - 16.5 million cycles in each build. High-dynamic: passes
-       (``RUN_ARGS=+nav_flip_locked=1 scripts/run_tests.sh top:e2e_ca_edge``,
-       938 CPU seconds without coverage, PLL lock 42.0 ms after the
-       collection, code error -0.0005 chip, Doppler error 0.80 Hz, four
-       symbols of which the last two start after lock, inverted copy
-       rejected). Its first symbol, formed before
-       lock, has the other sign than the three after it and is not compared
-       (known issues). ``top_terr:e2e_ca_edge``, which is not in the release
-       set, passed when run on its own with one sign for all four symbols
-       (928 CPU seconds, lock 12.1 ms, -0.0003 chip, 0.59 Hz), and has not
-       been run under the rule for symbols after lock. Both runs had the
-       former loop set (30 Hz PLL, 20 Hz FLL)
+       (``scripts/run_tests.sh top:e2e_ca_edge``, 1,004 CPU seconds without
+       coverage, PLL lock 19.1 ms after the collection, code error -0.0006
+       chip, Doppler error -0.60 Hz, four symbols of which the last three
+       start after lock and share one sign). The inverted copy of
+       ``+nav_flip_locked`` was not run with the present loop set.
+       ``top_terr:e2e_ca_edge``, which is not in the release set, passed
+       with the former loop set (30 Hz PLL, 20 Hz FLL) and one sign for all
+       four symbols (928 CPU seconds, lock 12.1 ms, -0.0003 chip, 0.59 Hz),
+       and has not been run since
    * - ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``,
        ``top:boc_rate_neg_long`` and their terrestrial runs
      - ``top:boc_rate_pos``, ``top:boc_rate_neg``, ``top_terr:boc_rate_pos``
