@@ -915,10 +915,9 @@ Tests
        chip and 1/4 cycle, because the set is made for 1 ms). The other
        channel's records equal the model
      - design-review row 1
-     - passed (4.62 million cycles, 447 CPU seconds with coverage) with
-       the epoch at 5 ms and the commit at 6 ms, and has not been run with
-       the epochs at 6, 31.5 and 47.5 ms and the commit at 6.5 ms. Runs in
-       ``make test-long``
+     - passes (``scripts/run_tests.sh top:track_commit_len``, 4.67
+       million cycles, 283 CPU seconds without coverage, PLL lock read at
+       2.6 and 3.0 ms). Runs in ``make test-long``
    * - ``track_commit_len_short``
      - ``track_commit_len`` with 4 code periods instead of 20.
        ``CH_COMMIT_AT`` must be a code period end, PLL lock must hold on
