@@ -394,6 +394,12 @@ Targets and tests not met
 - The margins of the lock rule (8 ms after a handover, two updates after a
   host start) are chosen, not derived from the difference between the
   behavioral and the bit-accurate models.
+- The 80 Hz PLL of the end-to-end cases, chosen so that the loop model
+  locks before the 40 ms epoch of ``e2e_ca_short``, checks the Doppler at
+  the epochs less tightly. Its bound is 36.6 Hz instead of the 15.5 Hz of
+  the former 30 Hz set, and ``top:e2e_ca`` reads 9.27 Hz at its second
+  epoch (``scripts/run_tests.sh top:e2e_ca``), where the former set gave
+  2.20 Hz.
 - ``dv/tb/top/loop_trials.py`` takes the Doppler bound of every C/A case
   from the loop set of ``gen_e2e.py``, so for the C/A cases of
   ``gen_boc.py`` (35 Hz PLL, 25 Hz FLL) it prints the bound of the 80 Hz

@@ -1287,17 +1287,15 @@ of the sample file for a host start.
        tests
      - requirement of bit-identical acquisition results, closed-loop
        tracking, records of all three rings
-     - acquisition and tracking pass in the high-dynamic build: PLL lock
-       21.1 ms after the collection, code error 0.0012, 0.0018 and 0.0007
-       chip and Doppler error -0.12, 2.20 and 2.47 Hz at the epochs, C/N0
-       42 dB-Hz, and after the release a navigation record of 6 symbols
-       that follow the generated bits with one sign for all of them (run
-       before the rule compared only symbols after lock, and not run again
-       since). Passes in the high-dynamic build. The
-       terrestrial run was ended by the wall-clock guard after PLL lock and
-       a passing first epoch. Both runs had the former loop set (30 Hz PLL,
-       20 Hz FLL, 15.5 Hz bound) and have not been repeated with the
-       present one. In ``make test-long`` since this release, with
+     - passes in the high-dynamic build (``scripts/run_tests.sh
+       top:e2e_ca``, 1,208 CPU seconds without coverage): PLL lock 18.1 ms
+       after the collection, code error 0.0012, 0.0018 and 0.0009 chip and
+       Doppler error -0.46, 9.27 and 6.27 Hz at the epochs, C/N0 44 dB-Hz,
+       and after the release a navigation record of 6 symbols, of which the
+       last five start after lock and share one sign. Passes in the terrestrial build
+       (``COVERAGE=1 scripts/run_tests.sh top_terr:e2e_ca``, 1,937 CPU
+       seconds with line coverage): lock 13.1 ms, 0.0016, 0.0021 and 0.0012
+       chip, -0.23, 9.24 and 6.93 Hz, six symbols and five after lock. In ``make test-long`` since this release, with
        ``e2e_ca_short`` as its CI twin (section CI and release sets)
    * - ``boc_mem_r8``
      - BOC(1,1) on a 4,092-chip memory code with a 25-chip secondary code,
