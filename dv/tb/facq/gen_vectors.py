@@ -21,6 +21,8 @@ OUTER_SEED = 1023
 RATE_BINS_SEED = 105
 PICK_SEED = 7
 ABORT_DONE_SEED = 11
+ABORT_GRANT_SEED = 12
+RELEASE_SEED = 13
 MEMORY_SEED = 4092
 SLOTS_SEED = 425
 FRESH_TRIALS = 1000
@@ -32,12 +34,13 @@ DUMP_SCALE = 4096.0
 ACC_MAX = 2**27 - 1
 CA_INC_2048 = 1023 << 21
 CA_INC_4096 = 1023 << 20
-MODEL_ACTIONS = (0, 4, 5, 9, 18)
+MODEL_ACTIONS = (0, 4, 5, 9, 18, 22)
 # Actions: 0 normal, 1 revoke while collecting, 2 coarse only, 3 more than slots, 4 constant data, 5 rate not
 # checked, 6 revoke in the rate stage, 7 stop in an FFT job, 8 fail with a slow loop engine, 9 stale stop,
 # 10 not handed over, 11 revoke at the grant, 12 stop in the symbol decisions, 13 stop in the rate stage,
 # 14 revoke in an FFT job, 15 revoke and 16 stop while the FFT job waits, 17 revoke with the last dump, 18 model
-# only
+# only, 19 revoke at the pick, 20 stop after the last output beat, 21 stop around the grant of the first FFT job,
+# 22 revoke around the handover while the record queue is full
 MEMORY_LENGTH = 4092
 MEMORY_QUARTER = 1023
 MEMORY_NB = 4
@@ -218,6 +221,12 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
     blocks = []
     jobs = []
     for index, cand in enumerate(candidates):
+        # Repeat an earlier candidate with the same dumps, so that its schedule repeats cycle for cycle
+        if "same_as" in cand:
+            fields = blocks[cand["same_as"]][0].split()
+            fields[1] = str(index)
+            blocks.append([" ".join(fields) + "\n", ("same", cand["same_as"])] + blocks[cand["same_as"]][2:])
+            continue
         length = cand.get("len", 1023)
         memory = (length == MEMORY_LENGTH)
         count = memory_depth(t_ms) if memory else t_ms + 2 * nb - 1
@@ -296,6 +305,9 @@ def write_case(handle, rng, name, config, candidates, sample_rate, modelled, poo
     # Run the model on the selected candidates
     for slot, line in zip([slot for slot, _ in jobs], pool.map(model_line, [job for _, job in jobs])):
         blocks[slot][1] = line
+    for text in blocks:
+        if len(text) > 1 and isinstance(text[1], tuple):
+            text[1] = blocks[text[1][1]][1]
     for text in blocks:
         if len(text) == 1:
             text.append(None)
@@ -470,6 +482,24 @@ def main():
             print("writing case abort_at_done (8 candidates)", flush=True)
             write_case(handle, np.random.default_rng(ABORT_DONE_SEED), "abort_at_done", (20, 20, 64, 6, 4 * 256, 8 * 256, 1),
                        [{"action": 20, "cn0": 50.0} for _ in range(8)], SAMPLE_RATE, set(), pool)
+        # Stops swept across the grant of the first residual job, which waits behind search jobs, then a
+        # normal candidate
+        if only is None or only == "abort_at_grant":
+            print("writing case abort_at_grant (9 candidates)", flush=True)
+            write_case(handle, np.random.default_rng(ABORT_GRANT_SEED), "abort_at_grant", short,
+                       [{"action": 21, "cn0": 50.0} for _ in range(8)] + [{"cn0": 45.0, "action": 18}],
+                       SAMPLE_RATE, {8}, pool, search=1)
+        # Host releases swept across the handover of one passing candidate, repeated eight times, each time
+        # behind eight not-handed-over records that fill the record queue
+        if only is None or only == "release_at_handover":
+            print("writing case release_at_handover (72 candidates)", flush=True)
+            filler = {"inc": CA_INC_4096, "boc": 1, "len": 2046, "action": 10}
+            release = []
+            for trial in range(8):
+                release.append({"cn0": 45.0, "action": 22} if trial == 0 else {"same_as": 0})
+                release.extend(dict(filler) for _ in range(8))
+            write_case(handle, np.random.default_rng(RELEASE_SEED), "release_at_handover", short, release,
+                       SAMPLE_RATE, {0}, pool)
         handle.write("END\n")
     print("wrote %s" % path)
 

@@ -12,6 +12,14 @@ module tb_itz_facq;
   localparam longint CYCLES_PER_MS = 425_000;
   localparam integer SEARCH_LOG2N = 14;
   localparam integer SEARCH_BEATS = (1 << SEARCH_LOG2N) / 4;
+  localparam longint SWEEP_WATCHDOG_CYCLES = 10_000_000;
+  // The stops of abort_at_grant count from this output beat of the last search job ahead of the fine job
+  localparam integer GRANT_REFERENCE_BEAT = SEARCH_BEATS - 8;
+  localparam integer GRANT_REFERENCE_LEAD = 8;
+  localparam integer GRANT_FIRST_OFFSET = -4;
+  localparam integer RELEASE_FIRST_OFFSET = -3;
+  localparam integer RELEASE_FILLERS = 8;
+  localparam integer RELEASE_HOLD_CYCLES = 20_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -306,7 +314,29 @@ module tb_itz_facq;
   int     rr_next;
   longint cycle_count;
   longint case_start_cycle;
+  longint watchdog_limit;
   bit     trace;
+
+  // Fine FFT jobs of the case, cancels and handovers per candidate
+  longint job_grant_cycle    [$];
+  longint job_done_cycle     [$];
+  int     job_abort_count    [$];
+  bit     job_open;
+  int     stray_aborts;
+  longint cancel_cycle       [MAX_CAND];
+  bit     cancel_waiting     [MAX_CAND];
+  int     cancel_queue_level [MAX_CAND];
+  longint ho_rise_cycle      [MAX_CAND];
+  bit     ho_pass_seen       [MAX_CAND];
+  int     ho_queue_level     [MAX_CAND];
+  int     planned_offset     [MAX_CAND];
+  bit     ho_valid_last;
+  bit     rec_hold;
+  longint release_latency;
+  int     search_out_beats;
+  int     search_done_count;
+  int     search_errors;
+  bit     grant_reference_seen;
 
   int     fd;
   int     rc;
@@ -314,7 +344,7 @@ module tb_itz_facq;
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
     // Count from the case start, so that a slow schedule meets the limit of its own case only
-    if (cycle_count - case_start_cycle > WATCHDOG_CYCLES) begin
+    if (cycle_count - case_start_cycle > watchdog_limit) begin
       $fatal(1, "watchdog: %0d cycles in case %s", cycle_count - case_start_cycle, case_name);
     end
   end
@@ -452,9 +482,13 @@ module tb_itz_facq;
       15, 16: ch_abort_at[c] = 100;
       12, 19: ch_abort_at[c] = 1;
       20: ch_abort_at[c] = 1 + k;
+      21: ch_abort_at[c] = GRANT_REFERENCE_LEAD + planned_offset[k];
+      // The first candidate of release_at_handover measures the latency and is not released early
+      22: ch_abort_at[c] = (release_latency > 0) ? int'(release_latency) + planned_offset[k] : 0;
       default: ch_abort_at[c] = 0;
     endcase
     out_last_seen = 1'b0;
+    grant_reference_seen = 1'b0;
     ch_halt[c] = 0;
     ch_release[c] = 0;
     first_sample[k] = (ch_pos[c] == 0) ? start_sample[k] : start_sample[k] + 777;
@@ -540,6 +574,8 @@ module tb_itz_facq;
             19: ch_abort_at[c] = ch_abort_at[c] - int'(dut.u_high_dynamic.full_valid);
             20: ch_abort_at[c] = ch_abort_at[c] - int'(out_last_seen);
             15, 16: ch_abort_at[c] = ch_abort_at[c] - int'(fine_waiting && search_ahead > 0);
+            21: ch_abort_at[c] = ch_abort_at[c] - int'(grant_reference_seen);
+            22: ch_abort_at[c] = ch_abort_at[c] - 1;
             default: ch_abort_at[c] = ch_abort_at[c] - int'(job_seen);
           endcase
           if (ch_abort_at[c] == 0) begin
@@ -563,6 +599,14 @@ module tb_itz_facq;
               $display("[%0d] %s stop channel %0d while its FFT job waits behind %0d search jobs",
                        cycle_count, case_name, c, search_ahead);
               send_stop(c);
+            end else if (action[ch_cand[c]] == 21) begin
+              $display("[%0d] %s stop channel %0d, planned %0d cycles from its FFT grant", cycle_count,
+                       case_name, c, planned_offset[ch_cand[c]]);
+              send_stop(c);
+            end else if (action[ch_cand[c]] == 22) begin
+              $display("[%0d] %s revoke channel %0d, planned %0d cycles from ho_valid", cycle_count,
+                       case_name, c, planned_offset[ch_cand[c]]);
+              release_channel(c, 20);
             end else if (action[ch_cand[c]] == 20) begin
               $display("[%0d] %s stop channel %0d, %0d cycles after the last output beat",
                        cycle_count, case_name, c, ch_cand[c] + 1);
@@ -618,6 +662,9 @@ module tb_itz_facq;
       end
     end
     ch_pos[c] = ch_pos[c] + 1;
+    if (ch_pos[c] == cand_dumps[k]) begin
+      last_dump_cycle[k] = cycle_count + 1;
+    end
   endtask
 
   // Host release: revoke now, the channel stops some cycles later
@@ -662,6 +709,48 @@ module tb_itz_facq;
     end
   end
 
+  // Log every fine FFT job of the case, an abort counting to the job granted last
+  always @(posedge clk) begin
+    if (rst_n && fft_job_abort) begin
+      if (job_grant_cycle.size() > 0) begin
+        job_abort_count[job_abort_count.size()-1]++;
+      end else begin
+        stray_aborts++;
+      end
+    end
+    if (rst_n && fft_done && job_open) begin
+      job_done_cycle[job_done_cycle.size()-1] = cycle_count;
+      job_open = 1'b0;
+    end
+    if (rst_n && fft_job_valid && fft_job_ready) begin
+      job_grant_cycle.push_back(cycle_count);
+      job_done_cycle.push_back(-1);
+      job_abort_count.push_back(0);
+      job_open = 1'b1;
+    end
+  end
+
+  // First stop or revoke seen at the unit for a candidate whose cancel is timed
+  always @(posedge clk) begin
+    int k;
+    if (rst_n && stop_valid && ch_owner[stop_ch] >= 0) begin
+      k = ch_owner[stop_ch];
+      if (action[k] inside {15, 16, 21, 22} && cancel_cycle[k] < 0) begin
+        cancel_cycle[k] = cycle_count;
+        cancel_waiting[k] = fine_waiting;
+        cancel_queue_level[k] = int'(dut.u_high_dynamic.fifo_level);
+      end
+    end
+    if (rst_n && revoke_drv_valid && ch_owner[revoke_drv_ch] >= 0) begin
+      k = ch_owner[revoke_drv_ch];
+      if (action[k] inside {15, 16, 21, 22} && cancel_cycle[k] < 0) begin
+        cancel_cycle[k] = cycle_count;
+        cancel_waiting[k] = fine_waiting;
+        cancel_queue_level[k] = int'(dut.u_high_dynamic.fifo_level);
+      end
+    end
+  end
+
   // Stand-in coarse search on client a, 16,384-point jobs back to back
   assign fine_waiting = fft_job_valid && !fft_job_ready;
   always @(posedge clk) begin
@@ -674,6 +763,28 @@ module tb_itz_facq;
     end else begin
       if (a_in_valid && a_in_ready) begin
         search_left--;
+      end
+
+      // Every search job must deliver its whole output and then its done
+      if (a_out_valid) begin
+        if (fine_waiting && search_ahead == 4 && search_out_beats == GRANT_REFERENCE_BEAT) begin
+          grant_reference_seen <= 1'b1;
+        end
+        search_out_beats++;
+        if (a_out_last != (search_out_beats == SEARCH_BEATS)) begin
+          $display("ERROR %s search output beat %0d with last %0d", case_name, search_out_beats,
+                   a_out_last);
+          search_errors++;
+        end
+      end
+      if (a_done) begin
+        if (search_out_beats != SEARCH_BEATS) begin
+          $display("ERROR %s search job done after %0d of %0d output beats", case_name,
+                   search_out_beats, SEARCH_BEATS);
+          search_errors++;
+        end
+        search_out_beats = 0;
+        search_done_count++;
       end
       if (a_job_valid && a_job_ready) begin
         search_jobs++;
@@ -704,11 +815,29 @@ module tb_itz_facq;
 
   // Handovers
   always @(posedge clk) begin
+    int k;
     ho_ready <= rst_n && ($urandom_range(0, 2) != 0);
+    ho_valid_last <= rst_n && ho_valid;
+
+    // A channel of release_at_handover may be released before its handover is taken
+    k = -1;
+    if (rst_n && ho_valid) begin
+      k = ch_cand[ho_ch];
+      if (k < 0 && ch_owner[ho_ch] >= 0 && action[ch_owner[ho_ch]] == 22) begin
+        k = ch_owner[ho_ch];
+      end
+    end
+    if (rst_n && ho_valid && !ho_valid_last && k >= 0 && ho_rise_cycle[k] < 0) begin
+      ho_rise_cycle[k] = cycle_count;
+      ho_pass_seen[k]  = ho_pass;
+      ho_queue_level[k] = int'(dut.u_high_dynamic.fifo_level);
+    end
     if (rst_n && ho_valid && ho_ready) begin
-      check_handover(ch_cand[ho_ch]);
+      check_handover(k);
       // The loop engine of the fail_loop_busy case stops a failed channel only much later
-      ch_release[ho_ch] = ho_pass ? 40 : (action[ch_cand[ho_ch]] == 8) ? -20000 : -30;
+      if (ch_cand[ho_ch] >= 0) begin
+        ch_release[ho_ch] = ho_pass ? 40 : (action[ch_cand[ho_ch]] == 8) ? -20000 : -30;
+      end
     end
   end
 
@@ -763,7 +892,7 @@ module tb_itz_facq;
 
   // Records
   always @(posedge clk) begin
-    rec_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    rec_ready <= rst_n && !rec_hold && ($urandom_range(0, 3) != 0);
     if (rst_n && rec_valid && rec_ready) begin
       check_record(rec_data);
     end
@@ -802,7 +931,8 @@ module tb_itz_facq;
     status_seen[k] = status;
     record_ch[k] = int'(record[21:16]);
     record_cycle[k] = cycle_count;
-    if (model_valid[k]) begin
+    // release_at_handover compares the records that keep their result only
+    if (model_valid[k] && action[k] != 22) begin
       check_model(k, record);
     end
     if (status == 2) begin
@@ -866,7 +996,16 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7, 11, 12, 13, 14, 15, 16, 17, 19, 20: begin
+      22: begin
+        if (planned_offset[k] >= -1) begin
+          check_model(k, record);
+        end else if (status != 3) begin
+          $display("ERROR %s cand %0d status %0d, aborted expected for a release %0d cycles from ho_valid",
+                   case_name, k, status, planned_offset[k]);
+          errors++;
+        end
+      end
+      1, 6, 7, 11, 12, 13, 14, 15, 16, 17, 19, 20, 21: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
@@ -1197,8 +1336,8 @@ module tb_itz_facq;
   task automatic check_return(input int k);
     bit stopped;
     case (action[k])
-      7, 12, 13, 16: stopped = 1'b1;
-      6, 14, 15, 17: stopped = 1'b0;
+      7, 12, 13, 16, 21: stopped = 1'b1;
+      6, 14, 15, 17, 22: stopped = 1'b0;
       default: return;
     endcase
     repeat (5000) begin
@@ -1268,18 +1407,22 @@ module tb_itz_facq;
     end
 
     // An abort in the rate stage finds no FFT job, one in a residual pass ends that job, and a job still
-    // waiting may be withdrawn or ended once granted
+    // waiting is ended once granted
     abort_min = 0;
     abort_max = 0;
     for (int k = 0; k < cand_count; k++) begin
       case (action[k])
-        7, 14: begin
+        7, 14, 15, 16: begin
           abort_min++;
           abort_max++;
         end
-        15, 16: abort_max++;
         default: ;
       endcase
+    end
+    for (int k = 0; k < cand_count; k++) begin
+      if (action[k] == 15 || action[k] == 16) begin
+        check_cancel(k);
+      end
     end
     $display("INFO %s: %0d FFT job aborts", case_name, job_aborts);
     if (job_aborts < abort_min || job_aborts > abort_max) begin
@@ -1322,6 +1465,135 @@ module tb_itz_facq;
     end else begin
       $display("INFO %s: the unit document states no worst case, limit %0d cycles (collection of %0d dumps)",
                case_name, longint'(cand_dumps[0]) * CYCLES_PER_MS, cand_dumps[0]);
+    end
+  endtask
+
+  // The job that a cancel ends: the next one granted when a request waits, else the one granted last
+  function automatic int cancelled_job(input int k);
+    int job;
+    job = -1;
+    for (int j = 0; j < job_grant_cycle.size(); j++) begin
+      if (cancel_waiting[k] ? (job < 0 && job_grant_cycle[j] > cancel_cycle[k]) :
+          (job_grant_cycle[j] <= cancel_cycle[k])) begin
+        job = j;
+      end
+    end
+    return job;
+  endfunction
+
+  // A cancelled fine job is granted, ended with exactly one abort and its done, before the record, and
+  // the FFT then serves the next job
+  task automatic check_cancel(input int k);
+    int job;
+    longint offset;
+    job = cancelled_job(k);
+    if (cancel_cycle[k] < 0 || job < 0) begin
+      $display("ERROR %s cand %0d: no cancel (cycle %0d) or no fine job for it", case_name, k,
+               cancel_cycle[k]);
+      errors++;
+      return;
+    end
+    offset = cancel_cycle[k] - job_grant_cycle[job];
+    $display("INFO %s cand %0d: cancel %0d cycles from the grant of fine job %0d (%s), %0d aborts, done %0d cycles after the grant, record %0d cycles after the grant",
+             case_name, k, offset, job, cancel_waiting[k] ? "waiting" : "granted",
+             job_abort_count[job], job_done_cycle[job] - job_grant_cycle[job],
+             record_cycle[k] - job_grant_cycle[job]);
+    if ((action[k] == 15 || action[k] == 16) && !cancel_waiting[k]) begin
+      $display("ERROR %s cand %0d: the fine job was not waiting at the cancel", case_name, k);
+      errors++;
+    end
+    if (action[k] == 21 && offset != planned_offset[k]) begin
+      $display("ERROR %s cand %0d: cancel %0d cycles from the grant, %0d planned", case_name, k,
+               offset, planned_offset[k]);
+      errors++;
+    end
+    if (job_abort_count[job] != 1) begin
+      $display("ERROR %s cand %0d: %0d fft_job_abort for its job, one expected", case_name, k,
+               job_abort_count[job]);
+      errors++;
+    end
+    if (job_done_cycle[job] < 0 || record_cycle[k] <= job_done_cycle[job]) begin
+      $display("ERROR %s cand %0d: record at %0d, before the done of its job (%0d)", case_name, k,
+               record_cycle[k], job_done_cycle[job]);
+      errors++;
+    end
+    if (job + 1 >= job_grant_cycle.size() || job_done_cycle[job+1] < 0) begin
+      $display("ERROR %s cand %0d: the FFT served no fine job after the cancelled one", case_name, k);
+      errors++;
+    end
+  endtask
+
+  // Hold the record queue full while a passing candidate meets a host release near its handover
+  task automatic run_release_sweep();
+    for (int k = 0; k < cand_count; k += RELEASE_FILLERS + 1) begin
+      rec_hold = 1'b1;
+      push_candidate(k, 1_000_000);
+      while (cand_tag[k] < 0) begin
+        @(posedge clk);
+      end
+      for (int filler = 1; filler <= RELEASE_FILLERS; filler++) begin
+        push_candidate(k + filler, 1_000_000);
+      end
+      repeat (2000) begin
+        if (dut.u_high_dynamic.fifo_level == 4'd8) begin
+          break;
+        end
+        @(posedge clk);
+      end
+      $display("[%0d] %s cand %0d: record queue holds %0d", cycle_count, case_name, k,
+               dut.u_high_dynamic.fifo_level);
+
+      // Wait for the handover, or well past the release when the candidate ends without one
+      while (ho_rise_cycle[k] < 0 && !(cancel_cycle[k] >= 0 && cycle_count > cancel_cycle[k] + 5000)) begin
+        @(posedge clk);
+      end
+      if (release_latency == 0) begin
+        release_latency = ho_rise_cycle[k] - last_dump_cycle[k];
+        $display("INFO %s: ho_valid rises %0d cycles after the last dump", case_name,
+                 release_latency);
+      end
+      repeat (RELEASE_HOLD_CYCLES) @(posedge clk);
+      rec_hold = 1'b0;
+      wait_records(k, k + RELEASE_FILLERS);
+      check_return(k);
+      check_release(k);
+    end
+  endtask
+
+  task automatic check_release(input int k);
+    longint offset;
+    bit kept;
+    string measured;
+    offset = (ho_rise_cycle[k] >= 0 && cancel_cycle[k] >= 0) ? cancel_cycle[k] - ho_rise_cycle[k] : 0;
+    kept = (planned_offset[k] >= -1);
+    // Without a handover the offset is the planned one, which the measured candidates confirm
+    measured = (ho_rise_cycle[k] >= 0) ? $sformatf("%0d cycles from ho_valid", offset) : "without ho_valid";
+    $display("INFO %s cand %0d: release %s (planned %0d), handover %0d pass %0d, status %0d, queue %0d at the release and %0d at ho_valid",
+             case_name, k, measured, planned_offset[k],
+             ho_rise_cycle[k] >= 0, ho_pass_seen[k], status_seen[k], cancel_queue_level[k],
+             ho_queue_level[k]);
+    if (cancel_cycle[k] < 0 || cancel_queue_level[k] != 8) begin
+      $display("ERROR %s cand %0d: record queue not full at the release", case_name, k);
+      errors++;
+    end
+    if (ho_rise_cycle[k] >= 0 && ho_queue_level[k] != 8) begin
+      $display("ERROR %s cand %0d: record queue not full at ho_valid", case_name, k);
+      errors++;
+    end
+    if (kept && (ho_rise_cycle[k] < 0 || !ho_pass_seen[k] || status_seen[k] != 0)) begin
+      $display("ERROR %s cand %0d: a release %0d cycles from ho_valid changed the candidate", case_name, k,
+               planned_offset[k]);
+      errors++;
+    end
+    if (kept && planned_offset[k] < 1000 && offset != planned_offset[k]) begin
+      $display("ERROR %s cand %0d: release %0d cycles from ho_valid, %0d planned", case_name, k, offset,
+               planned_offset[k]);
+      errors++;
+    end
+    if (!kept && (status_seen[k] != 3 || ho_rise_cycle[k] >= 0)) begin
+      $display("ERROR %s cand %0d: a release %0d cycles before ho_valid left status %0d and a handover %0d",
+               case_name, k, -planned_offset[k], status_seen[k], ho_rise_cycle[k] >= 0);
+      errors++;
     end
   endtask
 
@@ -1406,6 +1678,12 @@ module tb_itz_facq;
     end
     release_stop_delay = 20;
     revoke_next_grant = 1'b0;
+    watchdog_limit = WATCHDOG_CYCLES;
+    job_open = 1'b0;
+    rec_hold = 1'b0;
+    ho_valid_last = 1'b0;
+    search_out_beats = 0;
+    grant_reference_seen = 1'b0;
     search_on = 1'b0;
     search_ahead = 0;
     cycle_count = 0;
@@ -1431,6 +1709,27 @@ module tb_itz_facq;
       end
       case_errors = errors;
       case_start_cycle = cycle_count;
+      watchdog_limit = (case_name == "abort_at_grant" || case_name == "release_at_handover") ?
+          SWEEP_WATCHDOG_CYCLES : WATCHDOG_CYCLES;
+      job_grant_cycle.delete();
+      job_done_cycle.delete();
+      job_abort_count.delete();
+      stray_aborts = 0;
+      search_done_count = 0;
+      search_errors = 0;
+      release_latency = 0;
+      rec_hold = 1'b0;
+      for (int k = 0; k < cand_count; k++) begin
+        cancel_cycle[k] = -1;
+        cancel_waiting[k] = 1'b0;
+        cancel_queue_level[k] = -1;
+        ho_rise_cycle[k] = -1;
+        ho_pass_seen[k] = 1'b0;
+        ho_queue_level[k] = -1;
+        planned_offset[k] = (action[k] == 21) ? GRANT_FIRST_OFFSET + k :
+            (action[k] != 22) ? 0 : (k == 0) ? 1000 :
+            RELEASE_FIRST_OFFSET + k / (RELEASE_FILLERS + 1) - 1;
+      end
       job_seen = 1'b0;
       job_aborts = 0;
       correct = 0;
@@ -1462,6 +1761,9 @@ module tb_itz_facq;
       end else if (group_case) begin
         run_group();
         repeat (200) @(posedge clk);
+      end else if (case_name == "release_at_handover") begin
+        run_release_sweep();
+        repeat (200) @(posedge clk);
       end else begin
         for (int k = 0; k < cand_count; k++) begin
           if (!selected[k]) begin
@@ -1471,6 +1773,9 @@ module tb_itz_facq;
           push_candidate(k, 1_000_000);
           wait_records(k, k);
           after_record(k);
+          if (action[k] == 21) begin
+            check_return(k);
+          end
           if (k % 20 == 19) begin
             $display("[%0d] %s: %0d of %0d done, %0d correct", cycle_count, case_name, k + 1,
                      run_count, correct);
@@ -1537,8 +1842,14 @@ module tb_itz_facq;
         while (a_job_valid || search_active) begin
           @(posedge clk);
         end
-        $display("INFO %s: %0d search jobs, at most %0d granted while a fine job waited", case_name,
-                 search_jobs, search_ahead_max);
+        $display("INFO %s: %0d search jobs, %0d done with %0d output beats each, at most %0d granted while a fine job waited",
+                 case_name, search_jobs, search_done_count, SEARCH_BEATS, search_ahead_max);
+        errors += search_errors;
+        if (search_done_count != search_jobs) begin
+          $display("ERROR %s: %0d search jobs granted, %0d done", case_name, search_jobs,
+                   search_done_count);
+          errors++;
+        end
         if (search_ahead_max == 0) begin
           $display("ERROR %s: no fine job waited behind a search job", case_name);
           errors++;
@@ -1546,6 +1857,17 @@ module tb_itz_facq;
         if (search_ahead_max > 4) begin
           $display("ERROR %s: %0d search jobs granted while a fine job waited, at most 4 allowed",
                    case_name, search_ahead_max);
+          errors++;
+        end
+      end
+      if (case_name == "abort_at_grant") begin
+        for (int k = 0; k < cand_count; k++) begin
+          if (action[k] == 21) begin
+            check_cancel(k);
+          end
+        end
+        if (stray_aborts != 0) begin
+          $display("ERROR abort_at_grant: %0d fft_job_abort before any fine job", stray_aborts);
           errors++;
         end
       end
