@@ -26,6 +26,9 @@ module itz_facq_sva (
     input logic [255:0] rec_data,
     input logic         fft_job_valid,
     input logic         fft_job_ready,
+    input logic [  3:0] fft_job_log2n,
+    input logic [  8:0] fft_job_batch,
+    input logic         fft_job_inverse,
     input logic         fft_in_valid,
     input logic         fft_in_ready,
     input logic [143:0] fft_in_data,
@@ -51,7 +54,9 @@ module itz_facq_sva (
   rec_hold :
   assert property (rec_valid && !rec_ready |=> rec_valid && $stable(rec_data));
   job_hold :
-  assert property (fft_job_valid && !fft_job_ready |=> fft_job_valid);
+  assert property (fft_job_valid && !fft_job_ready |=> fft_job_valid && $stable(
+      {fft_job_log2n, fft_job_batch, fft_job_inverse}
+  ));
   in_hold :
   assert property (fft_in_valid && !fft_in_ready |=> fft_in_valid && $stable(fft_in_data));
 
@@ -62,6 +67,10 @@ module itz_facq_sva (
   assert property (return_valid |=> !return_valid);
   abort_pulse :
   assert property (fft_job_abort |=> !fft_job_abort);
+
+  // Abort only a granted job, never one that waits or is granted in this cycle
+  abort_after_grant :
+  assert property (fft_job_valid |-> !fft_job_abort);
   error_pulse :
   assert property (fine_error |=> !fine_error);
 
@@ -115,6 +124,9 @@ bind itz_facq itz_facq_sva u_sva (
     .rec_data     (rec_data),
     .fft_job_valid(fft_job_valid),
     .fft_job_ready(fft_job_ready),
+    .fft_job_log2n(fft_job_log2n),
+    .fft_job_batch(fft_job_batch),
+    .fft_job_inverse(fft_job_inverse),
     .fft_in_valid (fft_in_valid),
     .fft_in_ready (fft_in_ready),
     .fft_in_data  (fft_in_data),
