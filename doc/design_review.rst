@@ -344,12 +344,12 @@ open, and stands in the known issues of the README.
      - The schedule withdrew a requested but ungranted fine job with ``fft_job_abort``, which ``itz_fft`` ignores while it serves the coarse search, and the FFT handshake does not allow ``fft_job_valid`` to drop before ``fft_job_ready``. The job would be granted after the aborted record was queued, and the FFT would wait for input from nobody or take the next candidate's input.
      - critical
      - A requested job keeps ``fft_job_valid`` until ``fft_job_ready`` after a cancel, and the granted job is then ended with one ``fft_job_abort`` and ``fft_done`` (``itz_facq`` document, Release and abort). The present RTL already behaves so: ``itz_facq_resid`` samples the cancel only after the grant.
-     - ``facq`` unit test, ``abort_processing`` (stop 200 cycles after a granted job, exactly one ``fft_job_abort``). Open: the unit testbench has no coarse-search client on the FFT, so no test cancels a fine job that waits for its grant.
+     - ``facq`` unit test, ``revoke_fft_wait`` and ``stop_fft_wait`` (host release and stop of a fine job that has waited 100 cycles behind a search job on client ``a``). In both the job is granted 114,872 cycles after the cancel and ends with exactly one ``fft_job_abort`` and ``fft_done`` 20 cycles after the grant. The aborted record follows, the two other candidates match the model and every search job delivers its whole output. The bound assertions ``job_hold`` (``fft_job_valid`` and its fields held until ``fft_job_ready``) and ``abort_after_grant`` (no ``fft_job_abort`` while ``fft_job_valid`` is high) hold in every ``facq`` case (``scripts/run_tests.sh facq`` passes). ``abort_processing`` covers the stop of a granted job.
    * - S3
      - An abort decided in the cycle of ``fft_job_ready`` was sent while ``itz_fft`` was still idle and was ignored, and an abort in the cycle of the job's ``done`` was ignored too. Waiting for a ``done`` after either abort would hang the engine and keep the slot.
      - critical
      - A job counts as granted in the cycle of ``fft_job_valid`` and ``fft_job_ready``, and the abort is decided only after it. The engine latches ``fft_done`` of its job whenever it comes, so a ``done`` before or in the cycle of the abort ends the wait (Release and abort). ``itz_facq_resid`` already latches ``done`` (``done_seen_reg``) and decides the abort only in the states after the grant.
-     - ``facq`` unit test, ``abort_at_done`` (eight stops from one cycle before the first job's ``fft_done`` to six after it, so that ``fft_job_abort`` meets an idle FFT in five of them), each ending with exactly one aborted record and the FFT serving the next candidate, and ``abort_processing`` and ``boc_4092_abort``. Open: no test sweeps the cancel around ``fft_job_ready``, which needs a coarse-search client on the FFT.
+     - ``facq`` unit test, ``abort_at_grant`` (eight stops from 4 cycles before the grant of a fine job that waits behind search jobs to 3 cycles after it, offsets measured at the ports), each ending with exactly one ``fft_job_abort`` for that job, ``fft_done`` 20 cycles after the grant, exactly one aborted record and the FFT serving the next fine job, within a case watchdog of 10,000,000 cycles. ``abort_at_done`` (eight stops from one cycle before the first job's ``fft_done`` to six after it, so that ``fft_job_abort`` meets an idle FFT in five of them), ``abort_processing`` and ``boc_4092_abort`` cover the end of a job.
    * - S4
      - The residual input streams in the FFT's input order, where lane ``l`` of beat ``n`` holds sample ``n + l Nf/4``, but the schedule formed ``psi`` with one recursion in sample order. At ``T = 20``, ``NB = 1`` and ``Nf = 64`` beat 0 needs ``x(0)`` and ``x(16)``, which one recursion cannot give without a reorder buffer.
      - major
@@ -359,7 +359,7 @@ open, and stands in the known issues of the README.
      - A pass handed over while the full handover queue holds its record meets a host release of the channel. The document did not say whether the candidate then ends with the pass record, an aborted record, or both.
      - major
      - The ``itz_facq`` document (Aborts) states the behaviour of the RTL: ``ho_*`` is sent first and the record then waits for the queue. From one cycle before ``ho_valid`` rises a release no longer changes the candidate, its record keeps the result and a revoked channel is not returned.
-     - ``facq`` unit test, in which the host releases every passed channel about 40 cycles after its handover and every candidate must have exactly one record. Open: no case holds the queue full across the release, and the top-level case with a disabled acquisition ring has not been written.
+     - ``facq`` unit test, ``release_at_handover``, which holds the record queue at 8 entries while the host releases the channel of a passing candidate from 3 cycles before ``ho_valid`` to 3 cycles after it. From 1 cycle before on, the pass record and the handover match the model and the channel is not returned. At 2 and 3 cycles before, the candidate ends with an aborted record and no handover. Every candidate has exactly one record. The top-level case with a disabled acquisition ring has not been written.
    * - S6
      - A release of a full slot in the cycle in which the idle engine took it set the slot to done with an aborted record while the engine started on it. The finalizer queued the aborted record and freed the slot, and when the engine ended its cancelled run it set the slot to done again, so the candidate got a second aborted record. By reading the RTL, a stopped channel would also be returned twice, and a new candidate opened in that slot in the meantime would be marked done early.
      - major

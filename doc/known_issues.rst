@@ -40,15 +40,12 @@ Features not built
   between passes, not before each item, so a bin pass at T = 500 ms and NB
   = 1 runs on for about 2,000 cycles after a release (a reading of
   ``itz_facq_engine.v``, no test bounds it, design review S7).
-- No ``facq`` test cancels a fine job that waits behind a coarse-search job
-  or around ``fft_job_ready``, because the unit testbench has no search
-  client on the FFT (design review S2 and S3).
 - The reduced ``itz_facq`` run ``red_facq_after`` has 112 ps of WC setup
   slack against 352 ps before the slot and stage changes, on one-cycle
   products that the change does not touch, and the cause is not known.
-- No test holds the handover queue full while the host releases a channel
-  that has just been handed over, so that order is checked by reading only
-  (design review S5).
+- No top-level case holds the acquisition ring full while the host releases
+  a channel that has just been handed over. Only the ``facq`` unit case
+  ``release_at_handover`` covers that order (design review S5).
 
 Targets and tests not met
 -------------------------

@@ -913,7 +913,10 @@ evaluation of the formulas in Dispatch. Both builds are instantiated, and the
 terrestrial case runs on the build with ``HIGH_DYNAMIC = 0``. The bound
 assertions of ``dv/sva/itz_facq_sva.sv`` and ``dv/sva/itz_facq_sign_sva.sv``
 (read port sharing and read spacing of the symbol decisions) are active in
-every run.
+every run. Among them, a requested FFT job must keep ``fft_job_valid`` and
+its fields until ``fft_job_ready`` (``job_hold``), and ``fft_job_abort``
+must stay low while ``fft_job_valid`` is high (``abort_after_grant``), so
+no abort is sent for a job that waits or is granted in the same cycle.
 
 ``make unit U=facq`` runs the first 6 of the 200 target trials, 6 more
 trials drawn with a fixed seed, and every corner case. Add ``+trials=200`` to
@@ -1084,6 +1087,31 @@ from the model's own.
        the last output beat of their first residual job, which places the
        stops from one cycle before that job's ``fft_done`` to six after it
      - exactly one aborted record each, no wait for a second ``fft_done``
+   * - ``abort_at_grant``
+     - T = 20 ms, search jobs on client ``a``, eight candidates at 50 dB-Hz
+       whose channel is stopped from 4 cycles before to 3 cycles after the
+       grant of their first residual job (one offset each, counted from an
+       output beat of the last search job ahead of the grant and measured
+       at the ports), then a candidate at 45 dB-Hz
+     - exactly one aborted record each, the measured offset equal to the
+       planned one, exactly one ``fft_job_abort`` for the stopped job, its
+       ``fft_done`` before the record, the next fine job served to its
+       ``fft_done``, the stopped channel returned, the last candidate against
+       the model, a case watchdog of 10,000,000 cycles
+   * - ``release_at_handover``
+     - T = 20 ms, the acquisition ring holds the record port from the start
+       of each run until 20,000 cycles after its handover, eight
+       not-handed-over candidates fill the record queue, and a passing
+       candidate (45 dB-Hz) meets a host release. The same candidate runs
+       eight times. The first run measures the cycles from its last dump to
+       ``ho_valid``, and the seven others are released from 3 cycles before
+       ``ho_valid`` to 3 cycles after it.
+     - record queue at 8 at the release and at ``ho_valid``, exactly one
+       record for each candidate. A release from one cycle before
+       ``ho_valid`` on leaves the pass record and the handover equal to the
+       model, at the measured offset. An earlier release gives an aborted
+       record and no handover. The revoked channel is never returned. The
+       case watchdog is 10,000,000 cycles.
 
 The cases below run their candidates as one group. Every candidate is
 pushed at once, and the testbench holds the last dump of each channel until
@@ -1104,7 +1132,9 @@ within 5,000 cycles of its record, and a revoked one must not.
 In the cases marked "search", a stand-in coarse search on client ``a`` of
 the FFT engine requests 16,384-point jobs back to back while the case runs,
 the largest job of the search. The testbench counts the search jobs granted
-while a fine job waits and requires at least one and at most four.
+while a fine job waits and requires at least one and at most four. Every
+search job must deliver its 4,096 output beats, ``out_last`` on the last,
+and then its ``done``, and every granted search job must end.
 
 .. list-table::
    :header-rows: 1
@@ -1144,8 +1174,9 @@ while a fine job waits and requires at least one and at most four.
    * - ``revoke_fft_wait``, ``stop_fft_wait``
      - as above with search jobs, release or stop after the first fine job
        has waited 100 cycles behind a granted search job
-     - aborted record, at most one ``fft_job_abort``, the other two as
-       above
+     - aborted record, exactly one ``fft_job_abort`` for the fine job that
+       waited, which is granted after the cancel and ends with ``fft_done``
+       before the record, the other two as above
    * - ``slots8_revoke``
      - as ``slots8_t20``, the fourth candidate's last dump sent last and its
        host release in the same cycle
@@ -1171,7 +1202,7 @@ chip and 0 at -1 and +1 chip, within 0.02 for whole periods and within
 0.05 and 0.1 for quarter periods, whose 1,023 chips of a random code leave a
 larger spread.
 
-``scripts/run_tests.sh facq`` passes every case, with 330 of 330 compared
+``scripts/run_tests.sh facq`` passes every case, with 346 of 346 compared
 records and handovers equal to the model. Figures of the 4,092-chip target:
 
 .. list-table::
