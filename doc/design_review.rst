@@ -349,7 +349,7 @@ open, and stands in the known issues of the README.
      - An abort decided in the cycle of ``fft_job_ready`` was sent while ``itz_fft`` was still idle and was ignored, and an abort in the cycle of the job's ``done`` was ignored too. Waiting for a ``done`` after either abort would hang the engine and keep the slot.
      - critical
      - A job counts as granted in the cycle of ``fft_job_valid`` and ``fft_job_ready``, and the abort is decided only after it. The engine latches ``fft_done`` of its job whenever it comes, so a ``done`` before or in the cycle of the abort ends the wait (Release and abort). ``itz_facq_resid`` already latches ``done`` (``done_seen_reg``) and decides the abort only in the states after the grant.
-     - ``facq`` unit test, ``abort_at_grant`` (eight stops from 4 cycles before the grant of a fine job that waits behind search jobs to 3 cycles after it, offsets measured at the ports), each ending with exactly one ``fft_job_abort`` for that job, ``fft_done`` 20 cycles after the grant, exactly one aborted record and the FFT serving the next fine job, within a case watchdog of 10,000,000 cycles. ``abort_at_done`` (eight stops from one cycle before the first job's ``fft_done`` to six after it, so that ``fft_job_abort`` meets an idle FFT in five of them), ``abort_processing`` and ``boc_4092_abort`` cover the end of a job.
+     - ``facq`` unit test, ``abort_at_grant`` (eight stops and eight host releases, each set from 4 cycles before the grant of a fine job that waits behind search jobs to 3 cycles after it, offsets measured at the ports), each ending with exactly one ``fft_job_abort`` for that job, ``fft_done`` 20 cycles after the grant, exactly one aborted record and the FFT serving the next fine job, within a case watchdog of 10,000,000 cycles. ``abort_at_done`` (eight stops from one cycle before the first job's ``fft_done`` to six after it, so that ``fft_job_abort`` meets an idle FFT in five of them), ``abort_processing`` and ``boc_4092_abort`` cover the end of a job.
    * - S4
      - The residual input streams in the FFT's input order, where lane ``l`` of beat ``n`` holds sample ``n + l Nf/4``, but the schedule formed ``psi`` with one recursion in sample order. At ``T = 20``, ``NB = 1`` and ``Nf = 64`` beat 0 needs ``x(0)`` and ``x(16)``, which one recursion cannot give without a reorder buffer.
      - major

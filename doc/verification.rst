@@ -1990,15 +1990,16 @@ the unit tests named:
   coverage (``COVERAGE=1 scripts/run_tests.sh facq``).
 - Cancels around the FFT grant and releases around the handover of fine
   acquisition (``facq``). In ``abort_at_grant`` eight channels are stopped
-  from 4 cycles before to 3 cycles after the grant of a residual job that
-  waits behind search jobs, one offset each. In ``release_at_handover`` the
+  and eight released by the host, each set from 4 cycles before to 3 cycles
+  after the grant of a residual job that waits behind search jobs, one
+  offset each. In ``release_at_handover`` the
   record queue is held full while the host releases the channel of a
   passing candidate from 3 cycles before to 3 cycles after ``ho_valid``.
   ``revoke_fft_wait`` and ``stop_fft_wait`` require exactly one
   ``fft_job_abort`` for the waiting job, granted after the cancel. The
   checks of each case are listed in the ``itz_facq`` unit document. The
   runs of ``scripts/run_tests.sh facq:abort_at_grant`` and
-  ``facq:release_at_handover`` take 15 and 6 CPU seconds without coverage,
+  ``facq:release_at_handover`` take 21 and 6 CPU seconds without coverage,
   each together with ``nb_1_alias``, which the generator always writes.
 
 Reset length

@@ -1088,16 +1088,18 @@ from the model's own.
        stops from one cycle before that job's ``fft_done`` to six after it
      - exactly one aborted record each, no wait for a second ``fft_done``
    * - ``abort_at_grant``
-     - T = 20 ms, search jobs on client ``a``, eight candidates at 50 dB-Hz
-       whose channel is stopped from 4 cycles before to 3 cycles after the
-       grant of their first residual job (one offset each, counted from an
-       output beat of the last search job ahead of the grant and measured
-       at the ports), then a candidate at 45 dB-Hz
+     - T = 20 ms, search jobs on client ``a``, 16 candidates at 50 dB-Hz
+       whose channel is stopped (the first eight) or released by the host
+       (the next eight) from 4 cycles before to 3 cycles after the grant of
+       their first residual job, one offset each, then a candidate at 45
+       dB-Hz. The cancel is counted from an output beat of the last search
+       job ahead of the grant, and its offset is measured at the ports.
      - exactly one aborted record each, the measured offset equal to the
-       planned one, exactly one ``fft_job_abort`` for the stopped job, its
+       planned one, exactly one ``fft_job_abort`` for the cancelled job, its
        ``fft_done`` before the record, the next fine job served to its
-       ``fft_done``, the stopped channel returned, the last candidate against
-       the model, a case watchdog of 10,000,000 cycles
+       ``fft_done``, a stopped channel returned and a released one not, the
+       last candidate against the model, a case watchdog of 10,000,000
+       cycles
    * - ``release_at_handover``
      - T = 20 ms, the acquisition ring holds the record port from the start
        of each run until 20,000 cycles after its handover, eight

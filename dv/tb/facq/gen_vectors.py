@@ -40,7 +40,7 @@ MODEL_ACTIONS = (0, 4, 5, 9, 18, 22)
 # 10 not handed over, 11 revoke at the grant, 12 stop in the symbol decisions, 13 stop in the rate stage,
 # 14 revoke in an FFT job, 15 revoke and 16 stop while the FFT job waits, 17 revoke with the last dump, 18 model
 # only, 19 revoke at the pick, 20 stop after the last output beat, 21 stop around the grant of the first FFT job,
-# 22 revoke around the handover while the record queue is full
+# 22 revoke around the handover while the record queue is full, 23 revoke around the grant of the first FFT job
 MEMORY_LENGTH = 4092
 MEMORY_QUARTER = 1023
 MEMORY_NB = 4
@@ -482,13 +482,13 @@ def main():
             print("writing case abort_at_done (8 candidates)", flush=True)
             write_case(handle, np.random.default_rng(ABORT_DONE_SEED), "abort_at_done", (20, 20, 64, 6, 4 * 256, 8 * 256, 1),
                        [{"action": 20, "cn0": 50.0} for _ in range(8)], SAMPLE_RATE, set(), pool)
-        # Stops swept across the grant of the first residual job, which waits behind search jobs, then a
-        # normal candidate
+        # Stops and then host releases swept across the grant of the first residual job, which waits behind
+        # search jobs, then a normal candidate
         if only is None or only == "abort_at_grant":
-            print("writing case abort_at_grant (9 candidates)", flush=True)
+            print("writing case abort_at_grant (17 candidates)", flush=True)
             write_case(handle, np.random.default_rng(ABORT_GRANT_SEED), "abort_at_grant", short,
-                       [{"action": 21, "cn0": 50.0} for _ in range(8)] + [{"cn0": 45.0, "action": 18}],
-                       SAMPLE_RATE, {8}, pool, search=1)
+                       [{"action": 21 if k < 8 else 23, "cn0": 50.0} for k in range(16)]
+                       + [{"cn0": 45.0, "action": 18}], SAMPLE_RATE, {16}, pool, search=1)
         # Host releases swept across the handover of one passing candidate, repeated eight times, each time
         # behind eight not-handed-over records that fill the record queue
         if only is None or only == "release_at_handover":

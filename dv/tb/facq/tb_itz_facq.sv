@@ -13,7 +13,7 @@ module tb_itz_facq;
   localparam integer SEARCH_LOG2N = 14;
   localparam integer SEARCH_BEATS = (1 << SEARCH_LOG2N) / 4;
   localparam longint SWEEP_WATCHDOG_CYCLES = 10_000_000;
-  // The stops of abort_at_grant count from this output beat of the last search job ahead of the fine job
+  // The cancels of abort_at_grant count from this output beat of the last search job ahead of the fine job
   localparam integer GRANT_REFERENCE_BEAT = SEARCH_BEATS - 8;
   localparam integer GRANT_REFERENCE_LEAD = 8;
   localparam integer GRANT_FIRST_OFFSET = -4;
@@ -482,7 +482,7 @@ module tb_itz_facq;
       15, 16: ch_abort_at[c] = 100;
       12, 19: ch_abort_at[c] = 1;
       20: ch_abort_at[c] = 1 + k;
-      21: ch_abort_at[c] = GRANT_REFERENCE_LEAD + planned_offset[k];
+      21, 23: ch_abort_at[c] = GRANT_REFERENCE_LEAD + planned_offset[k];
       // The first candidate of release_at_handover measures the latency and is not released early
       22: ch_abort_at[c] = (release_latency > 0) ? int'(release_latency) + planned_offset[k] : 0;
       default: ch_abort_at[c] = 0;
@@ -574,7 +574,7 @@ module tb_itz_facq;
             19: ch_abort_at[c] = ch_abort_at[c] - int'(dut.u_high_dynamic.full_valid);
             20: ch_abort_at[c] = ch_abort_at[c] - int'(out_last_seen);
             15, 16: ch_abort_at[c] = ch_abort_at[c] - int'(fine_waiting && search_ahead > 0);
-            21: ch_abort_at[c] = ch_abort_at[c] - int'(grant_reference_seen);
+            21, 23: ch_abort_at[c] = ch_abort_at[c] - int'(grant_reference_seen);
             22: ch_abort_at[c] = ch_abort_at[c] - 1;
             default: ch_abort_at[c] = ch_abort_at[c] - int'(job_seen);
           endcase
@@ -603,6 +603,10 @@ module tb_itz_facq;
               $display("[%0d] %s stop channel %0d, planned %0d cycles from its FFT grant", cycle_count,
                        case_name, c, planned_offset[ch_cand[c]]);
               send_stop(c);
+            end else if (action[ch_cand[c]] == 23) begin
+              $display("[%0d] %s revoke channel %0d, planned %0d cycles from its FFT grant", cycle_count,
+                       case_name, c, planned_offset[ch_cand[c]]);
+              release_channel(c, 20);
             end else if (action[ch_cand[c]] == 22) begin
               $display("[%0d] %s revoke channel %0d, planned %0d cycles from ho_valid", cycle_count,
                        case_name, c, planned_offset[ch_cand[c]]);
@@ -735,7 +739,7 @@ module tb_itz_facq;
     int k;
     if (rst_n && stop_valid && ch_owner[stop_ch] >= 0) begin
       k = ch_owner[stop_ch];
-      if (action[k] inside {15, 16, 21, 22} && cancel_cycle[k] < 0) begin
+      if (action[k] inside {15, 16, 21, 22, 23} && cancel_cycle[k] < 0) begin
         cancel_cycle[k] = cycle_count;
         cancel_waiting[k] = fine_waiting;
         cancel_queue_level[k] = int'(dut.u_high_dynamic.fifo_level);
@@ -743,7 +747,7 @@ module tb_itz_facq;
     end
     if (rst_n && revoke_drv_valid && ch_owner[revoke_drv_ch] >= 0) begin
       k = ch_owner[revoke_drv_ch];
-      if (action[k] inside {15, 16, 21, 22} && cancel_cycle[k] < 0) begin
+      if (action[k] inside {15, 16, 21, 22, 23} && cancel_cycle[k] < 0) begin
         cancel_cycle[k] = cycle_count;
         cancel_waiting[k] = fine_waiting;
         cancel_queue_level[k] = int'(dut.u_high_dynamic.fifo_level);
@@ -1005,7 +1009,7 @@ module tb_itz_facq;
           errors++;
         end
       end
-      1, 6, 7, 11, 12, 13, 14, 15, 16, 17, 19, 20, 21: begin
+      1, 6, 7, 11, 12, 13, 14, 15, 16, 17, 19, 20, 21, 23: begin
         if (status != 3) begin
           $display("ERROR %s cand %0d status %0d, aborted expected", case_name, k, status);
           errors++;
@@ -1337,7 +1341,7 @@ module tb_itz_facq;
     bit stopped;
     case (action[k])
       7, 12, 13, 16, 21: stopped = 1'b1;
-      6, 14, 15, 17, 22: stopped = 1'b0;
+      6, 14, 15, 17, 22, 23: stopped = 1'b0;
       default: return;
     endcase
     repeat (5000) begin
@@ -1502,7 +1506,7 @@ module tb_itz_facq;
       $display("ERROR %s cand %0d: the fine job was not waiting at the cancel", case_name, k);
       errors++;
     end
-    if (action[k] == 21 && offset != planned_offset[k]) begin
+    if ((action[k] == 21 || action[k] == 23) && offset != planned_offset[k]) begin
       $display("ERROR %s cand %0d: cancel %0d cycles from the grant, %0d planned", case_name, k,
                offset, planned_offset[k]);
       errors++;
@@ -1726,7 +1730,7 @@ module tb_itz_facq;
         ho_rise_cycle[k] = -1;
         ho_pass_seen[k] = 1'b0;
         ho_queue_level[k] = -1;
-        planned_offset[k] = (action[k] == 21) ? GRANT_FIRST_OFFSET + k :
+        planned_offset[k] = (action[k] == 21 || action[k] == 23) ? GRANT_FIRST_OFFSET + k % 8 :
             (action[k] != 22) ? 0 : (k == 0) ? 1000 :
             RELEASE_FIRST_OFFSET + k / (RELEASE_FILLERS + 1) - 1;
       end
@@ -1773,7 +1777,7 @@ module tb_itz_facq;
           push_candidate(k, 1_000_000);
           wait_records(k, k);
           after_record(k);
-          if (action[k] == 21) begin
+          if (action[k] == 21 || action[k] == 23) begin
             check_return(k);
           end
           if (k % 20 == 19) begin
@@ -1862,7 +1866,7 @@ module tb_itz_facq;
       end
       if (case_name == "abort_at_grant") begin
         for (int k = 0; k < cand_count; k++) begin
-          if (action[k] == 21) begin
+          if (action[k] == 21 || action[k] == 23) begin
             check_cancel(k);
           end
         end
