@@ -105,12 +105,6 @@
 `define ITZ_FFT_LOG2N_MAX   14
 `endif
 `define ITZ_FFT_DATA_W      18
-// I and Q inside the FFT and coarse search datapaths, at most ITZ_FFT_DATA_W.
-// The layout of those two units sets a narrower width from the command line,
-// and their ports keep 18-bit fields.
-`ifndef ITZ_FFT_WORK_W
-`define ITZ_FFT_WORK_W      18
-`endif
 `define ITZ_FFT_CPLX_W      36
 `define ITZ_FFT_BEAT_W      144
 `define ITZ_FFT_IDX_W       14

@@ -73,10 +73,6 @@ module itz_cacq (
 );
 
   localparam integer BEAT_W = 144;
-  localparam integer DATA_W = `ITZ_FFT_DATA_W;
-  localparam integer WORK_W = `ITZ_FFT_WORK_W;
-  localparam integer WORK_BEAT_W = 8 * WORK_W;
-  localparam integer FIELDS = 8;
   localparam integer DESC_W = `ITZ_CACQ_DESC_W;
   localparam integer IN_DEPTH_LOG2 = `ITZ_CACQ_IN_DEPTH_LOG2;
   localparam integer IN_SLACK = `ITZ_CACQ_IN_SLACK;
@@ -214,10 +210,10 @@ module itz_cacq (
   wire [BEAT_W-1:0] prod_beat_data;
   wire signal_rd_en;
   wire [QUARTER_W-1:0] signal_rd_addr;
-  wire [WORK_BEAT_W-1:0] signal_rd_data;
+  wire [BEAT_W-1:0] signal_rd_data;
   wire code_spec_rd_en;
   wire [QUARTER_W-1:0] code_spec_rd_addr;
-  wire [WORK_BEAT_W-1:0] code_spec_rd_data;
+  wire [BEAT_W-1:0] code_spec_rd_data;
 
   itz_cacq_code_feed u_code_feed (
       .clk           (clk),
@@ -285,20 +281,8 @@ module itz_cacq (
   wire in_push = code_beat_valid || snap_beat_valid || prod_beat_valid;
   wire [BEAT_W-1:0] in_beat = code_beat_valid ? code_beat_data :
       snap_beat_valid ? snap_beat_data : prod_beat_data;
-  wire [WORK_BEAT_W-1:0] in_work;
-  wire [WORK_BEAT_W-1:0] fft_out_work;
   wire in_fifo_valid;
   wire in_fifo_ready;
-
-  // Narrow the FFT beats to the working width
-  // A reduced layout build keeps the low WORK_W bits of each field.
-  genvar field;
-  generate
-    for (field = 0; field < FIELDS; field = field + 1) begin : g_narrow
-      assign in_work[WORK_W*field+:WORK_W] = in_beat[DATA_W*field+:WORK_W];
-      assign fft_out_work[WORK_W*field+:WORK_W] = fft_out_data[DATA_W*field+:WORK_W];
-    end
-  endgenerate
 
   // Free space and levels are checked by the bound assertions only
   // verilator lint_off UNUSEDSIGNAL
@@ -311,18 +295,18 @@ module itz_cacq (
   wire [`ITZ_CAND_DEPTH_LOG2:0] queue_level;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire [WORK_BEAT_W-1:0] in_fifo_data;
+  wire [BEAT_W-1:0] in_fifo_data;
   wire [IN_DEPTH_LOG2:0] in_level;
 
   itz_fifo #(
-      .WIDTH     (WORK_BEAT_W),
+      .WIDTH     (BEAT_W),
       .DEPTH_LOG2(IN_DEPTH_LOG2)
   ) u_in_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_push),
       .in_ready (in_fifo_space),
-      .in_data  (in_work),
+      .in_data  (in_beat),
       .out_valid(in_fifo_valid),
       .out_ready(in_fifo_ready),
       .out_data (in_fifo_data),
@@ -333,17 +317,7 @@ module itz_cacq (
   assign in_credit = (in_level < IN_SLACK[IN_DEPTH_LOG2:0]);
   assign in_fifo_ready = aborting || fft_in_ready;
   assign fft_in_valid = in_fifo_valid && !aborting;
-
-  // Sign-extend the input beats to the port
-  generate
-    for (field = 0; field < FIELDS; field = field + 1) begin : g_extend
-      wire [WORK_W-1:0] narrow = in_fifo_data[WORK_W*field+:WORK_W];
-      // verilator lint_off UNUSEDSIGNAL
-      wire [DATA_W+WORK_W-1:0] extended = {{DATA_W{narrow[WORK_W-1]}}, narrow};
-      // verilator lint_on UNUSEDSIGNAL
-      assign fft_in_data[DATA_W*field+:DATA_W] = extended[DATA_W-1:0];
-    end
-  endgenerate
+  assign fft_in_data = in_fifo_data;
   assign input_empty = !in_fifo_valid && !in_push;
 
   // Jobs on the FFT
@@ -414,7 +388,7 @@ module itz_cacq (
       .rst_n    (rst_n),
       .log2n    (log2n_reg),
       .wr_valid (out_take && out_signal),
-      .wr_data  (fft_out_work),
+      .wr_data  (fft_out_data),
       .wr_bins  (fft_bins),
       .rd_en    (signal_rd_en),
       .rd_addr  (signal_rd_addr),
@@ -427,7 +401,7 @@ module itz_cacq (
       .rst_n    (rst_n),
       .log2n    (log2n_reg),
       .wr_valid (out_take && out_code),
-      .wr_data  (fft_out_work),
+      .wr_data  (fft_out_data),
       .wr_bins  (fft_bins),
       .rd_en    (code_spec_rd_en),
       .rd_addr  (code_spec_rd_addr),
@@ -461,7 +435,7 @@ module itz_cacq (
       .log2n         (log2n_reg),
       .beat_valid    (fft_out_valid && out_corr && !aborting),
       .beat_ready    (accum_ready),
-      .beat_data     (fft_out_work),
+      .beat_data     (fft_out_data),
       .beat_bins     (fft_bins),
       .beat_exp      (fft_out_exp),
       .beat_last     (fft_out_last),

@@ -10,7 +10,7 @@ module itz_cacq_accum (
     input  wire [                  3:0] log2n,
     input  wire                         beat_valid,
     output wire                         beat_ready,
-    input  wire [8*`ITZ_FFT_WORK_W-1:0] beat_data,
+    input  wire [                143:0] beat_data,
     input  wire [4*`ITZ_CACQ_BIN_W-1:0] beat_bins,
     input  wire [                  4:0] beat_exp,
     input  wire                         beat_last,
@@ -37,20 +37,17 @@ module itz_cacq_accum (
 
   localparam integer LANES = 4;
   localparam integer BANKS = 8;
-  localparam integer DATA_W = `ITZ_FFT_WORK_W;
-  localparam integer CPLX_W = 2 * DATA_W;
+  localparam integer DATA_W = 18;
+  localparam integer CPLX_W = 36;
   localparam integer BIN_W = `ITZ_CACQ_BIN_W;
-  localparam integer SQ_W = 2 * DATA_W;
-  localparam integer POWER_SHIFT = 10;
-  localparam integer POWER_W = SQ_W - POWER_SHIFT;
-  // A cell keeps 6 bits above the power, 32 bits at the full width
-  localparam integer CELL_W = POWER_W + 6;
-  localparam integer PORT_CELL_W = 32;
+  localparam integer CELL_W = 32;
   localparam integer ROW_W = `ITZ_CACQ_ROW_W;
   localparam integer ROWS = 1 << ROW_W;
   localparam integer SLOT_W = `ITZ_HYP_W;
+  localparam integer SQ_W = 2 * DATA_W;
+  localparam integer POWER_W = 26;
+  localparam integer POWER_SHIFT = 10;
   localparam integer EXP_W = 8;
-  localparam [EXP_W-1:0] CELL_SHIFT_LIMIT = CELL_W[EXP_W-1:0];
   localparam integer SLOTS = `ITZ_CACQ_PLANES;
   localparam integer TAG_W = 20;
 
@@ -243,9 +240,9 @@ module itz_cacq_accum (
   reg [LANES*ROW_W-1:0] d_row_reg;
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      d_cell_reg[lane]  <= (c_cell_shift_reg >= CELL_SHIFT_LIMIT) ? {CELL_W{1'b0}} :
+      d_cell_reg[lane]  <= (c_cell_shift_reg >= 8'd32) ? {CELL_W{1'b0}} :
           c_cell_reg[lane] >> c_cell_shift_reg[4:0];
-      d_power_reg[lane] <= (c_power_shift_reg >= CELL_SHIFT_LIMIT) ? {CELL_W{1'b0}} :
+      d_power_reg[lane] <= (c_power_shift_reg >= 8'd32) ? {CELL_W{1'b0}} :
           {6'd0, c_power_reg[lane]} >> c_power_shift_reg[4:0];
     end
     d_exp_reg  <= c_exp_reg;
@@ -370,29 +367,9 @@ module itz_cacq_accum (
   endgenerate
 
   assign bank_conflict = (bank_double != {BANKS{1'b0}});
-
-  // Zero-extend the cells to the width of the peak search
-  genvar entry;
-  generate
-    for (entry = 0; entry < BANKS; entry = entry + 1) begin : g_scan_cell
-      // verilator lint_off UNUSEDSIGNAL
-      wire [PORT_CELL_W+CELL_W-1:0] padded = {
-        {PORT_CELL_W{1'b0}}, bank_rdata[entry*CELL_W+:CELL_W]
-      };
-      // verilator lint_on UNUSEDSIGNAL
-      assign scan_cells[entry*PORT_CELL_W+:PORT_CELL_W] = padded[PORT_CELL_W-1:0];
-    end
-    for (entry = 0; entry < LANES; entry = entry + 1) begin : g_out_cell
-      // verilator lint_off UNUSEDSIGNAL
-      wire [PORT_CELL_W+CELL_W-1:0] padded = {
-        {PORT_CELL_W{1'b0}}, f_cells_reg[entry*CELL_W+:CELL_W]
-      };
-      // verilator lint_on UNUSEDSIGNAL
-      assign out_cells[entry*PORT_CELL_W+:PORT_CELL_W] = padded[PORT_CELL_W-1:0];
-    end
-  endgenerate
-
+  assign scan_cells = bank_rdata;
   assign out_valid = f_valid_reg;
+  assign out_cells = f_cells_reg;
   assign out_bins = f_bins_reg;
   assign out_plane_end = f_tag_reg[18];
   assign out_plane_last = f_tag_reg[15];

@@ -38,10 +38,8 @@ module itz_cacq_code_feed (
   localparam integer BEAT_W = BIN_W - 1;
   localparam integer TOP_STEP = BIN_W - 1;
   localparam [3:0] LAST_STEP = TOP_STEP[3:0];
-  // Chips of just under half the FFT input bound, which scales with the working width
-  localparam integer CHIP_LOG2 = `ITZ_FFT_WORK_W - 5;
-  localparam [17:0] PLUS_ONE = (18'd1 << CHIP_LOG2) - 18'd1;
-  localparam [17:0] MINUS_ONE = 18'd0 - PLUS_ONE;
+  localparam [17:0] PLUS_ONE = 18'd8191;
+  localparam [17:0] MINUS_ONE = 18'h3E001;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_FIRST = 3'd1;

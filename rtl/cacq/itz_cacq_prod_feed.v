@@ -15,26 +15,24 @@ module itz_cacq_prod_feed (
     input  wire                           credit,
     output wire                           signal_rd_en,
     output wire [`ITZ_CACQ_QUARTER_W-1:0] signal_rd_addr,
-    input  wire [  8*`ITZ_FFT_WORK_W-1:0] signal_rd_data,
+    input  wire [                  143:0] signal_rd_data,
     output wire                           code_rd_en,
     output wire [`ITZ_CACQ_QUARTER_W-1:0] code_rd_addr,
-    input  wire [  8*`ITZ_FFT_WORK_W-1:0] code_rd_data,
+    input  wire [                  143:0] code_rd_data,
     output wire                           beat_valid,
     output wire [                  143:0] beat_data,
     output wire                           busy
 );
 
   localparam integer LANES = 4;
-  localparam integer DATA_W = `ITZ_FFT_WORK_W;
-  localparam integer CPLX_W = 2 * DATA_W;
-  localparam integer FIELD_W = `ITZ_FFT_DATA_W;
-  localparam integer BEAT_OUT_W = 8 * FIELD_W;
+  localparam integer DATA_W = 18;
+  localparam integer CPLX_W = 36;
   localparam integer BIN_W = `ITZ_CACQ_BIN_W;
   localparam integer BEAT_W = `ITZ_CACQ_QUARTER_W;
   localparam integer MASK_W = `ITZ_FFT_IDX_W;
   localparam integer STAGES = 4;
-  localparam integer PRODUCT_SHIFT = DATA_W + 3;
-  localparam signed [2*DATA_W:0] ROUND_HALF = 1 <<< (PRODUCT_SHIFT - 1);
+  localparam integer PRODUCT_SHIFT = 21;
+  localparam signed [2*DATA_W:0] ROUND_HALF = 37'sd1 <<< (PRODUCT_SHIFT - 1);
 
   reg               running_reg;
   reg  [BEAT_W-1:0] beat_reg;
@@ -106,7 +104,7 @@ module itz_cacq_prod_feed (
     read_beat_reg    <= beat_reg;
   end
 
-  reg [BEAT_OUT_W-1:0] out_reg;
+  reg [LANES*CPLX_W-1:0] out_reg;
 
   genvar lane;
   generate
@@ -135,13 +133,6 @@ module itz_cacq_prod_feed (
           {prod_qq_reg[2*DATA_W-1], prod_qq_reg} + ROUND_HALF;
       wire signed [2*DATA_W:0] sum_q = {prod_qi_reg[2*DATA_W-1], prod_qi_reg} -
           {prod_iq_reg[2*DATA_W-1], prod_iq_reg} + ROUND_HALF;
-      wire [DATA_W-1:0] scaled_i = {{2{sum_i[2*DATA_W]}}, sum_i[2*DATA_W:PRODUCT_SHIFT]};
-      wire [DATA_W-1:0] scaled_q = {{2{sum_q[2*DATA_W]}}, sum_q[2*DATA_W:PRODUCT_SHIFT]};
-      // Sign-extend to the port field
-      // verilator lint_off UNUSEDSIGNAL
-      wire [FIELD_W+DATA_W-1:0] extended_i = {{FIELD_W{scaled_i[DATA_W-1]}}, scaled_i};
-      wire [FIELD_W+DATA_W-1:0] extended_q = {{FIELD_W{scaled_q[DATA_W-1]}}, scaled_q};
-      // verilator lint_on UNUSEDSIGNAL
 
       always @(posedge clk) begin
         // Rotate banks into lanes and apply the mask
@@ -159,10 +150,10 @@ module itz_cacq_prod_feed (
         pass_delay_reg <= pass_reg;
 
         // Scale and mask
-        out_reg[lane*2*FIELD_W+FIELD_W+:FIELD_W] <= pass_delay_reg ?
-            extended_i[FIELD_W-1:0] : {FIELD_W{1'b0}};
-        out_reg[lane*2*FIELD_W+:FIELD_W] <= pass_delay_reg ?
-            extended_q[FIELD_W-1:0] : {FIELD_W{1'b0}};
+        out_reg[lane*CPLX_W+DATA_W+:DATA_W] <= pass_delay_reg ?
+            {{2{sum_i[2*DATA_W]}}, sum_i[2*DATA_W:PRODUCT_SHIFT]} : {DATA_W{1'b0}};
+        out_reg[lane*CPLX_W+:DATA_W] <= pass_delay_reg ?
+            {{2{sum_q[2*DATA_W]}}, sum_q[2*DATA_W:PRODUCT_SHIFT]} : {DATA_W{1'b0}};
       end
     end
   endgenerate

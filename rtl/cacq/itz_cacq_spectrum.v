@@ -8,16 +8,16 @@ module itz_cacq_spectrum (
     input  wire                           rst_n,
     input  wire [                    3:0] log2n,
     input  wire                           wr_valid,
-    input  wire [  8*`ITZ_FFT_WORK_W-1:0] wr_data,
+    input  wire [                  143:0] wr_data,
     input  wire [  4*`ITZ_CACQ_BIN_W-1:0] wr_bins,
     input  wire                           rd_en,
     input  wire [`ITZ_CACQ_QUARTER_W-1:0] rd_addr,
-    output wire [  8*`ITZ_FFT_WORK_W-1:0] rd_data,
+    output wire [                  143:0] rd_data,
     output wire                           collision
 );
 
   localparam integer LANES = 4;
-  localparam integer CPLX_W = 2 * `ITZ_FFT_WORK_W;
+  localparam integer CPLX_W = 36;
   localparam integer BIN_W = `ITZ_CACQ_BIN_W;
   localparam integer ADDR_W = `ITZ_CACQ_QUARTER_W;
   localparam integer DEPTH = 1 << ADDR_W;

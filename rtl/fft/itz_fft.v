@@ -40,10 +40,6 @@ module itz_fft (
 );
 
   localparam integer BEAT_W = `ITZ_FFT_BEAT_W;
-  localparam integer DATA_W = `ITZ_FFT_DATA_W;
-  localparam integer WORK_W = `ITZ_FFT_WORK_W;
-  localparam integer WORK_BEAT_W = 8 * WORK_W;
-  localparam integer FIELDS = 8;
   localparam integer LANES = 4;
   localparam integer BANKS = 8;
   localparam integer LOG2N_MAX = `ITZ_FFT_LOG2N_MAX;
@@ -70,11 +66,7 @@ module itz_fft (
   wire                     in_valid;
   wire                     in_ready;
   wire                     in_capture;
-  // A reduced build leaves the upper bits of each input field unused
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       BEAT_W-1:0] in_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [  WORK_BEAT_W-1:0] in_work;
   wire                     out_enable;
   wire [  LANES*BIN_W-1:0] out_index;
   wire [LANES*INDEX_W-1:0] out_index_wide;
@@ -97,11 +89,11 @@ module itz_fft (
   wire [        BANKS-1:0] bank_en;
   wire [        BANKS-1:0] bank_we;
   wire [ BANKS*ADDR_W-1:0] bank_addr;
-  wire [  WORK_BEAT_W-1:0] rd_lanes;
-  wire [  WORK_BEAT_W-1:0] result;
+  wire [       BEAT_W-1:0] rd_lanes;
+  wire [       BEAT_W-1:0] result;
   wire [              4:0] job_exp;
+  wire [            107:0] twiddle;
   wire                     fifo_valid;
-  wire [  WORK_BEAT_W-1:0] fifo_work;
   wire [       BEAT_W-1:0] fifo_data;
 
   // Only the bound assertions read these, because issue credits keep the buffer from filling
@@ -188,19 +180,8 @@ module itz_fft (
   assign bank_en = bank_rd | bank_wr;
   assign bank_we = bank_wr;
 
-  // Narrow the input fields to the working width
-  // A reduced layout build takes the low WORK_W bits of each field, which hold the whole
-  // sample only when the client sign-extends it from that width.
-  genvar field;
-  generate
-    for (field = 0; field < FIELDS; field = field + 1) begin : g_in_field
-      assign in_work[WORK_W*field+:WORK_W] = in_data[DATA_W*field+:WORK_W];
-    end
-  endgenerate
-
   itz_fft_mem #(
-      .LOG2N_MAX(LOG2N_MAX),
-      .DATA_W   (WORK_W)
+      .LOG2N_MAX(LOG2N_MAX)
   ) u_mem (
       .clk      (clk),
       .bank_en  (bank_en),
@@ -214,23 +195,33 @@ module itz_fft (
       .rd_lanes (rd_lanes)
   );
 
-  itz_fft_dp #(
-      .LOG2N_MAX(LOG2N_MAX),
-      .DATA_W   (WORK_W)
-  ) u_dp (
+  // Generate twiddles
+  // The generator sits beside the datapath rather than inside it, so that each of the two
+  // stays below the cell count that one layout run can take.
+  itz_fft_twiddle #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_twiddle (
       .clk         (clk),
-      .rst_n       (rst_n),
-      .pass_start  (pass_start),
-      .first_pass  (first_pass),
       .radix2      (radix2),
       .inverse     (inverse_reg),
-      .in_capture  (in_capture),
-      .in_data     (in_work),
-      .rd_lanes    (rd_lanes),
       .twiddle_base(twiddle_base),
-      .data_valid  (data_valid),
-      .result      (result),
-      .job_exp     (job_exp)
+      .twiddle     (twiddle)
+  );
+
+  itz_fft_dp u_dp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pass_start(pass_start),
+      .first_pass(first_pass),
+      .radix2    (radix2),
+      .inverse   (inverse_reg),
+      .in_capture(in_capture),
+      .in_data   (in_data),
+      .rd_lanes  (rd_lanes),
+      .twiddle   (twiddle),
+      .data_valid(data_valid),
+      .result    (result),
+      .job_exp   (job_exp)
   );
 
   // Widen the bins to the port
@@ -246,7 +237,7 @@ module itz_fft (
 
   // Buffer last-pass beats
   itz_fifo #(
-      .WIDTH     (WORK_BEAT_W),
+      .WIDTH     (BEAT_W),
       .DEPTH_LOG2(FIFO_DEPTH_LOG2)
   ) u_out_fifo (
       .clk      (clk),
@@ -256,20 +247,9 @@ module itz_fft (
       .in_data  (result),
       .out_valid(fifo_valid),
       .out_ready(out_ready || !out_enable),
-      .out_data (fifo_work),
+      .out_data (fifo_data),
       .level    (fifo_level)
   );
-
-  // Sign-extend the output fields to the port
-  generate
-    for (field = 0; field < FIELDS; field = field + 1) begin : g_out_field
-      wire [WORK_W-1:0] narrow = fifo_work[WORK_W*field+:WORK_W];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [DATA_W+WORK_W-1:0] extended = {{DATA_W{narrow[WORK_W-1]}}, narrow};
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign fifo_data[DATA_W*field+:DATA_W] = extended[DATA_W-1:0];
-    end
-  endgenerate
 
   // Aborted jobs drain the buffer without showing it to the client
   assign out_pop = fifo_valid && (out_ready || !out_enable);

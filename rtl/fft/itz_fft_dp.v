@@ -1,24 +1,22 @@
 // FFT butterfly datapath
 
-module itz_fft_dp #(
-    parameter integer LOG2N_MAX = 14,
-    parameter integer DATA_W    = 18
-) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     pass_start,
-    input  wire                     first_pass,
-    input  wire                     radix2,
-    input  wire                     inverse,
-    input  wire                     in_capture,
-    input  wire [     8*DATA_W-1:0] in_data,
-    input  wire [     8*DATA_W-1:0] rd_lanes,
-    input  wire [(LOG2N_MAX-2)-1:0] twiddle_base,
-    input  wire                     data_valid,
-    output wire [     8*DATA_W-1:0] result,
-    output wire [              4:0] job_exp
+module itz_fft_dp (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         pass_start,
+    input  wire         first_pass,
+    input  wire         radix2,
+    input  wire         inverse,
+    input  wire         in_capture,
+    input  wire [143:0] in_data,
+    input  wire [143:0] rd_lanes,
+    input  wire [107:0] twiddle,
+    input  wire         data_valid,
+    output wire [143:0] result,
+    output wire [  4:0] job_exp
 );
 
+  localparam integer DATA_W = 18;
   localparam integer CPLX_W = 2 * DATA_W;
   localparam integer BEAT_W = 4 * CPLX_W;
   localparam integer TWIDDLE_W = 18;
@@ -57,22 +55,11 @@ module itz_fft_dp #(
   reg        [ DATA_W-1:0] pair_reg       [0:3];
   reg                      pair_valid_reg;
 
-  wire       [      107:0] twiddle;
   wire       [SHIFT_W-1:0] shift_now;
   wire       [ DATA_W-1:0] pair_max       [0:3];
   wire       [ DATA_W-1:0] quad_max_lo;
   wire       [ DATA_W-1:0] quad_max_hi;
   wire       [ DATA_W-1:0] quad_max;
-
-  itz_fft_twiddle #(
-      .LOG2N_MAX(LOG2N_MAX)
-  ) u_twiddle (
-      .clk         (clk),
-      .radix2      (radix2),
-      .inverse     (inverse),
-      .twiddle_base(twiddle_base),
-      .twiddle     (twiddle)
-  );
 
   // Capture input beats
   always @(posedge clk) begin

@@ -1,22 +1,21 @@
 // FFT ping-pong bank memory
 
 module itz_fft_mem #(
-    parameter integer LOG2N_MAX = 14,
-    parameter integer DATA_W    = 18
+    parameter integer LOG2N_MAX = 14
 ) (
     input  wire                       clk,
     input  wire [                7:0] bank_en,
     input  wire [                7:0] bank_we,
     input  wire [8*(LOG2N_MAX-2)-1:0] bank_addr,
-    input  wire [       8*DATA_W-1:0] wr_lanes,
+    input  wire [              143:0] wr_lanes,
     input  wire [                1:0] wr_rotate,
     input  wire                       wr_swap,
     input  wire [                1:0] rd_rotate,
     input  wire                       rd_set,
-    output wire [       8*DATA_W-1:0] rd_lanes
+    output wire [              143:0] rd_lanes
 );
 
-  localparam integer CPLX_W = 2 * DATA_W;
+  localparam integer CPLX_W = 36;
   localparam integer ADDR_W = LOG2N_MAX - 2;
   localparam integer DEPTH = 1 << ADDR_W;
 
