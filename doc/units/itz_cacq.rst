@@ -323,8 +323,8 @@ deduplication about 300 cycles.
 The search holds its priority on the engine, so fine acquisition jobs add at
 most one job in five. That case is not measured by the unit test.
 
-Reduced size
-------------
+Transform size
+--------------
 
 The spectra, the accumulator and the bin arithmetic follow from the same
 ``ITZ_FFT_LOG2N_MAX`` in ``rtl/itz_defs.vh`` as ``itz_fft`` (14 unless it is
@@ -341,65 +341,33 @@ like any other field out of range. The bins are the low ``Lmax`` bits of each
 offset keeps its 14-bit field in the staging table and in the candidate
 record.
 
-The datapath between the transforms follows from ``ITZ_FFT_WORK_W``, the
-working width W of I and Q in ``itz_fft`` (18 unless it is defined ahead of
-``rtl/itz_defs.vh``). The unit keeps the low W bits of each 18-bit field of
-``fft_out_data`` and of the feeder beats, and it sign-extends the fields of
-``fft_in_data`` from W bits. With W below 18 the following change:
-
-* The spectrum banks hold words of 2W bits and the input FIFO beats of 8W
-  bits.
-* The product feeder multiplies W-bit operands and drops W + 3 bits of the
-  rounded sum, which keeps the two sign bits of the full size.
-* The code chips are ``+/-(2^(W-5) - 1)``, just under half the FFT input
-  bound, as 8,191 is at full size.
-* The accumulator squares W-bit lanes, drops the same 10 bits of the power
-  and adds it into cells of 2W - 4 bits (32 at full size). The cells are
-  zero-extended to 32 bits on their way to the peak search, so synthesis
-  removes the upper bits of its compares and sums.
-
-The snapshot feeder keeps its wipe products, whose sums reach a magnitude of
-496, so at W below 13 they can exceed the FFT input bound of ``2^(W-4)``. The sequencer, the feeders, the
-peak search, the staging table and the candidate queue keep their widths.
-
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Full size
-     - Layout size
+     - 256 points
    * - ``ITZ_FFT_LOG2N_MAX``
      - 14
      - 8
-   * - ``ITZ_FFT_WORK_W``
-     - 18
-     - 10
    * - Largest transform
      - 16,384 points
      - 256 points
    * - Spectrum bank
      - 4,096 x 36
-     - 64 x 20
+     - 64 x 36
    * - Accumulator bank
      - 2,048 x 32
-     - 32 x 16
-   * - Spectrum product, lane square
-     - 18 x 18 bits
-     - 10 x 10 bits
-   * - Input FIFO
-     - 16 x 144
-     - 16 x 80
+     - 32 x 32
    * - Largest group, accumulator planes
      - 128
      - 4 (N = 64)
 
-The layout size is set by ``REDUCED_itz_cacq`` in ``syn/config.mk`` and used
-only by the layout of the unit on its own. It is never a product build,
-because the host registers and ``itz_fft`` in ``itz_gnss`` keep the full size
-and the interface specification allows log2 N up to 14. The layout size of
-``itz_fft`` has a working width of 12, so the two layout sizes are not meant
-to be connected. The synthesis figures of both sizes are in
-``doc/units/timing.rst``. The unit has not been simulated at a reduced size.
+The host registers and ``itz_fft`` in ``itz_gnss`` keep the full size, and
+the interface specification allows log2 N up to 14. The datapath between the
+transforms keeps 18-bit I and Q and 32-bit cells at every size. The unit stays
+above 40,000 cells at 256 points, so it is laid out at full size by its
+sub-modules (``doc/units/timing.rst``, Layout).
 
 Verification
 ------------

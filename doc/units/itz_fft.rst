@@ -156,8 +156,8 @@ that have not started are not run. A beat that completes its handshake in
 the abort cycle counts as transferred, and ``out_valid`` stays low from the
 next cycle on.
 
-Reduced size
-------------
+Transform size
+--------------
 
 The size of the memory follows from ``ITZ_FFT_LOG2N_MAX`` in
 ``rtl/itz_defs.vh``, the log2 of the largest transform. It is 14 unless it is
@@ -170,18 +170,6 @@ bit ``ITZ_FFT_LOG2N_MAX - 1``. The twiddle tables keep the step of 16,384
 points at every size. The index of a smaller transform is scaled up to that
 step, so its low bits are constant and synthesis removes what they feed.
 
-The width of I and Q inside the engine follows from ``ITZ_FFT_WORK_W`` in the
-same file, 18 unless it is defined ahead of it. It sets the width of the bank
-words, the pass shift, the butterfly adders, the data operand of the twiddle
-products, the pass maximum and the output buffer. The twiddles keep 18 bits,
-and the products are rounded at the same bit as at full size. The pass shift
-keeps four bits of headroom below the top of the working width, so an input
-must satisfy ``|I|, |Q| < 2^(ITZ_FFT_WORK_W - 4)``. The ports keep their
-18-bit fields. The engine takes the low ``ITZ_FFT_WORK_W`` bits of each input
-field and sign-extends each output field from that width. A narrower engine
-therefore runs the same schedule through the same stages and the same twelve
-butterfly multipliers.
-
 The four lanes and the eight banks are not reduced. Every beat reads one word
 from each bank of one set and writes one word into each bank of the other,
 and the bank of a position is the sum of its base-4 digits, so fewer lanes
@@ -192,39 +180,26 @@ would need another bank schedule.
 
    * - Figure
      - Full size
-     - Layout size
+     - 256 points
    * - ``ITZ_FFT_LOG2N_MAX``
      - 14
      - 8
-   * - ``ITZ_FFT_WORK_W``
-     - 18
-     - 12
    * - Largest transform and batch
      - 16,384 points
      - 256 points
    * - Bank
      - 4,096 x 36
-     - 64 x 24
+     - 64 x 36
    * - Bank address, position
      - 12 bits, 14 bits
      - 6 bits, 8 bits
-   * - Butterfly product
-     - 18 x 18 bits
-     - 12 x 18 bits
-   * - Output buffer
-     - 16 x 144
-     - 16 x 96
 
-The layout size is set by ``REDUCED_itz_fft`` in ``syn/config.mk`` and used
-only by the layout of the unit on its own. It is never a product build. The
-other units of ``itz_gnss`` keep the full size, so a job with L above
-``ITZ_FFT_LOG2N_MAX`` or ``B x 2^L`` above ``2^ITZ_FFT_LOG2N_MAX`` is illegal
-in that build, and so is an input sample with ``|I|`` or ``|Q|`` of
-``2^(ITZ_FFT_WORK_W - 4)`` or more. The hardware does not check either, and the bound
-assertions check only the limits of the full size. The layout size has
-narrower carry chains, so its butterfly and product paths can be expected to
-keep more setup slack than at full size. The synthesis figures of both sizes are in
-``doc/units/timing.rst``. The unit has not been simulated at a reduced size.
+The other units of ``itz_gnss`` keep the full size, so in a build with a
+smaller ``ITZ_FFT_LOG2N_MAX`` a job with L above it or ``B x 2^L`` above
+``2^ITZ_FFT_LOG2N_MAX`` is illegal. The hardware does not check either, and
+the bound assertions check only the limits of the full size. I and Q keep 18
+bits at every size. The unit stays above 40,000 cells at 256 points, so it is
+laid out at full size by its sub-modules (``doc/units/timing.rst``, Layout).
 
 Verification
 ------------
