@@ -110,10 +110,10 @@ gls:
 gls-rtl:
 	@scripts/gls.sh rtl 1 && scripts/gls.sh rtl 0
 
-# Lay out the units one at a time, itz_trk and itz_fft at reduced size: make pnr, or make pnr U=meas
-# itz_cacq, itz_facq, itz_loop and itz_host stay past 40,000 cells at their reduced sizes and are
-# left out (make pnr U=host still lays one out).
-PNR_UNITS := meas rsmp fe code sync trk fft
+# Lay out the units one at a time: make pnr, make pnr U=meas, or one sub-module with make pnr U=fft/itz_fft_dp
+# itz_trk is laid out at reduced size, and itz_fft, itz_cacq, itz_loop and itz_host by the sub-modules
+# of syn/config.mk. itz_facq is left out.
+PNR_UNITS := meas rsmp fe code sync trk fft cacq loop host
 
 pnr:
 	@scripts/pnr.sh $(if $(U),$(U),$(PNR_UNITS))

@@ -21,16 +21,20 @@ export ADDER_MAP_FILE :=
 # Reduced sizes of the units past 40,000 cells, set with REDUCED=1 for layout
 # itz_trk keeps one lane of four channels and two dump records (31,677 cells), because two lanes
 # of 16 channels took 78,691 cells and the eight-record dump FIFO alone about 14,000.
-# itz_loop, itz_host and itz_facq stay past 40,000 cells at their sizes (doc/units/timing.rst).
 REDUCED_itz_trk = ITZ_NUM_CH=4 ITZ_CH_W=2 ITZ_NUM_LANES=1 ITZ_LANE_W=1 ITZ_TRK_DUMP_DEPTH_LOG2=1
-REDUCED_itz_loop = ITZ_NUM_CH=16 ITZ_CH_W=4
-REDUCED_itz_host = ITZ_NUM_CH=33
 REDUCED_itz_facq = ITZ_FA_SLOTS=2
-REDUCED_itz_fft = ITZ_FFT_LOG2N_MAX=8 ITZ_FFT_WORK_W=12
-REDUCED_itz_cacq = ITZ_FFT_LOG2N_MAX=8 ITZ_FFT_WORK_W=10
 ifeq ($(REDUCED),1)
 export VERILOG_DEFINES += $(addprefix -D,$(REDUCED_$(DESIGN_NAME)))
 endif
+
+# Units laid out by their sub-modules at full size, each below 40,000 cells
+# These units stay past 40,000 cells at every product size. A shared module takes the
+# parameters of its instance from a PARAMS line.
+SUBMODULES_itz_fft = itz_fft_dp itz_fft_twiddle itz_fifo itz_fft_mem itz_fft_ctrl
+PARAMS_itz_fft/itz_fifo = WIDTH 144 DEPTH_LOG2 4
+SUBMODULES_itz_cacq = itz_cacq_prod_feed itz_cacq_accum itz_cacq_seq itz_cacq_peak itz_cacq_snap_feed \
+                      itz_cacq_code_feed itz_cacq_stage itz_cacq_spectrum itz_cacq_queue
+PARAMS_itz_cacq/itz_cacq_queue = WIDTH 384 DEPTH_LOG2 4
 
 # RAM macros
 FAKE_RAMS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
