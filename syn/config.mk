@@ -29,12 +29,15 @@ endif
 
 # Units laid out by their sub-modules at full size, each below 40,000 cells
 # These units stay past 40,000 cells at every product size. A shared module takes the
-# parameters of its instance from a PARAMS line.
+# parameters of its instance from a PARAMS line. The input FIFO of itz_cacq is the output
+# buffer of itz_fft with the same parameters, so it is laid out once.
 SUBMODULES_itz_fft = itz_fft_dp itz_fft_twiddle itz_fifo itz_fft_mem itz_fft_ctrl
 PARAMS_itz_fft/itz_fifo = WIDTH 144 DEPTH_LOG2 4
 SUBMODULES_itz_cacq = itz_cacq_prod_feed itz_cacq_accum itz_cacq_seq itz_cacq_peak itz_cacq_snap_feed \
                       itz_cacq_code_feed itz_cacq_stage itz_cacq_spectrum itz_cacq_queue
 PARAMS_itz_cacq/itz_cacq_queue = WIDTH 384 DEPTH_LOG2 4
+SUBMODULES_itz_loop = itz_loop_filter itz_loop_datapath itz_loop_command itz_loop_context
+SUBMODULES_itz_host = itz_host_dma itz_host_glob itz_host_chan itz_host_own itz_host_obs itz_host_irq
 
 # RAM macros
 FAKE_RAMS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
