@@ -54,7 +54,7 @@ for test in "$@"; do
     # CPU seconds of the build (Verilator and the C++ compiler), from the shell's timer of child processes
     build_status=0
     TIMEFORMAT="%U %S"
-    { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags \
+    { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags ${TB_DEFINES:-} \
         -I"$rtl_root" -I"$dir" -Idv/sva -I"$gen_dir" -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
         -Mdir "$out/obj" -j "${VERILATOR_JOBS:-$(nproc)}" $split_flags -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \

@@ -1,24 +1,24 @@
 // Tracking unit checker
 
 module itz_trk_sva #(
-    parameter int NUM_CH = 48,
+    parameter int NUM_CH = `ITZ_NUM_CH,
     parameter int BLK_W = 39,
-    parameter int LANES = 8
+    parameter int LANES = `ITZ_NUM_LANES
 ) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    cmd_valid,
     input logic                    cmd_ready,
     input logic [1:0]              cmd_kind,
-    input logic [5:0]              cmd_ch,
+    input logic [`ITZ_CH_W-1:0]    cmd_ch,
     input logic                    dump_valid,
     input logic                    dump_ready,
     input logic [454:0]            fifo_out,
     input logic                    dump_push,
     input logic                    fifo_in_ready,
     input logic                    disp_valid,
-    input logic [2:0]              disp_lane,
-    input logic [5:0]              disp_ch,
+    input logic [`ITZ_LANE_W-1:0]  disp_lane,
+    input logic [`ITZ_CH_W-1:0]    disp_ch,
     input logic [LANES-1:0]        lane_busy,
     input logic                    wb_valid,
     input logic [NUM_CH-1:0]       chan_active,
@@ -30,7 +30,7 @@ module itz_trk_sva #(
     input logic                    state_overrun_valid,
     input logic [BLK_W-1:0]        state_overrun_block,
     input logic                    stop_valid,
-    input logic [5:0]              stop_ch,
+    input logic [`ITZ_CH_W-1:0]    stop_ch,
     input logic                    latch_valid,
     input logic                    ring_rd_en
 );

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write samples, codes, commands and expected results for the itz_trk testbench."""
 import os
+import re
 import sys
 
 import numpy as np
@@ -100,7 +101,30 @@ def fmt_start(cmd):
         terms["code_freq"], terms["code_rate"], terms["code_jerk"], st.sec, start)
 
 
+def channel_count():
+    """Channels of the build, from -DITZ_NUM_CH in TB_DEFINES (48 unless given)."""
+    match = re.search(r"-DITZ_NUM_CH=(\d+)", os.environ.get("TB_DEFINES", ""))
+    return int(match.group(1)) if match else 48
+
+
+def fit_channels(sc, count):
+    """Map the channels of a scenario onto 0 to count - 1 in the order of their first start."""
+    order = []
+    for cmd in sorted(sc.cmds, key=lambda c: c[0]):
+        if cmd[1] == "S" and cmd[2] not in order:
+            order.append(cmd[2])
+    mapping = {ch: index for index, ch in enumerate(order[:count])}
+    sc.cmds = [(cmd[0], cmd[1], mapping[cmd[2]]) + tuple(cmd[3:])
+               for cmd in sc.cmds if cmd[2] in mapping]
+    sc.channels = [dict(chan, ch=mapping[chan["ch"]]) for chan in sc.channels if chan["ch"] in mapping]
+    sc.stops = [(mapping[ch], reason) for ch, reason in sc.stops if ch in mapping]
+    if len(order) > count:
+        print("%s: channels %s left out at %d channels" % (sc.name, sorted(order[count:]), count))
+
+
 def write_scenario(out, sc, samples, slots):
+    if channel_count() < 48:
+        fit_channels(sc, channel_count())
     path = os.path.join(out, sc.name)
     os.makedirs(path, exist_ok=True)
     with open(os.path.join(path, "cfg.txt"), "w") as f:
