@@ -87,69 +87,72 @@ Targets and tests not met
   units changed after that run and were synthesized again by the same target.
   The unit netlists are not optimized across unit boundaries, which gives
   about 7 % more cells than a flat run.
-- ``itz_meas``, ``itz_rsmp``, ``itz_fe``, ``itz_code`` and ``itz_sync`` pass
-  their layouts (``make pnr U=<unit>``, ``doc/units/timing.rst``, Layout
-  results), each with at most 10 ps of hold slack at BC, because hold repair
-  stops at its 5 ps margin (20 ps for ``itz_rsmp``) and the routed wires
-  take part of it. ``itz_sync`` routed in a resumed run: its detailed router
-  was started again on the global-routing database of the run whose clock
-  tree stage passed. The ``itz_rsmp`` layout is that of the RTL before its
-  snapshot-valid and word-count outputs were added for the search refusal of
-  ``itz_cacq``, and it has not been laid out again. ``itz_code`` and
-  ``itz_fe`` take the macro clock drivers, which no routed layout of the
-  other units has used. ``itz_sync`` and the reduced ``itz_trk`` keep the
-  stock tree, because there the drivers cost 448 and 134 hold buffers, and
-  ``itz_host`` and ``itz_loop`` have not been run with them.
-- Of the units past 40,000 cells only ``itz_trk`` has been laid out, at its
-  reduced size of one lane and four channels with a dump FIFO of two records
-  (``make pnr U=trk``: 39,762 cells and 32 macros, every net routed, no DRC,
-  0.9 ps of hold slack at BC). ``itz_fft`` has not been laid out at its
-  reduced size (34,373 cells at 256 points and a working width of 12 bits),
-  because the other layouts took the time. The reduced RTL has not been
-  simulated. Every reduced size has been synthesized (``REDUCED=1
-  scripts/synth.sh``) and passes the layout-size pass of ``make elab``.
-  With one lane, the multiplexers between lanes are not in the ``itz_trk``
-  layout. The bound checkers of ``itz_trk`` and ``itz_loop`` keep the full
-  channel and lane widths, so they do not apply at a reduced size. At two
-  fine slots, Verilator reports 74 places in ``itz_facq`` where a 3-bit
-  slot number indexes a two-entry array, and whether a slot number can
-  exceed 1 there has not been checked. A reduced width shortens the
-  multipliers of ``itz_fft``, so its layout would not show the timing of
-  the full-width datapath after routing.
-- ``itz_loop``, ``itz_host`` and ``itz_facq`` stay above 40,000 cells at
-  their reduced sizes, so they cannot be laid out in the memory that one run
-  can have on the build machine. ``itz_loop`` has 58,635 cells at 16
-  channels and 55,912 at four, ``itz_host`` 50,459 at 33 channels and
-  ``itz_facq`` 193,658 at two fine slots (``REDUCED=1 scripts/synth.sh
-  itz_<unit> rtl/<unit>/<unit>.f "" red_<unit>``, and ``red_loop_c4`` for
-  four channels). Most of their cells are in logic that every channel or
-  slot shares and that no size macro reaches: the discriminators, filter and
-  multiplier of the loop engine, the global registers and the three record
-  rings, and the rate transform, symbol signs and residual Doppler client of
-  the fine engine (``doc/units/timing.rst``, Reduced sizes).
-- ``itz_cacq`` stays above 40,000 cells at its reduced size. With a largest
-  transform of 256 points and a working width of 10 bits it has 61,816
-  cells (``REDUCED=1 scripts/synth.sh itz_cacq rtl/cacq/cacq.f ""
-  red_cacq8w10``), down from 107,444 at the full width. The rest is held by
-  logic that neither size reaches, chiefly the snapshot and code feeders,
-  the peak search with its threshold multipliers, the staging table logic
-  and the sequencer (hierarchical breakdown in ``doc/units/timing.rst``,
-  Reduced sizes). Its layout may need more memory than one run can be
-  given, because a unit of about 60,000 cells takes some 18 GB in the flow.
-  ``itz_fft`` comes to 34,373 cells at 256 points and 12 bits
-  (``red_fft8w12``).
-- A reduced ``itz_fft`` or ``itz_cacq`` is a layout-only build and never a
-  product. ``itz_fft`` does not check a job of more than
-  ``2^ITZ_FFT_LOG2N_MAX`` points, and ``itz_cacq`` refuses a go with log2 N
-  above that size, while the host registers and ``itz_facq`` keep the
-  range of the interface specification (log2 N from 6 to 14, fine transforms
-  up to 1,024 points). Below a working width of 18 both units keep only the
-  low ``ITZ_FFT_WORK_W`` bits of each 18-bit sample field, and a sample with
-  ``|I|`` or ``|Q|`` of ``2^(ITZ_FFT_WORK_W - 4)`` or more can overflow the
-  FFT. At the layout
-  width of ``itz_cacq`` (10 bits) the wipe products of its snapshot feeder
-  reach 496 and exceed that bound. The two layout sizes have different
-  working widths and are not meant to be connected.
+- ``itz_meas``, ``itz_fe``, ``itz_code`` and ``itz_sync`` pass their
+  layouts (``make pnr U=<unit>``, ``doc/units/timing.rst``, Layout results),
+  each with at most 10 ps of hold slack at BC, because hold repair stops at
+  its 5 ps margin and the routed wires take part of it. ``itz_sync`` routed
+  in a resumed run: its detailed router was started again on the
+  global-routing database of the run whose clock tree stage passed.
+  ``itz_code`` and ``itz_fe`` take the macro clock drivers, which no routed
+  layout of the other units has used. ``itz_sync`` and the reduced
+  ``itz_trk`` keep the stock tree, because there the drivers cost 448 and
+  134 hold buffers.
+- ``make pnr U=rsmp`` fails hold at BC by 20.7 ps on the write data of the
+  snapshot RAM, because the routed wires took about 40 ps of the 20 ps hold
+  margin that repair left at those pins.
+- ``itz_trk`` is laid out at one lane and four channels with a dump FIFO of
+  two records (``make pnr U=trk``), so the multiplexers between lanes are not
+  in its layout.
+- ``itz_facq`` is not laid out, because it stays past 40,000 cells at two
+  fine slots (193,658 cells) and has no sub-module list in
+  ``syn/config.mk``. At two fine slots, Verilator reports 74 places where a
+  3-bit slot number indexes a two-entry array, and whether a slot number can
+  exceed 1 there has not been checked.
+- ``make pnr U=fft/itz_fft_dp`` (30,346 cells after synthesis) has no
+  result yet, because its run has not ended.
+- These layout entries have not been run, because the layouts run one at a
+  time (about 30,000 cells an hour on the build machine) and the time went
+  to the entries above (cell counts from hierarchical synthesis,
+  ``doc/units/timing.rst``, Sub-modules):
+
+  - ``make pnr U=fft/itz_fft_twiddle``, 28,541 cells.
+  - ``make pnr U=fft/itz_fifo``, 12,662 cells, which is also the input FIFO
+    of ``itz_cacq``.
+  - ``make pnr U=fft/itz_fft_mem``, 3,654 cells with 16 macros.
+  - ``make pnr U=fft/itz_fft_ctrl``, 1,969 cells.
+  - ``make pnr U=cacq/itz_cacq_prod_feed``, 37,071 cells.
+  - ``make pnr U=cacq/itz_cacq_accum``, 32,491 cells with 8 macros.
+  - ``make pnr U=cacq/itz_cacq_seq``, 18,301 cells.
+  - ``make pnr U=cacq/itz_cacq_peak``, 11,093 cells.
+  - ``make pnr U=cacq/itz_cacq_snap_feed``, 8,053 cells.
+  - ``make pnr U=cacq/itz_cacq_code_feed``, 6,831 cells.
+  - ``make pnr U=cacq/itz_cacq_stage``, 4,394 cells with its register files.
+  - ``make pnr U=cacq/itz_cacq_spectrum``, 1,745 cells with 8 macros.
+  - ``make pnr U=cacq/itz_cacq_queue``, a 16 x 384 register file queue.
+  - ``make pnr U=loop/itz_loop_filter``, 21,206 cells.
+  - ``make pnr U=loop/itz_loop_datapath``, 24,353 cells.
+  - ``make pnr U=loop/itz_loop_command``, 8,975 cells.
+  - ``make pnr U=loop/itz_loop_context``, 4,864 cells with its macro.
+  - ``make pnr U=host/itz_host_dma``, 23,866 cells.
+  - ``make pnr U=host/itz_host_glob``, 13,769 cells.
+  - ``make pnr U=host/itz_host_chan``, 11,638 cells with its macros.
+  - ``make pnr U=host/itz_host_own``, 5,020 cells.
+  - ``make pnr U=host/itz_host_obs``, 965 cells.
+  - ``make pnr U=host/itz_host_irq``, the interrupt logic.
+
+- The logic that a unit top holds itself is in no layout entry, because a
+  sub-module layout covers only the modules below the top: 620 cells of
+  ``itz_fft``, 3,762 of ``itz_cacq`` (with the candidate queue logic and the
+  descriptor FIFO), 865 of ``itz_host`` and 15,238 of ``itz_loop``, whose
+  ``itz_loop_engine`` and ``itz_loop_update`` stay past 40,000 cells with the
+  modules below them.
+- A sub-module layout times every port against the 30 % and 5 % external
+  delays of a unit port, although its neighbours are mostly other
+  sub-modules of the same unit, so a path between two sub-modules without a
+  register between them is timed against less of the period than it has.
+  ``itz_fft_dp`` on its own keeps only 70 ps of WC setup slack after
+  synthesis, on the ``twiddle`` input into the butterfly products, which in
+  the unit comes straight from the registers of ``itz_fft_twiddle``.
 - The port delays of ``syn/constraint.sdc`` refer to the clock pin of one
   flip-flop of the unit (the first in name order), which stands for the
   flip-flops of the neighbouring units. The skew between that flip-flop

@@ -676,13 +676,17 @@ out one unit with::
 
    make pnr U=meas
 
-and the units that fit the build machine with ``make pnr`` (``meas``,
-``rsmp``, ``fe``, ``code`` and ``sync`` at full size, then ``trk`` and
-``fft`` at reduced size). ``itz_cacq``, ``itz_facq``, ``itz_loop`` and
-``itz_host`` stay past 40,000 cells at their reduced sizes, and ``make pnr
-U=<unit>`` still lays one of them out at that size. The script
-``scripts/pnr.sh`` runs synthesis, floorplan, placement, clock tree synthesis and detailed routing in
-``build/pnr/itz_<unit>/``. It then loads the routed database in OpenROAD
+and every unit except ``itz_facq`` with ``make pnr``. ``itz_meas``,
+``itz_rsmp``, ``itz_fe``, ``itz_code`` and ``itz_sync`` are laid out whole at
+full size and ``itz_trk`` at a reduced size (Reduced sizes below).
+``itz_fft``, ``itz_cacq``, ``itz_loop`` and ``itz_host`` are laid out by their sub-modules
+at full size and width (Sub-modules below), and you lay out one sub-module
+with::
+
+   make pnr U=fft/itz_fft_dp
+
+The script ``scripts/pnr.sh`` runs synthesis, floorplan, placement, clock
+tree synthesis and detailed routing in ``build/pnr/<design>/``. It then loads the routed database in OpenROAD
 (``syn/pnr_check.tcl``), counts the signal nets that have no wire, checks that
 every data port carries a minimum and a maximum delay, extracts parasitics
 with the RC rules of the platform and times the unit at the slow (WC) and fast
@@ -707,11 +711,12 @@ Reduced sizes
 ~~~~~~~~~~~~~
 
 A unit of about 60,000 cells takes some 18 GB in the flow, more than the
-build machine can give one run, so the units past 40,000 cells are laid out
-at reduced sizes. ``scripts/pnr.sh`` passes ``REDUCED=1`` for them, and
-``syn/config.mk`` then defines smaller counts ahead of ``rtl/itz_defs.vh``,
-whose size macros are guarded with ``ifndef``. Both sizes build from the
-same RTL, and every other target builds the full size.
+build machine can give one run, so a unit past 40,000 cells is laid out at a
+smaller product size where one exists, and otherwise by its sub-modules
+(next section). ``scripts/pnr.sh`` passes ``REDUCED=1`` for a unit with a
+``REDUCED`` line in ``syn/config.mk``, which then defines smaller counts ahead
+of ``rtl/itz_defs.vh``, whose size macros are guarded with ``ifndef``. Both
+sizes build from the same RTL, and every other target builds the full size.
 
 .. list-table::
    :header-rows: 1
@@ -724,123 +729,64 @@ same RTL, and every other target builds the full size.
      - 4 channels (``ITZ_NUM_CH=4``, ``ITZ_CH_W=2``), 1 lane
        (``ITZ_NUM_LANES=1``, ``ITZ_LANE_W=1``), dump FIFO of 2 records
        (``ITZ_TRK_DUMP_DEPTH_LOG2=1``, in ``rtl/trk/itz_trk_defs.vh``)
-   * - ``itz_loop``
-     - 48 channels
-     - 16 channels
-   * - ``itz_host``
-     - 48 channels
-     - 33 channels, the least that the split overrun and status words of
-       ``itz_host_glob`` accept
    * - ``itz_facq``
      - 8 fine slots
-     - 2 fine slots (``ITZ_FA_SLOTS=2``)
-   * - ``itz_fft``
-     - largest transform of 16,384 points, I and Q of 18 bits
-     - 256 points (``ITZ_FFT_LOG2N_MAX=8``), I and Q of 12 bits inside the
-       unit (``ITZ_FFT_WORK_W=12``)
-   * - ``itz_cacq``
-     - largest transform of 16,384 points, I and Q of 18 bits
-     - 256 points, I and Q of 10 bits inside the unit
-       (``ITZ_FFT_WORK_W=10``)
+     - 2 fine slots (``ITZ_FA_SLOTS=2``), not laid out
 
-The largest transform sets the bank depths, bin and address widths of
-``itz_fft`` and ``itz_cacq``. The working width sets the width of their
-bank words, beat buffers, adders and multiplier operands, while the four
-lanes, the eight banks, the pipeline stages and the number of multipliers
-stay as at full size (see the "Reduced size" sections of their unit
-documents). A reduced size is a layout-only build and never a product. The
-RTL has not been simulated at the reduced sizes, so a reduced layout shows
-only that the structure places and routes at the clock.
+You synthesize a unit at its layout size by setting ``REDUCED=1`` for
+``scripts/synth.sh``, and at any other size by giving the size macros in
+``VERILOG_DEFINES``, for example::
 
-You synthesize a unit at its reduced size by setting ``REDUCED=1`` for
-``scripts/synth.sh``, for example::
+   REDUCED=1 nice -n 10 scripts/synth.sh itz_trk rtl/trk/trk.f "" red_trk_l1c4f1
+   VERILOG_DEFINES="-DITZ_NUM_CH=16 -DITZ_CH_W=4" scripts/synth.sh itz_loop rtl/loop/loop.f "" red_loop
 
-   REDUCED=1 scripts/synth.sh itz_fft rtl/fft/fft.f "" red_fft
-
-The two units were synthesized at reduced size with that command, one run at
-a time beside other jobs (nicknames ``red_fft``, ``red_fft8``,
-``red_cacq8b``, ``red_fft8w12`` and ``red_cacq8w10``). The rows with a
-working width of 18 were synthesized before ``ITZ_FFT_WORK_W`` was added.
-At that width the macro leaves the logic unchanged. Yosys (``prep -flatten``,
-``opt -full``, ``stat -width``, with the RAM wrappers as black boxes) counts
-the same cells of every type and width in both units before and after it. The full-size rows repeat the per-unit
-timing table above, with the macros of the ``make synth`` table.
+The tables below give the smaller sizes that were synthesized this way,
+beside other jobs. An empty third argument makes the script pass
+``HIGH_DYNAMIC 1``, the default of every unit that has the parameter, so
+these runs build the same logic as the layout, which passes no top
+parameter. Wall time and peak memory are those of the synthesis run. The
+full-size rows of ``itz_fft`` and ``itz_cacq`` repeat the per-unit timing
+table above, with the macros of the ``make synth`` table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - ``ITZ_FFT_LOG2N_MAX``
-     - ``ITZ_FFT_WORK_W``
      - Cells
      - Area (um2)
      - Macros
      - WC setup slack (ps)
    * - ``itz_fft``
      - 14
-     - 18
      - 72,161
      - 62,768
      - 16 x ``fakeram7_2048x39``
      - 639
    * - ``itz_fft``
      - 10
-     - 18
      - 68,324
      - 30,714
      - 8 x ``fakeram7_256x256``
      - 561
    * - ``itz_fft``
      - 8
-     - 18
      - 50,322
      - 18,628
      - 8 x ``fakeram7_64x256``
      - 712
-   * - ``itz_fft``
-     - 8
-     - 12
-     - 34,373
-     - 16,580
-     - 8 x ``fakeram7_64x256``
-     - 702
    * - ``itz_cacq``
      - 14
-     - 18
      - 131,234
      - 99,012
      - 24 x ``fakeram7_2048x39``, 11 register files
      - 570
    * - ``itz_cacq``
      - 8
-     - 18
      - 107,444
      - 39,607
      - 16 x ``fakeram7_64x256``, 11 register files
      - 667
-   * - ``itz_cacq``
-     - 8
-     - 10
-     - 61,816
-     - 33,896
-     - 16 x ``fakeram7_64x256``, 11 register files
-     - 796
-
-The worst path of the reduced ``itz_fft`` runs from the ``a_job_valid``
-input to the ``a_job_ready`` output through the arbitration, and that of
-the reduced ``itz_cacq`` from the ``cmd_mask_count`` input to the Doppler
-registers of the staging table. Neither path depends on the working width.
-
-``itz_trk``, ``itz_loop``, ``itz_host`` and ``itz_facq`` were synthesized
-at their layout sizes with the same script, beside the background synthesis
-and layout and at most one other synthesis run, for example::
-
-   REDUCED=1 nice -n 10 scripts/synth.sh itz_host rtl/host/host.f "" red_host
-
-The nickname of each run is in the table. An empty third argument makes
-the script pass ``HIGH_DYNAMIC 1``, which is the default of all four units,
-so these runs build the same logic as the layout, which passes no top
-parameter. Wall time and peak memory are those of the synthesis run.
 
 .. list-table::
    :header-rows: 1
@@ -886,7 +832,7 @@ parameter. Wall time and peak memory are those of the synthesis run.
      - 226 s, 490 MB
      - ``red_loop``
    * - ``itz_loop``
-     - 4 channels (``ITZ_NUM_CH=4``, ``ITZ_CH_W=2``), not a layout size
+     - 4 channels (``ITZ_NUM_CH=4``, ``ITZ_CH_W=2``)
      - 55,912
      - 15,526
      - 4 x ``fakeram7_64x256``, 9 x ``fakeregfile_64x64``
@@ -951,23 +897,26 @@ two records, which keeps both pointers and the full and empty flags. With
 one lane the ring slot, write-back and dump multiplexers between lanes
 reduce to wires, so the layout does not show their timing.
 
-``itz_loop``, ``itz_host`` and ``itz_facq`` stay past 40,000 cells, because
-most of their logic is shared by every channel or slot and no size macro
-reaches it. Against the full-size cell counts, a channel of ``itz_loop``
-costs about 200 cells and one of ``itz_host`` about 280 cells. The run of
-``itz_loop`` at four channels (its line in ``syn/config.mk`` set to that
-size for the run) gave 55,912 cells. A straight line through the counts of
-``itz_host`` leaves about 41,000 cells with no channel at all, and the unit
-cannot go below 33 channels anyway. Two fine slots are the least that keep
-the slot logic of ``itz_facq``, and they save only 6,537 of its 200,195
-cells. These three units are therefore not laid out at present.
+``itz_fft``, ``itz_cacq``, ``itz_loop``, ``itz_host`` and ``itz_facq`` stay
+past 40,000 cells at every size, because most of their logic does not
+depend on a size macro. In ``itz_fft`` and ``itz_cacq`` that is the
+full-width datapath (the butterfly and twiddle products, the output buffer,
+the spectrum products and the lane squares), which keeps 18-bit I and Q at
+every transform size. In ``itz_loop``, ``itz_host`` and ``itz_facq`` it is
+the logic that every channel or slot shares. Against the full-size cell
+counts, a channel of ``itz_loop`` costs about 200 cells and one of
+``itz_host`` about 280 cells. ``itz_loop`` has 55,912 cells at four channels,
+a straight line through the counts of ``itz_host`` leaves about 41,000 cells
+with no channel at all, and the unit cannot go below 33 channels anyway. Two
+fine slots are the least that keep the slot logic of ``itz_facq``, and they
+save only 6,537 of its 200,195 cells.
 
-Every layout size elaborates without error, undriven net or latch in the
-layout-size pass of ``make elab`` (slang with ``-Wwidth-expand`` as an error,
-then the Yosys checks of the full build). A Verilator ``-Wall`` lint of each
-unit with its layout defines (``verilator --lint-only -Wall -Irtl -D<define>
-rtl/lint_waivers.vlt <files> --top-module itz_<unit>``) reports only these
-warnings.
+The layout sizes of ``itz_trk`` and ``itz_facq`` elaborate without error,
+undriven net or latch in the layout-size pass of ``make elab`` (slang with
+``-Wwidth-expand`` as an error, then the Yosys checks of the full build). A
+Verilator ``-Wall`` lint of each unit with its layout defines (``verilator
+--lint-only -Wall -Irtl -D<define> rtl/lint_waivers.vlt <files> --top-module
+itz_<unit>``) reports only these warnings.
 
 .. list-table::
    :header-rows: 1
@@ -977,129 +926,193 @@ warnings.
    * - ``itz_trk``
      - the code acknowledge inputs of the seven absent lanes and the upper
        bits of the channel field of the dump record are unused
-   * - ``itz_loop``
-     - the 4-bit channel numbers are widened to the 6-bit addresses of the
-       64-entry state, commit and handover RAMs (5 places)
-   * - ``itz_host``
-     - none
    * - ``itz_facq``
      - the 3-bit slot numbers index two-entry slot arrays (74 places), and
        the upper bits of two slot numbers are unused
 
-Whether a slot number of ``itz_facq`` can exceed 1 at two slots has not
-been checked, because the reduced RTL is not simulated. The bound checkers
-of ``itz_trk`` and ``itz_loop`` (``dv/sva/itz_trk_sva.sv``,
-``dv/sva/itz_loop_sva.sv``) keep the full widths (6-bit channel numbers, and
-48 channels and 3-bit lane numbers in ``itz_trk``), so they do not apply at
-a layout size. Those of ``itz_host`` and ``itz_facq`` take their widths from
-the size macros and lint without warnings at the layout sizes.
+The bound checkers of ``itz_trk`` (``dv/sva/itz_trk_sva.sv``) keep the full
+widths (6-bit channel numbers, 48 channels and 3-bit lane numbers), so they
+do not apply at the layout size. Those of ``itz_facq`` take their widths from
+the size macros.
 
-The tables below break the reduced units down by module. They come from
-hierarchical runs of the same command with ``SYNTH_HIERARCHICAL=1`` in the
-environment, which keep every module apart (nicknames ``hier_fft8``,
-``hier_fft8w12``, ``hier_cacq8`` and ``hier_cacq8w10``). Constants do not
-cross a module boundary in such a run, so its total is above that of the flat
-run. In ``itz_fft`` the difference is almost all of ``itz_fft_twiddle``. Its
-fine index is constant at 256 points, and the flat run removes the table
-products that it feeds. In ``itz_cacq`` the flat run can also drop the upper
-bits of the zero-extended cells in the peak search and the staging logic,
-which the hierarchical run keeps.
-The RAM wrapper rows count each macro as one cell, together with the tie
-cells of the wrappers.
+The layout size of ``itz_trk`` passes the unit testbench at that size
+(``dv/tb/trk``, four channels per scenario, 142 dumps checked against the
+model, command in ``doc/units/itz_trk.rst``, Verification). ``itz_fft``,
+``itz_cacq``, ``itz_loop`` and ``itz_host`` are laid out at full size, where
+their own unit tests run in CI.
+
+Sub-modules
+~~~~~~~~~~~
+
+``itz_fft``, ``itz_cacq``, ``itz_loop`` and ``itz_host`` are laid out at full
+size and width by their sub-modules, each from the file list of its unit
+with the same configuration and SDC as a whole unit. The ``SUBMODULES`` line
+of a unit in ``syn/config.mk`` lists them, and ``make pnr U=<unit>`` lays them
+out one after the other. ``make pnr U=<unit>/<module>`` lays out one of them,
+with ``DESIGN_NAME`` set to the module. A module that other units share takes
+the parameters of its instance from a ``PARAMS`` line and is named after its
+unit (``itz_fft_fifo`` for the ``itz_fifo`` output buffer of ``itz_fft``, in
+``build/pnr/itz_fft_fifo/``). A module synthesized on its own takes the
+default of every parameter that has no ``PARAMS`` line. Those defaults are
+the full size and, for ``HIGH_DYNAMIC``, the high-dynamic build.
+
+Every port of a sub-module carries the same 30 % and 5 % external delays as
+the port of a unit, although most of its neighbours are other sub-modules of
+the same unit. A path that crosses between two sub-modules without a register
+is therefore timed against less of the period than it has in the unit.
+
+The cell counts come from hierarchical synthesis of each unit at full size,
+for example::
+
+   SYNTH_HIERARCHICAL=1 nice -n 10 scripts/synth.sh itz_fft rtl/fft/fft.f "" hier_fft14
+
+(nicknames ``hier_fft14``, ``hier_cacq14``, ``hier_loop48`` and
+``hier_host48``), read from the hierarchy of ``synth_stat.txt``. A row counts
+the module with the modules below it. The RAM wrappers count each macro as
+one cell, together with the tie cells of the wrappers. Such a run keeps
+constants from crossing a module boundary, so its counts can be above those
+of a module synthesized on its own. ``itz_fft_dp`` on its own has 30,346
+cells (``scripts/synth.sh itz_fft_dp rtl/fft/fft.f "" sub_fft_dp``).
 
 .. list-table::
    :header-rows: 1
 
-   * - ``itz_fft`` module (256 points)
-     - Cells, working width 18
-     - Cells, working width 12
-   * - ``itz_fft_dp`` without the twiddle generator
-     - 30,965
-     - 19,745
+   * - Module
+     - Cells
+     - Layout entry
+   * - ``itz_fft_dp``, butterflies and twiddle products
+     - 30,519
+     - ``make pnr U=fft/itz_fft_dp``
    * - ``itz_fft_twiddle`` and its three tables
-     - 28,248
-     - 28,248
-   * - ``itz_fifo``, output buffer
+     - 28,541
+     - ``make pnr U=fft/itz_fft_twiddle``
+   * - ``itz_fifo``, output buffer (16 x 144)
      - 12,662
-     - 8,506
-   * - ``itz_fft_mem``, bank crossbars
-     - 2,926
-     - 1,994
+     - ``make pnr U=fft/itz_fifo``
+   * - ``itz_fft_mem``, bank crossbars and 16 macros
+     - 3,654
+     - ``make pnr U=fft/itz_fft_mem``
    * - ``itz_fft_ctrl`` and its two address generators
-     - 1,070
-     - 1,008
+     - 1,969
+     - ``make pnr U=fft/itz_fft_ctrl``
    * - ``itz_fft``, arbitration and client routing
-     - 645
-     - 587
-   * - RAM wrappers
-     - 16
-     - 16
-   * - Hierarchical total
-     - 76,532
-     - 60,104
-   * - Flat run
-     - 50,322
-     - 34,373
+     - 620
+     - none
+   * - ``itz_fft`` in all
+     - 77,965
+     -
+
+The twiddle generator is instantiated by ``itz_fft`` beside the datapath,
+because the two together hold 59,060 cells.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``itz_cacq`` module (256 points)
-     - Cells, working width 18
-     - Cells, working width 10
-   * - ``itz_cacq_prod_feed``
-     - 37,152
-     - 14,266
-   * - ``itz_cacq_accum``
-     - 25,953
-     - 10,572
-   * - ``itz_fifo``, input FIFO
-     - 12,662
-     - 7,104
-   * - ``itz_cacq_peak``
-     - 10,348
-     - 10,496
-   * - ``itz_cacq_snap_feed``
-     - 7,801
-     - 7,842
-   * - ``itz_cacq_code_feed``
-     - 6,878
-     - 7,085
-   * - ``itz_cacq_stage``
-     - 4,435
-     - 4,526
-   * - ``itz_cacq``, command fields, job descriptors and candidate queue
-     - 3,762
-     - 3,461
+   * - Module
+     - Cells
+     - Layout entry
+   * - ``itz_cacq_prod_feed``, spectrum products
+     - 37,071
+     - ``make pnr U=cacq/itz_cacq_prod_feed``
+   * - ``itz_cacq_accum``, lane squares and 8 macros
+     - 32,491
+     - ``make pnr U=cacq/itz_cacq_accum``
    * - ``itz_cacq_seq``
-     - 3,018
-     - 3,018
-   * - two ``itz_cacq_spectrum``
-     - 2,330
-     - 1,660
-   * - RAM wrappers
-     - 47
-     - 47
-   * - Hierarchical total
-     - 114,386
-     - 70,077
-   * - Flat run
-     - 107,444
-     - 61,816
+     - 18,301
+     - ``make pnr U=cacq/itz_cacq_seq``
+   * - ``itz_fifo``, input FIFO (16 x 144)
+     - 12,662
+     - the output buffer of ``itz_fft``, same module and parameters
+   * - ``itz_cacq_peak``
+     - 11,093
+     - ``make pnr U=cacq/itz_cacq_peak``
+   * - ``itz_cacq_snap_feed`` and its wipe tables
+     - 8,053
+     - ``make pnr U=cacq/itz_cacq_snap_feed``
+   * - ``itz_cacq_code_feed``
+     - 6,831
+     - ``make pnr U=cacq/itz_cacq_code_feed``
+   * - ``itz_cacq_stage`` and its register files
+     - 4,394
+     - ``make pnr U=cacq/itz_cacq_stage``
+   * - ``itz_cacq_spectrum``, 8 macros, two instances
+     - 1,745 each
+     - ``make pnr U=cacq/itz_cacq_spectrum``
+   * - ``itz_cacq_queue``, register files
+     - 11 (its logic is counted with ``itz_cacq``)
+     - ``make pnr U=cacq/itz_cacq_queue``
+   * - ``itz_cacq``, command fields, job descriptors and the logic of the
+       candidate queue
+     - 3,762
+     - none
+   * - ``itz_cacq`` in all
+     - 138,159
+     -
 
-At 256 points and 18 bits, most cells of both units sit in logic that the
-size of the transform does not reach: the butterfly multipliers and the
-16 x 144 output buffer of ``itz_fft``, and the 16 spectrum products, the
-eight lane squares and the input FIFO of ``itz_cacq``. The working width
-narrows exactly that logic, and ``itz_fft`` comes below 40,000 cells at 12
-bits. ``itz_cacq`` stays above at 10 bits. Its peak search, snapshot feeder,
-code feeder, staging logic, sequencer and top level keep their widths and
-hold 36,428 cells of the hierarchical run, which is the part that no size
-parameter reaches. Those are the threshold multipliers and 32-bit compares
-of the peak search, the fill buffer and wipe products of the snapshot
-feeder and the four 128-bit code windows of the code feeder. A largest
-transform below 256 points and working widths below 12 (``itz_fft``) and 10
-(``itz_cacq``) have not been synthesized.
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Layout entry
+   * - ``itz_loop_engine``, with the modules below
+     - 64,002
+     - by its modules
+   * - ``itz_loop_datapath`` with its multiplier, CORDIC, divider and
+       square root
+     - 24,353
+     - ``make pnr U=loop/itz_loop_datapath``
+   * - ``itz_loop_filter``
+     - 21,206
+     - ``make pnr U=loop/itz_loop_filter``
+   * - ``itz_loop_command``
+     - 8,975
+     - ``make pnr U=loop/itz_loop_command``
+   * - ``itz_loop_context`` and its macro
+     - 4,864
+     - ``make pnr U=loop/itz_loop_context``
+   * - ``itz_loop_engine`` and ``itz_loop_update`` without those
+     - 4,604
+     - none
+   * - ``itz_loop`` with its commit and handover RAMs, without the engine
+     - 10,634
+     - none
+   * - ``itz_loop`` in all
+     - 74,636
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Layout entry
+   * - ``itz_host_dma`` with its three record rings
+     - 23,866
+     - ``make pnr U=host/itz_host_dma``
+   * - ``itz_host_glob``
+     - 13,769
+     - ``make pnr U=host/itz_host_glob``
+   * - ``itz_host_chan`` and its macros
+     - 11,638
+     - ``make pnr U=host/itz_host_chan``
+   * - ``itz_host_own``
+     - 5,020
+     - ``make pnr U=host/itz_host_own``
+   * - ``itz_host_obs``
+     - 965
+     - ``make pnr U=host/itz_host_obs``
+   * - ``itz_host`` with ``itz_host_irq``
+     - 865
+     - ``make pnr U=host/itz_host_irq`` for the interrupt logic
+   * - ``itz_host`` in all
+     - 56,123
+     -
+
+The logic that a unit top holds itself is in no layout entry. For
+``itz_loop`` that is 15,238 cells, in the unit top and in
+``itz_loop_engine`` and ``itz_loop_update``, which stay past 40,000 cells
+with the modules below them.
 
 The layout settings in ``syn/config.mk`` are these.
 
@@ -1127,7 +1140,8 @@ The layout settings in ``syn/config.mk`` are these.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure in the table comes from ``make pnr U=<unit>`` in the row, after
+Every figure in the table comes from ``make pnr U=<unit>`` or ``make pnr
+U=<unit>/<module>`` in the row, after
 detailed routing, with parasitics extracted from the routed wires and the
 settings and SDC above. Cells are counted without fill and tap cells, and
 include the buffers added in the layout. Wall time and peak memory are those
@@ -1154,13 +1168,13 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 1,174.6 / 4.1
      - 21 min, 6,899 MB
    * - ``itz_rsmp``
-     - 6,753 and 8 macros
-     - 69,357
-     - 0 unrouted nets of 7,166
+     - 6,654 and 8 macros
+     - 69,372
+     - 0 unrouted nets of 7,066
      - 0
-     - 367.9 / 78.4
-     - 936.2 / 9.4
-     - 18 min from clock tree synthesis on, 13,868 MB
+     - 408.2 / 22.8
+     - 1,000.7 / -20.7 (fails)
+     - 23 min, 13,921 MB
    * - ``itz_fe``
      - 10,386 and 4 macros
      - 6,051
@@ -1194,14 +1208,12 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 677.8 / 0.9
      - 31 min, 13,717 MB
 
-Every data port of these units carries a minimum and a maximum delay (1,736 of ``itz_trk``,
-1,430
-ports of ``itz_meas``, 655 of ``itz_fe``, 576 of ``itz_code`` and 1,861 of
-``itz_sync``), and
-the only timing exception is the false path from ``time_mark`` of
-``itz_meas``. The least
-hold slack of every unit lies at BC, within 10 ps of zero, because hold
-repair stops at its margin. The router log shows the violations after each
+Every data port of these units carries a minimum and a maximum delay (1,736
+of ``itz_trk``, 1,430 ports of ``itz_meas``, 385 of ``itz_rsmp``, 655 of
+``itz_fe``, 576 of ``itz_code`` and 1,861 of ``itz_sync``), and the only
+timing exception is the false path from ``time_mark`` of ``itz_meas``. The
+least hold slack of every passing unit lies at BC, within 10 ps of zero,
+because hold repair stops at its margin. The router log shows the violations after each
 iteration of the detailed router, and every unit ends with none.
 
 .. list-table::
@@ -1213,6 +1225,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_meas``
      - 1,067, 0
      - 2,157, 229, 74, 4, 4, 0
+   * - ``itz_rsmp``
+     - 637, 18
+     - 1,382, 79, 49, 0
    * - ``itz_fe``
      - 192, 0
      - 2,309, 205, 119, 20, 0
@@ -1244,15 +1259,13 @@ delays against the ideal clock, hold repair had stopped at its buffer limit
 with -103.0 ps left (6,396 buffers), led by the write data of the secondary
 mask RAM, which comes straight from ``code_rd_sec_mask``.
 
-``itz_rsmp`` passes with a 20 ps hold margin. Its first run with 5 ps missed
-hold at BC by 7.2 ps on the write data of the snapshot RAM
-(``u_snapshot.g_row[1].g_col[0].g_m.u_macro/wd_in[16]``), because the
-routed wires took about 12 ps of the margin that repair had left. The
-second run repeated clock tree synthesis and routing on the placed design of
-the first. Note that the layout is that of the RTL before ``itz_rsmp``
-gained its snapshot-valid and word-count outputs for the search refusal of
-``itz_cacq`` (a flag and a 14-bit register), and the unit has not been laid
-out again since.
+``itz_rsmp`` misses hold at BC by 20.7 ps on the write data of the
+snapshot RAM (``u_snapshot.g_row[3].g_col[1].g_m.u_macro/wd_in[3]``, and
+the other write data inputs of that macro and of ``g_row[1].g_col[0]``
+within 3 ps of it), although hold repair works with a 20 ps margin. Clock
+tree synthesis added 637 hold buffers and global routing 18, and the router
+violations went 1,382, 79, 49, 0. The routed wires therefore took about 40
+ps of the margin at these pins.
 
 ``itz_meas`` and ``itz_fe`` had passed before with the port delays against
 the ``clk`` port. The 5 % minimum input delay was then short of the hold
@@ -1263,11 +1276,10 @@ margin the clock tree stage of ``itz_meas`` stopped at the buffer limit, which
 is why the margin is 5 ps.
 
 ``itz_trk`` passes at its reduced size with the stock clock tree, with
-0.9 ps of hold slack left at BC. ``itz_fft`` has not been laid out at its
-reduced size (34,373 cells after synthesis), because the other layouts took
-the time. ``itz_cacq``, ``itz_facq``, ``itz_loop`` and ``itz_host``
-stay past 40,000 cells at their reduced sizes (Reduced sizes above) and are
-not laid out.
+0.9 ps of hold slack left at BC.
+
+Of the sub-modules, only ``itz_fft_dp`` (``make pnr U=fft/itz_fft_dp``) has
+been started, and it has no result yet.
 
 Macro clock pins
 ~~~~~~~~~~~~~~~~
@@ -1347,8 +1359,9 @@ with or without macros, gets the stock clock tree stage. ``itz_rsmp`` keeps
 the stock tree with which its layout passes, although the drivers save it 57
 hold buffers up to clock tree synthesis.
 ``itz_sync`` and the reduced ``itz_trk`` keep the stock tree, because there
-the drivers cost hold buffers, and ``itz_host``, ``itz_loop`` and the other
-reduced units have not been run with them. You get the stock stage of a
+the drivers cost hold buffers, and the sub-modules of
+``itz_fft``, ``itz_cacq``, ``itz_loop`` and ``itz_host`` have not been run
+with them. You get the stock stage of a
 listed unit with its switch set to 0 on the command line (for example
 ``MACRO_CLOCK_DRIVERS_itz_fe=0``).
 
