@@ -108,14 +108,13 @@ Targets and tests not met
   ``syn/config.mk``. At two fine slots, Verilator reports 74 places where a
   3-bit slot number indexes a two-entry array, and whether a slot number can
   exceed 1 there has not been checked.
-- ``make pnr U=fft/itz_fft_dp`` (30,346 cells after synthesis) has no
-  result yet, because its run has not ended.
+- ``make pnr U=fft/itz_fft_twiddle`` (28,541 cells) has no result yet,
+  because its run had not ended when this tree was committed.
 - These layout entries have not been run, because the layouts run one at a
   time (about 30,000 cells an hour on the build machine) and the time went
   to the entries above (cell counts from hierarchical synthesis,
   ``doc/units/timing.rst``, Sub-modules):
 
-  - ``make pnr U=fft/itz_fft_twiddle``, 28,541 cells.
   - ``make pnr U=fft/itz_fifo``, 12,662 cells, which is also the input FIFO
     of ``itz_cacq``.
   - ``make pnr U=fft/itz_fft_mem``, 3,654 cells with 16 macros.
@@ -150,9 +149,9 @@ Targets and tests not met
   delays of a unit port, although its neighbours are mostly other
   sub-modules of the same unit, so a path between two sub-modules without a
   register between them is timed against less of the period than it has.
-  ``itz_fft_dp`` on its own keeps only 70 ps of WC setup slack after
-  synthesis, on the ``twiddle`` input into the butterfly products, which in
-  the unit comes straight from the registers of ``itz_fft_twiddle``.
+  ``itz_fft_dp`` keeps only 17.2 ps of WC setup slack in its layout, on the
+  ``twiddle`` input into the butterfly products, which in the unit comes
+  straight from the registers of ``itz_fft_twiddle``.
 - The port delays of ``syn/constraint.sdc`` refer to the clock pin of one
   flip-flop of the unit (the first in name order), which stands for the
   flip-flops of the neighbouring units. The skew between that flip-flop

@@ -1207,10 +1207,19 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 473.7 / 57.6
      - 677.8 / 0.9
      - 31 min, 13,717 MB
+   * - ``itz_fft_dp``, sub-module of ``itz_fft``
+     - 31,181
+     - 9,840
+     - 0 unrouted nets of 31,488
+     - 0
+     - 17.2 / 56.2
+     - 829.1 / 1.2
+     - 63 min, 10,172 MB
 
 Every data port of these units carries a minimum and a maximum delay (1,736
 of ``itz_trk``, 1,430 ports of ``itz_meas``, 385 of ``itz_rsmp``, 655 of
-``itz_fe``, 576 of ``itz_code`` and 1,861 of ``itz_sync``), and the only
+``itz_fe``, 576 of ``itz_code``, 1,861 of ``itz_sync`` and 555 of
+``itz_fft_dp``), and the only
 timing exception is the false path from ``time_mark`` of ``itz_meas``. The
 least hold slack of every passing unit lies at BC, within 10 ps of zero,
 because hold repair stops at its margin. The router log shows the violations after each
@@ -1240,6 +1249,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_trk``, reduced
      - 5,723, 0
      - 9,826, 1,164, 660, 21, 5, 5, 0
+   * - ``itz_fft_dp``
+     - 515, 9
+     - 3,453, 218, 74, 4, 4, 0
 
 ``itz_code`` and ``itz_fe`` pass with the macro clock drivers (Macro clock
 pins below).
@@ -1278,8 +1290,15 @@ is why the margin is 5 ps.
 ``itz_trk`` passes at its reduced size with the stock clock tree, with
 0.9 ps of hold slack left at BC.
 
-Of the sub-modules, only ``itz_fft_dp`` (``make pnr U=fft/itz_fft_dp``) has
-been started, and it has no result yet.
+``itz_fft_dp`` passes at full size and width with the stock clock tree. Its
+worst setup path at WC runs from the ``twiddle`` input into a butterfly
+product (``twiddle[76]`` to ``prod_ii_reg[0][141]``, 17.2 ps), because that
+input carries the 30 % external delay of a unit port, although in
+``itz_fft`` it comes from the registers of ``itz_fft_twiddle``. After clock
+tree synthesis 13 of these endpoints missed setup, the worst by 36.7 ps
+before repair and 5.0 ps after it, and after global routing 5 were left at
+-18.6 ps. The routed layout meets setup on all of them. No other sub-module
+of any unit has been laid out.
 
 Macro clock pins
 ~~~~~~~~~~~~~~~~
