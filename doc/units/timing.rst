@@ -930,10 +930,8 @@ itz_<unit>``) reports only these warnings.
      - the 3-bit slot numbers index two-entry slot arrays (74 places), and
        the upper bits of two slot numbers are unused
 
-The bound checkers of ``itz_trk`` (``dv/sva/itz_trk_sva.sv``) keep the full
-widths (6-bit channel numbers, 48 channels and 3-bit lane numbers), so they
-do not apply at the layout size. Those of ``itz_facq`` take their widths from
-the size macros.
+The bound checkers of ``itz_trk`` and ``itz_facq`` take their channel, lane
+and slot widths from the size macros.
 
 The layout size of ``itz_trk`` passes the unit testbench at that size
 (``dv/tb/trk``, four channels per scenario, 142 dumps checked against the
@@ -1003,7 +1001,9 @@ cells (``scripts/synth.sh itz_fft_dp rtl/fft/fft.f "" sub_fft_dp``).
      -
 
 The twiddle generator is instantiated by ``itz_fft`` beside the datapath,
-because the two together hold 59,060 cells.
+because the two together hold 59,060 cells. The ``hier_fft14`` run was made
+with the generator still inside ``itz_fft_dp``, and the row of
+``itz_fft_dp`` leaves it out.
 
 .. list-table::
    :header-rows: 1
