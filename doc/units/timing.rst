@@ -1215,11 +1215,19 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 17.2 / 56.2
      - 829.1 / 1.2
      - 63 min, 10,172 MB
+   * - ``itz_fft_twiddle``, sub-module of ``itz_fft``
+     - 23,048
+     - 7,238
+     - 0 unrouted nets of 23,007
+     - 0
+     - 495.2 / 59.8
+     - 1,354.8 / 4.5
+     - 36 min, 8,381 MB
 
 Every data port of these units carries a minimum and a maximum delay (1,736
 of ``itz_trk``, 1,430 ports of ``itz_meas``, 385 of ``itz_rsmp``, 655 of
-``itz_fe``, 576 of ``itz_code``, 1,861 of ``itz_sync`` and 555 of
-``itz_fft_dp``), and the only
+``itz_fe``, 576 of ``itz_code``, 1,861 of ``itz_sync``, 555 of
+``itz_fft_dp`` and 125 of ``itz_fft_twiddle``), and the only
 timing exception is the false path from ``time_mark`` of ``itz_meas``. The
 least hold slack of every passing unit lies at BC, within 10 ps of zero,
 because hold repair stops at its margin. The router log shows the violations after each
@@ -1252,6 +1260,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_fft_dp``
      - 515, 9
      - 3,453, 218, 74, 4, 4, 0
+   * - ``itz_fft_twiddle``
+     - 76, 1
+     - 3,864, 378, 209, 15, 1, 1, 0
 
 ``itz_code`` and ``itz_fe`` pass with the macro clock drivers (Macro clock
 pins below).
@@ -1297,8 +1308,11 @@ input carries the 30 % external delay of a unit port, although in
 ``itz_fft`` it comes from the registers of ``itz_fft_twiddle``. After clock
 tree synthesis 13 of these endpoints missed setup, the worst by 36.7 ps
 before repair and 5.0 ps after it, and after global routing 5 were left at
--18.6 ps. The routed layout meets setup on all of them. No other sub-module
-of any unit has been laid out.
+-18.6 ps. The routed layout meets setup on all of them.
+``itz_fft_twiddle`` passes with the stock clock tree and needed no setup
+repair. On its own it synthesizes to fewer cells than in the hierarchical
+run, because the constants of its tables then reach the products that they
+feed. No other sub-module of any unit has been laid out.
 
 Macro clock pins
 ~~~~~~~~~~~~~~~~
