@@ -108,9 +108,8 @@ Targets and tests not met
   ``syn/config.mk``. At two fine slots, Verilator reports 74 places where a
   3-bit slot number indexes a two-entry array, and whether a slot number can
   exceed 1 there has not been checked.
-- ``make pnr U=fft/itz_fft_ctrl`` and ``make pnr U=fft/itz_fft_mem`` (1,969
-  cells, and 3,654 cells with 16 macros) have no result yet, because their
-  runs had not ended when this tree was committed.
+- ``make pnr U=fft/itz_fft_mem`` (3,654 cells with 16 macros) has no result
+  yet, because its run had not ended when this tree was committed.
 - These layout entries have not been run, because the layouts run one at a
   time (about 30,000 cells an hour on the build machine) and the time went
   to the entries above (cell counts from hierarchical synthesis,

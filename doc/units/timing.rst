@@ -1223,11 +1223,19 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 495.2 / 59.8
      - 1,354.8 / 4.5
      - 36 min, 8,381 MB
+   * - ``itz_fft_ctrl``, sub-module of ``itz_fft``
+     - 2,042
+     - 609
+     - 0 unrouted nets of 2,049
+     - 0
+     - 808.5 / 61.2
+     - 850.4 / 5.3
+     - 10 min, 3,228 MB
 
 Every data port of these units carries a minimum and a maximum delay (1,736
 of ``itz_trk``, 1,430 ports of ``itz_meas``, 385 of ``itz_rsmp``, 655 of
 ``itz_fe``, 576 of ``itz_code``, 1,861 of ``itz_sync``, 555 of
-``itz_fft_dp`` and 125 of ``itz_fft_twiddle``), and the only
+``itz_fft_dp``, 125 of ``itz_fft_twiddle`` and 219 of ``itz_fft_ctrl``), and the only
 timing exception is the false path from ``time_mark`` of ``itz_meas``. The
 least hold slack of every passing unit lies at BC, within 10 ps of zero,
 because hold repair stops at its margin. The router log shows the violations after each
@@ -1263,6 +1271,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_fft_twiddle``
      - 76, 1
      - 3,864, 378, 209, 15, 1, 1, 0
+   * - ``itz_fft_ctrl``
+     - 175, 0
+     - 587, 42, 20, 1, 1, 0
 
 ``itz_code`` and ``itz_fe`` pass with the macro clock drivers (Macro clock
 pins below).
@@ -1312,7 +1323,8 @@ before repair and 5.0 ps after it, and after global routing 5 were left at
 ``itz_fft_twiddle`` passes with the stock clock tree and needed no setup
 repair. On its own it synthesizes to fewer cells than in the hierarchical
 run, because the constants of its tables then reach the products that they
-feed. No other sub-module of any unit has been laid out.
+feed. ``itz_fft_ctrl`` passes as well. No other sub-module of any unit has
+been laid out.
 
 Macro clock pins
 ~~~~~~~~~~~~~~~~
