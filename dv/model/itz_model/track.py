@@ -2,6 +2,8 @@
 
 import math
 
+import numpy as np
+
 from . import siggen
 
 M32 = (1 << 32) - 1
@@ -14,6 +16,11 @@ SIGMA_COUNT = 5.0
 CARRIER_FLOOR_CYCLES = 1.0 / 128.0
 CODE_FLOOR_CHIPS = 1.0 / 128.0
 DOPPLER_FLOOR_HZ = 0.05
+
+# Loop response: dumps summed for the Doppler jitter, and the settling rule after a start or a handover
+RESPONSE_DUMPS = 4096
+SETTLING_PHASE_CYCLES = 0.25
+SETTLING_FRACTION = 0.5
 
 
 def cn0_ratio(cn0_dbhz):
@@ -32,14 +39,83 @@ def dll_sigma_chips(cn0_dbhz, dll_bw, t, spacing):
     return math.sqrt(dll_bw * spacing / (2.0 * cn0) * (1.0 + 2.0 / ((2.0 - spacing) * t * cn0)))
 
 
-def doppler_sigma_hz(cn0_dbhz, pll_bw, fll_bw, t):
-    """Jitter of the NCO frequency from the proportional PLL path and the FLL path."""
-    cn0 = cn0_ratio(cn0_dbhz)
-    disc = math.sqrt(1.0 / (2.0 * t * cn0) * (1.0 + 1.0 / (2.0 * t * cn0))) / (2.0 * math.pi)
+def loop_gains(pll_bw, fll_bw, t):
+    """Design gains of a loop set in Hz, Hz/s per cycle of discriminator output (itz_loop unit document)."""
     w_p = pll_bw / 0.7845
     w_f = fll_bw / 0.53
-    phase = math.hypot(disc, pll_sigma_cycles(cn0_dbhz, pll_bw, t))
-    return math.hypot(2.4 * w_p * phase, 1.414 * w_f * math.sqrt(2.0) * disc)
+    return dict(k1p=2.4 * w_p, k2p=1.1 * w_p ** 2 * t, k3p=w_p ** 3 * t, k2f=1.414 * w_f, k3f=w_f ** 2, jerk=0.0)
+
+
+def loop_response(gains, t, dumps=RESPONSE_DUMPS, kick=0.0, phase=0.0, freq=0.0, rate=0.0, delay=2, fll=True,
+                  field="nco"):
+    """Doppler field error (Hz) per dump of the linearized loop, for a phase discriminator error `kick`
+    (cycles) in dump 1 and start errors of the signal against the NCO (cycles, Hz, Hz/s).
+
+    Each dump measures the mean phase error over its integration, the FLL error is the change of that
+    measurement from the dump before (none in dump 0), and the update formed from dump k drives the NCO from
+    dump k + delay on. The field is the NCO frequency at the start of each dump, or with field="integrator"
+    the frequency integrator of the last update."""
+    k1p, k2p, k3p = gains["k1p"], gains["k2p"], gains["k3p"]
+    k2f, k3f = (gains["k2f"], gains["k3f"]) if fll else (0.0, 0.0)
+    nco_freq = nco_rate = nco_jerk = 0.0
+    acc2 = acc3 = acc4 = jerk = 0.0
+    previous = None
+    pending = []
+    out = np.zeros(dumps)
+    for dump in range(dumps):
+        # Apply the update that has waited out the delay
+        if len(pending) >= delay:
+            nco_freq, nco_rate, nco_jerk = pending.pop(0)
+        start = dump * t
+        reading = nco_freq if field == "nco" else acc2
+        out[dump] = reading - (freq + rate * start)
+
+        # Mean phase error of the dump, then the phase at its end
+        error = phase + (freq + rate * start) * t / 2.0 + rate * t * t / 6.0 \
+            - (nco_freq * t / 2.0 + nco_rate * t * t / 6.0 + nco_jerk * t ** 3 / 24.0)
+        if dump == 1:
+            error += kick
+        phase += (freq + rate * start) * t + rate * t * t / 2.0 \
+            - (nco_freq * t + nco_rate * t * t / 2.0 + nco_jerk * t ** 3 / 6.0)
+        dtheta = error - previous if previous is not None else 0.0
+        previous = error
+
+        # Track update
+        acc3 += k3p * error + k3f * dtheta
+        if gains["jerk"]:
+            acc3 += jerk * t
+            acc4 += k3p * error
+            jerk = acc4 * gains["jerk"]
+        acc2 += k2p * error + k2f * dtheta + acc3 * t
+        pending.append((acc2 + k1p * error, acc3, jerk))
+    return out
+
+
+def doppler_noise_gain(gains, t, **options):
+    """Root sum of squares of the response to one cycle of discriminator noise, in Hz per cycle."""
+    return math.sqrt(float(np.sum(loop_response(gains, t, kick=1.0, **options) ** 2)))
+
+
+def discriminator_sigma_cycles(cn0_dbhz, t):
+    """Noise of the phase discriminator on one integration, in cycles."""
+    cn0 = cn0_ratio(cn0_dbhz)
+    return math.sqrt(1.0 / (2.0 * t * cn0) * (1.0 + 1.0 / (2.0 * t * cn0))) / (2.0 * math.pi)
+
+
+def doppler_sigma_hz(cn0_dbhz, pll_bw, fll_bw, t):
+    """Jitter of the Doppler field (the NCO frequency) from the closed-loop transfer of the loop set."""
+    return doppler_noise_gain(loop_gains(pll_bw, fll_bw, t), t) * discriminator_sigma_cycles(cn0_dbhz, t)
+
+
+def settling_s(cn0_dbhz, pll_bw, fll_bw, t, freq_hz, rate_hz_s, phase_cycles=SETTLING_PHASE_CYCLES):
+    """Time after a start from which the loop's response to its start errors, added with the worst signs,
+    stays below half the Doppler jitter."""
+    gains = loop_gains(pll_bw, fll_bw, t)
+    envelope = sum(np.abs(loop_response(gains, t, **{name: value}))
+                   for name, value in (("phase", phase_cycles), ("freq", freq_hz), ("rate", rate_hz_s)))
+    limit = SETTLING_FRACTION * doppler_sigma_hz(cn0_dbhz, pll_bw, fll_bw, t)
+    above = np.nonzero(envelope > limit)[0]
+    return (above[-1] + 1) * t if len(above) else 0.0
 
 
 def bounds(cn0_dbhz, pll_bw, fll_bw, dll_bw, t, spacing):

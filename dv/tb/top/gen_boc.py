@@ -43,10 +43,10 @@ LOOPS = {
 # epochs follow the latest PLL lock that the loop model predicts for the case's handover, with at least
 # LOCK_MARGIN_MS to spare. A case may give the terrestrial build later epochs (terr_epochs_ms).
 CASES = {
-    "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(64.0, 68.0),
-                       terr_epochs_ms=(80.0, 84.0)),
-    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(64.0, 68.0),
-                        terr_epochs_ms=(112.0, 116.0)),
+    "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(112.0, 116.0),
+                       terr_epochs_ms=(224.0, 228.0)),
+    "boc_mem_r32": dict(rate=32.736e6, code="boc", seed=42, cn0=48.0, epochs_ms=(112.0, 116.0),
+                        terr_epochs_ms=(240.0, 244.0)),
     "boc_ca_r8": dict(rate=8.184e6, code="ca", seed=43, cn0=45.0, epochs_ms=(82.0, 86.0)),
     "boc_ca_r32": dict(rate=32.736e6, code="ca", seed=44, cn0=45.0, epochs_ms=(88.0, 92.0)),
 }
@@ -67,9 +67,9 @@ CASES.update({
     "boc_rate_neg": dict(rate=8.184e6, code="boc", seed=46, cn0=48.0, rate_hz_s=-450.0, fine=FINE_SHORT,
                          epochs_ms=(12.0,), handover_only=True, fine_shift_ms=2.3),
     "boc_rate_pos_long": dict(rate=8.184e6, code="boc", seed=45, cn0=48.0, rate_hz_s=450.0, fine=FINE_LONG,
-                              epochs_ms=(64.0, 68.0), terr_fine=FINE_SHORT, terr_epochs_ms=(160.0, 164.0)),
+                              epochs_ms=(116.0, 120.0), terr_fine=FINE_SHORT, terr_epochs_ms=(232.0, 236.0)),
     "boc_rate_neg_long": dict(rate=8.184e6, code="boc", seed=46, cn0=48.0, rate_hz_s=-450.0, fine=FINE_LONG,
-                              epochs_ms=(64.0, 68.0), terr_fine=FINE_SHORT, terr_epochs_ms=(160.0, 164.0),
+                              epochs_ms=(112.0, 116.0), terr_fine=FINE_SHORT, terr_epochs_ms=(240.0, 244.0),
                               fine_shift_ms=2.3),
     # CI twin of the 32.736 Msps cases: C/A through a one-block search, the shortest record (T = 20 ms, one block)
     # and the handover, up to track mode. The one-block search takes about 38,000 cycles (3,200 samples), so the
@@ -235,6 +235,20 @@ def predict_case(coefficients, rate, kind, cn0, handover, signal, high_dynamic, 
                 doppler = max(doppler, abs(history[dump][0]))
                 code = max(code, abs(history[dump][2]))
     return latest, doppler, code
+
+
+def settled_ms(handover, signal, rate, loops, period):
+    """Time after the collection from which the Doppler bound applies: the latest switch plus the settling time
+    of the loop on the handover's frequency and rate errors and a quarter cycle of carrier phase."""
+    latest = 0.0
+    for switch in handover["switch"]:
+        t_switch = switch / rate
+        freq_error = handover["doppler"] + handover["rate"] * (t_switch - handover["centre"]) - signal.doppler_at(
+            t_switch)
+        settling = track.settling_s(signal.cn0_dbhz, loops["pll_bw"], loops["fll_bw"], period * 1e-3, freq_error,
+                                    handover["rate"] - signal.rate_hz_s)
+        latest = max(latest, (switch - handover["collect_end"]) / rate + settling)
+    return latest * 1e3
 
 
 def make_signal(case, rng):
@@ -505,6 +519,14 @@ def build(out_dir, name, case, target):
             print(f"gen_boc: the first epoch ({first_epoch_ms:.1f} ms) comes less than {LOCK_MARGIN_MS:g} ms after "
                   f"the predicted lock in the {suffix} build, move the epochs")
             status = 1
+        if not case.get("handover_only"):
+            settled = settled_ms(handover, signal, rate, loops, period)
+            print(f"gen_boc: {suffix} loop settled on the handover errors {settled:.1f} ms after the collection, "
+                  f"first epoch at {first_epoch_ms:.1f} ms")
+            if suffix == target and settled > first_epoch_ms:
+                print(f"gen_boc: the first epoch comes before the loop has settled in the {suffix} build, move the "
+                      f"epochs")
+                status = 1
 
     # register scripts
     setup = [(gen_top_acq.FE_CFG, 2 | gen_top_acq.FE_SHIFT << 4), (gen_top_acq.FE_IF_FREQ, if_word),
