@@ -929,13 +929,75 @@ and ``d`` is 0.25 chip.
      - ``5 s_k + 1/128`` chip, plus ``e_0 exp(-4 B_d t)`` for a start error
        ``e_0`` at time ``t`` after the start
    * - Doppler
-     - ``s_f = sqrt((2.4 w_p sqrt(s_d^2 + s_c^2))^2 + 2 (1.414 w_f s_d)^2)``
-       Hz with ``s_d = sqrt(1 / (2 T c) (1 + 1 / (2 T c))) / 2 pi``
+     - ``s_f = G s_d`` Hz with ``s_d = sqrt(1 / (2 T c) (1 + 1 / (2 T c))) /
+       2 pi`` cycle
      - ``5 s_f + 0.05`` Hz
 
-The Doppler field is the NCO frequency, which holds the proportional term of
-the last update, so its spread is that of one discriminator output
-(``s_d``) times the proportional gains.
+The Doppler field is the NCO frequency. ``s_d`` is the noise of the phase
+discriminator on one integration, and ``G`` is the Doppler noise gain of the
+coefficient set in Hz per cycle, the root sum of squares of the Doppler
+field's response to a phase discriminator error of one cycle in one update.
+That response is the closed loop of the ``itz_loop`` filter steps, linearized,
+with these properties of the loop as built:
+
+- Every update sets the NCO from the second integration after the one it was
+  formed from, because the lane integrates the next one while the engine
+  works.
+- The phase discriminator reads the mean phase error of the integration, and
+  the FLL error is the change of that reading from the integration before,
+  so the FLL adds ``1.414 w_f`` to the proportional gain and ``w_f^2`` to
+  the rate gain, in place of noise of its own.
+- The Doppler field holds the proportional term ``2.4 w_p`` times the last
+  phase error, and the rate carried forward.
+
+``G`` depends only on ``w_p T`` and ``w_f T`` and is computed by
+``doppler_sigma_hz()`` in ``dv/model/itz_model/track.py``. ``python3
+dv/tb/loop/doppler_noise.py`` gives it from the register values of the sets
+below and from a numerical integral of the transfer's spectrum, which agree
+to 0.01 Hz per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ``G`` (Hz per cycle)
+     - ``s_f`` at 46 and 48 dB-Hz
+     - Bound at 46 and 48 dB-Hz
+   * - BOC(1,1), 25 Hz PLL, 10 Hz FLL, 4 ms
+     - 135.2
+     - 1.52 and 1.21 Hz
+     - 7.66 and 6.09 Hz
+   * - C/A, 35 Hz PLL, 25 Hz FLL, 1 ms
+     - 187.9
+     - 4.26 and 3.37 Hz
+     - 21.35 and 16.91 Hz
+   * - C/A, 30 Hz PLL, 5 Hz FLL, 1 ms
+     - 109.7
+     - 2.49 and 1.97 Hz
+     - 12.49 and 9.90 Hz
+
+In the loop model with a behavioral correlator (``python3
+dv/tb/loop/loop_jitter.py --seeds 200 --dumps 300``, dumps 50 to 300 of a
+start without errors) the BOC(1,1) set reads 1.21 Hz root mean square at 48
+dB-Hz, where ``G s_d`` gives 1.21 Hz.
+
+After a fine handover
+"""""""""""""""""""""
+
+A handover starts the loop with the errors of the fine record, which lie
+outside the start conditions above: a carrier phase error of up to a quarter
+cycle (the PLL discriminator is two-quadrant), the frequency error of the
+record extrapolated to the switch, and its rate error, which in the
+terrestrial build is the whole rate of the signal. The bounds apply to such a
+channel when it reports PLL lock and from ``t_s`` after the switch on. ``t_s``
+is the time from which the Doppler field's response to these three errors,
+added with their worst signs, stays below ``s_f / 2``, computed with the same
+linearized loop (``settling_s()`` in ``dv/model/itz_model/track.py``). The
+rest of the bound, at least ``4.5 s_f``, is left to the noise.
+
+For the BOC(1,1) set at 48 dB-Hz, a quarter cycle and a frequency error of 2
+Hz give ``t_s`` of 84 ms without a rate error, 112 ms with 62.5 Hz/s (half a
+rate bin at ``NB0 = 8``), 188 ms with 194 Hz/s and 216 ms with 450 Hz/s.
 
 Time mark record (type 0x03)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

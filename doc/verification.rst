@@ -1203,16 +1203,19 @@ fail.
        25 Hz PLL, a 10 Hz FLL, a 2 Hz DLL, lock filter shift 1 and a 4-dump
        C/N0 window. Candidates (captured at the fine-acquisition input) and
        the handover record bit for bit against the model and against the
-       truth. Then track mode and PLL lock, and two epochs 64 and 68 ms
-       (high-dynamic) or 80 and 84 ms (terrestrial) after the last collected
-       dump, at least 8 ms after the latest lock that the loop model predicts
-       from the model's handover (33 ms high-dynamic, 57 ms terrestrial),
-       against the truth within the measurement accuracy
-       bounds (4.15 Hz, 0.091 chip with the 0.125 chip start error decayed
-       from the collection, 0.056 cycle of carrier advance). Both builds
+       truth. Then track mode and PLL lock, and two epochs 112 and 116 ms
+       (high-dynamic) or 224 and 228 ms (terrestrial) after the last
+       collected dump, at least 8 ms after the latest lock that the loop
+       model predicts from the model's handover (33 ms high-dynamic, 57 ms
+       terrestrial) and after the loop has settled on the handover errors
+       (109 and 221 ms, interface specification, After a fine handover),
+       against the truth within the measurement accuracy bounds (6.09 Hz,
+       the code bound with the 0.125 chip start error decayed from the
+       collection, 0.056 cycle of carrier advance). Both builds
      - BOC(1,1) through search, fine acquisition, handover and tracking
      - in ``make test-long``, CI twins ``boc_rate_pos`` and ``boc_rate_neg``.
-       Not run on the quarter-period fine dumps. On the earlier design with
+       Not run with the epochs after settling, nor on the quarter-period fine
+       dumps. On the earlier design with
        4 ms fine dumps and T = 64 ms it passed in both builds. High-dynamic:
        PLL lock 28.0 ms after the collection, code error 0.051 chip, Doppler
        error 0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48
@@ -1232,26 +1235,27 @@ fail.
        carrier advance error -0.004 cycle
    * - ``boc_mem_r32``
      - the ``boc_mem_r8`` flow at 32.736 Msps with seed 42, -1,393.4 Hz and
-       193.9 Hz/s. The high-dynamic epochs are 64.7 and 68.7 ms after the
-       last collected dump (predicted lock 25 ms). The terrestrial handover
-       carries no rate, so that build's epochs are 112.7 and 116.7 ms, after
-       the predicted lock at 77 ms, where the loop model is inside the bounds
-       in its 12 seeds (2.70 Hz and 0.034 chip at most, against 4.15 Hz and
-       0.0695 chip). Both builds check PLL lock and the bounds. The
-       terrestrial case drives about 93 million cycles, so you run it with
-       ``RUN_TIMEOUT=30000 scripts/run_tests.sh top_terr:boc_mem_r32``
+       193.9 Hz/s. The high-dynamic epochs are 112.7 and 116.7 ms after the
+       last collected dump (predicted lock 25 ms, settled at 109 ms). The
+       terrestrial handover carries no rate, so that build settles later
+       (237 ms) and its epochs are 240.7 and 244.7 ms, where the loop model
+       is inside the bounds in its 12 seeds (2.56 Hz and 0.014 chip at most,
+       against 6.09 Hz and 0.038 chip). Both builds check PLL lock and the
+       bounds. The terrestrial case drives about 144 million cycles, so you
+       run it with ``RUN_TIMEOUT=30000 scripts/run_tests.sh
+       top_terr:boc_mem_r32``
      - BOC(1,1) through search, fine acquisition, handover and tracking at
        the highest input rate, in both builds
      - in ``make test-long``, CI twins ``boc_ca_r8_short``, ``acq_r32``,
        ``track_lock_r32`` and ``load`` (section CI and release sets). In
        ``make test-long`` on the quarter-period fine path the high-dynamic
-       build passes (73.7 million cycles): candidates and handover records
-       equal to the model, PLL lock 41.0 ms after the collection, code error
-       0.046 and 0.045 chip, Doppler error 2.16 and 2.64 Hz, carrier advance
-       error 0.011 cycle, C/N0 48 dB-Hz. The terrestrial build fails on the
-       Doppler bound at its second epoch (92.6 million cycles, PLL lock 13.0
-       ms, 0.033 and 0.032 chip, 2.87 and 4.52 Hz), which the bit-accurate
-       models reproduce on the case's samples (known issues)
+       build passed with its former epochs at 64.7 and 68.7 ms (73.7 million
+       cycles): candidates and handover records equal to the model, PLL lock
+       41.0 ms after the collection, code error 0.046 and 0.045 chip,
+       Doppler error 2.16 and 2.64 Hz, carrier advance error 0.011 cycle,
+       C/N0 48 dB-Hz. It has not been run with the new epochs. The
+       terrestrial build is the release run of the new epochs (known
+       issues)
    * - ``boc_ca_r32``
      - the ``boc_ca_r8`` flow at 32.736 Msps with seed 44,
        epochs 88 and 92 ms after the last collected dump
@@ -1319,22 +1323,27 @@ fail.
        rate compared within half a bin. The terrestrial build takes the
        rate as zero, and its record holds only while the Doppler moves well
        below the 4 ms symbol over the record, so it collects T = 20 ms. Then
-       PLL lock and two epochs 64 and 68 ms (high-dynamic) or 160 and 164
-       ms (terrestrial) after the last collected dump, at least 8 ms after
-       the latest lock that the loop model predicts, against the truth
-       within the measurement accuracy bounds. A bound that the loop model
+       PLL lock and two epochs 116 and 120 ms (``boc_rate_pos_long``) or
+       112 and 116 ms (``boc_rate_neg_long``) in the high-dynamic build,
+       and 232 and 236 ms or 240 and 244 ms in the terrestrial build, after
+       the last collected dump. They lie at least 8 ms after the latest lock
+       that the loop model predicts and after the loop has settled on the
+       handover errors (113 and 111 ms high-dynamic, 229 and 235 ms
+       terrestrial), and are checked against the truth within the
+       measurement accuracy bounds (6.09 Hz). A bound that the loop model
        itself predicts to be exceeded prints KNOWN with its reason
      - BOC(1,1) at +-450 Hz/s through search, fine acquisition, handover and
        tracking, in both builds
      - with the noise-only thresholds of the model at T = 100 ms (22 and 25)
        the second search candidate fails and one channel is handed over.
-       High-dynamic: ``boc_rate_pos_long`` passes (PLL lock 17.1 ms after the
-       collection, 0.0445 and 0.0442 chip, -1.17 and -1.35 Hz), and
-       ``boc_rate_neg_long`` fails at its second epoch on the Doppler bound
-       (4.166 Hz against 4.154 Hz, known issues) after PLL lock at 27.1 ms
-       and a first epoch at 0.065 chip and 3.05 Hz. Terrestrial: both pass
-       (lock 17.1 and 131.1 ms, at most 0.041 chip and 1.67 Hz). About 18 to
-       20 million cycles each
+       With the former epochs (64 and 68 ms, 160 and 164 ms) and the former
+       Doppler bound of 4.154 Hz: ``boc_rate_pos_long`` passed (PLL lock
+       17.1 ms after the collection, 0.0445 and 0.0442 chip, -1.17 and -1.35
+       Hz), ``boc_rate_neg_long`` failed at its second epoch (4.166 Hz) after
+       PLL lock at 27.1 ms, and both terrestrial runs passed (lock 17.1 and
+       131.1 ms, at most 0.041 chip and 1.67 Hz), about 18 to 20 million
+       cycles each. With the new epochs only ``top:boc_rate_neg_long`` has
+       been run (known issues)
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against

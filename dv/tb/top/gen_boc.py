@@ -41,7 +41,8 @@ LOOPS = {
 
 # Cases: input rate, code, search settings, C/N0, seed, epochs after the last collected dump (ms). The
 # epochs follow the latest PLL lock that the loop model predicts for the case's handover, with at least
-# LOCK_MARGIN_MS to spare. A case may give the terrestrial build later epochs (terr_epochs_ms).
+# LOCK_MARGIN_MS to spare, and the time at which the loop has settled on the handover errors
+# (track.settling_s). A case may give the terrestrial build later epochs (terr_epochs_ms).
 CASES = {
     "boc_mem_r8": dict(rate=8.184e6, code="boc", seed=41, cn0=48.0, epochs_ms=(112.0, 116.0),
                        terr_epochs_ms=(224.0, 228.0)),
@@ -83,10 +84,8 @@ CASES.update({
 })
 LOCK_MARGIN_MS = 8.0
 
-# The terrestrial build takes the 194 Hz/s of boc_mem_r32 as zero at the handover, outside the 2 Hz/s that
-# the bounds assume. In the loop model its PLL loses and regains lock until 77 ms after the collection, so
-# that build gets later epochs. At 112 and 116 ms the 12 seeds stay within 2.7 Hz against 4.15 Hz, and over
-# 200 seeds of loop_trials.py one exceeds the bound at the second epoch. Both builds check lock and the bounds.
+# The terrestrial build takes the rate as zero at the handover, so its loop settles on the whole rate of the
+# signal and that build gets later epochs. Both builds check lock and the bounds.
 
 # Loop model runs per build: noise seeds, and the fine dumps after the last collected one that the handover
 # can take (it waits for the next fine dump and switches at the code-period boundary after it)
