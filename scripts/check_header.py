@@ -141,6 +141,7 @@ RING_NAMES = {"measurement": "MEAS", "navigation": "NAV", "acquisition": "ACQ"}
 # Tables of the specification that hold no register or record
 OTHER_TABLES = [("Parameter", "Default", "Meaning"), ("Port", "Dir", "Width", "Description"),
                 ("Field", "Standard deviation", "Bound"), ("Ring", "When full"),
+                ("Set", "G (Hz per cycle)", "s_f at 46 and 48 dB-Hz", "Bound at 46 and 48 dB-Hz"),
                 ("Port", "During reset and in the first cycle after it", "First transfer after reset")]
 
 # Header macros that are no part of the register map
