@@ -7,7 +7,8 @@ could show. A second reading of the plan added cases R1 to R5, and a review
 of the landed RTL and of its known issues added cases C1 to C32. The fine
 path of 4,092-chip codes on quarter-period dumps was reviewed before it was
 built, from the specification and the change, and that review added C34 to
-C38 (C33 is not used). Each row gives
+C38 (C33 is not used). The derivation of the Doppler noise of the carrier
+loop from its closed-loop transfer added C39. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -334,3 +335,8 @@ open, and stands in the known issues of the README.
      - major
      - The residual stage evaluates four bins either side for a long code (nine jobs of one polarity).
      - ``facq`` unit test, ``boc_rate_bins`` (138.2 Hz/s, best rate bin 4.2 bins off), which fails on the first design (rate 171.9 Hz/s, Doppler 248 Hz off).
+   * - C39
+     - The Doppler bound took the FLL noise as independent of the PLL noise and left out the update delay of two integrations, so for the BOC(1,1) set (25 Hz PLL, 10 Hz FLL, 4 ms) it gave ``s_f`` = 0.82 Hz and a bound of 4.154 Hz at 48 dB-Hz, where the loop as built has 1.21 Hz. It also gave no start rule after a fine handover, whose carrier phase error of up to a quarter cycle still moves the Doppler field by 2.6 Hz 60 ms after the switch, where the BOC end-to-end epochs lay. ``top_terr:boc_mem_r32`` (4.515 Hz) and ``top:boc_rate_neg_long`` (4.166 Hz) exceeded that bound.
+     - major
+     - The specification gives ``s_f = G s_d`` with the Doppler noise gain ``G`` of the linearized closed loop (135.2 Hz per cycle for the BOC set, so ``s_f`` = 1.21 Hz and a bound of 6.09 Hz at 48 dB-Hz), and a settling time after a fine handover from which the bounds apply. The BOC generator places the epochs after it (112 to 120 ms after the collection in the high-dynamic build, 224 to 244 ms in the terrestrial build) and rejects earlier ones. The loop is unchanged.
+     - ``python3 dv/tb/loop/doppler_noise.py`` (``G`` from the register values and from the spectrum of the transfer), ``python3 dv/tb/loop/loop_jitter.py`` (the loop model reads 1.209 Hz at 48 dB-Hz and 1.527 Hz at 46 dB-Hz and -450 Hz/s, against 1.208 and 1.522 Hz derived), ``python3 dv/tb/top/loop_trials.py boc_rate_neg_long --seeds 400`` (no seed above 6.09 Hz at the new epochs, root mean square 1.41 and 1.43 Hz). ``gen_boc.py`` rejects the former epochs of all eight BOC end-to-end builds (run with those epochs). The release runs ``top:boc_rate_neg_long`` and ``top_terr:boc_mem_r32`` on the new epochs are listed in the known issues until they pass. Open.

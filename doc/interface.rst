@@ -950,11 +950,12 @@ with these properties of the loop as built:
 - The Doppler field holds the proportional term ``2.4 w_p`` times the last
   phase error, and the rate carried forward.
 
-``G`` depends only on ``w_p T`` and ``w_f T`` and is computed by
-``doppler_sigma_hz()`` in ``dv/model/itz_model/track.py``. ``python3
-dv/tb/loop/doppler_noise.py`` gives it from the register values of the sets
-below and from a numerical integral of the transfer's spectrum, which agree
-to 0.01 Hz per cycle.
+``G`` depends on ``w_p``, ``w_f`` and ``T`` only, and
+``doppler_sigma_hz()`` in ``dv/model/itz_model/track.py`` computes it from
+the design gains. ``python3 dv/tb/loop/doppler_noise.py`` computes it from
+the register values of the sets below, both as the sum of squares and as a
+numerical integral of the transfer's spectrum, which agree to 0.01 Hz per
+cycle and lie within 0.1 Hz per cycle of the design value.
 
 .. list-table::
    :header-rows: 1
