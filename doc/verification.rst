@@ -1157,6 +1157,46 @@ purpose is to show whether the RTL departs from the models on the noise of
 the case itself, and the known issues give its figures for the cases that
 fail.
 
+The Doppler bound and the settling time after a handover come from the
+linearized closed loop in ``dv/model/itz_model/track.py``.
+``python3 dv/tb/loop/doppler_noise.py`` prints the Doppler noise gain of the
+loop sets of the top-level cases from their register values, and ``python3
+dv/tb/loop/loop_jitter.py [--cn0 C] [--rate R] [--seeds N]`` measures the
+steady Doppler jitter of the loop model on a behavioral BOC(1,1) correlator,
+as built and with one part switched off at a time (FLL, FLL after PLL lock,
+proportional term in the field, one integration less of update delay, the
+1/8-chip DLL staircase, a code error held at 1/16 chip).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop model, 200 seeds, dumps 50 to 300
+     - Doppler rms at 48 dB-Hz
+     - Doppler rms at 46 dB-Hz, -450 Hz/s
+   * - as built (derived 1.208 and 1.522 Hz)
+     - 1.209 Hz
+     - 1.527 Hz
+   * - FLL off, or off after PLL lock (derived 0.820 and 1.033 Hz)
+     - 0.822 Hz
+     - 1.040 Hz
+   * - field read from the frequency integrator, without the proportional
+       term (derived 0.347 and 0.437 Hz)
+     - 0.348 Hz
+     - 1.839 Hz, 0.46 Hz about a mean of -1.78 Hz, because the integrator
+       leads the NCO by one update at -450 Hz/s
+   * - update delay of one integration (derived 1.092 and 1.376 Hz)
+     - 1.098 Hz
+     - 1.385 Hz
+   * - correlator offsets on the 1/8-chip staircase
+     - 1.204 Hz
+     - 1.519 Hz
+   * - DLL off, code error held at 1/16 chip
+     - 1.484 Hz
+     - 1.872 Hz
+
+The loop reads no C/N0 field into its gains (the C/N0 sets code lock only),
+so no part of the jitter comes from a C/N0 reading.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 48 20 20
