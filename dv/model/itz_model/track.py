@@ -93,7 +93,12 @@ def loop_response(gains, t, dumps=RESPONSE_DUMPS, kick=0.0, phase=0.0, freq=0.0,
 
 def doppler_noise_gain(gains, t, **options):
     """Root sum of squares of the response to one cycle of discriminator noise, in Hz per cycle."""
-    return math.sqrt(float(np.sum(loop_response(gains, t, kick=1.0, **options) ** 2)))
+    with np.errstate(over="ignore", invalid="ignore"):
+        response = loop_response(gains, t, kick=1.0, **options)
+        settled = np.all(np.isfinite(response)) and np.max(np.abs(response[-64:])) < 1e-6 * np.max(np.abs(response))
+    if not settled:
+        raise ValueError(f"the loop with gains {gains} and T = {t} s does not settle")
+    return math.sqrt(float(np.sum(response ** 2)))
 
 
 def discriminator_sigma_cycles(cn0_dbhz, t):
