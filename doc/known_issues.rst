@@ -38,8 +38,8 @@ Targets and tests not met
 
 - ``top_terr:boc_mem_r32`` (``make test-long``) has not finished on the
   epochs placed after the loop settles (240.7 and 244.7 ms after the
-  collection, about 144 million cycles), because one run takes about four
-  hours.
+  collection, about 144 million cycles), because one run takes close to
+  three hours on this machine.
 - ``top:boc_mem_r32``, ``top:boc_mem_r8``, ``top_terr:boc_mem_r8``,
   ``top:boc_rate_pos_long``, ``top_terr:boc_rate_pos_long`` and
   ``top_terr:boc_rate_neg_long`` (``make test-long``) have not been run with
@@ -168,8 +168,9 @@ Targets and tests not met
   and the records after them, are therefore checked only before a
   release. In ``make test-long`` on the final tree ``top:boc_ca_r32`` and
   ``top_terr:boc_ca_r32`` pass (PLL lock 13.0 and 11.0 ms after the
-  collection, 64.3 million cycles). ``top:boc_mem_r32`` passes (PLL lock 41.0 ms), and
-  ``top_terr:boc_mem_r32`` has not finished on its new epochs (item above). In CI a handover from the early tap is followed
+  collection, 64.3 million cycles). ``top:boc_mem_r32`` passed on its former epochs (PLL lock 41.0 ms), and
+  ``top_terr:boc_mem_r32`` has not finished on its new epochs (item above).
+  In CI a handover from the early tap is followed
   up to track mode (``boc_ca_r8_short``), not to lock. A coarse candidate
   of the model
   once lay 1.08 samples from the true code phase, more than the half sample
