@@ -944,9 +944,10 @@ with these properties of the loop as built:
   formed from, because the lane integrates the next one while the engine
   works.
 - The phase discriminator reads the mean phase error of the integration, and
-  the FLL error is the change of that reading from the integration before,
-  so the FLL adds ``1.414 w_f`` to the proportional gain and ``w_f^2`` to
-  the rate gain, in place of noise of its own.
+  the FLL error is the change of that reading from the integration before.
+  Through the integrators the FLL therefore acts on the phase error as a
+  further proportional gain of ``1.414 w_f`` and integral gain of
+  ``w_f^2``, and it adds no noise of its own.
 - The Doppler field holds the proportional term ``2.4 w_p`` times the last
   phase error, and the rate carried forward.
 
