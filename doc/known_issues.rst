@@ -476,7 +476,7 @@ Weaknesses found by reasoning or probes
   the one it was formed from, is unstable for ``B_p T`` above 0.17 with
   ``B_f = 0.4 B_p`` and above 0.21 without FLL (``loop_response()`` in
   ``dv/model/itz_model/track.py``), and no register check stops such a set,
-  because the limit holds only for the linearized loop. The BOC(1,1) set
+  because the engine takes the coefficients as written. The BOC(1,1) set
   has ``B_p T = 0.1``.
 - ``gen_e2e.py`` computes the Doppler bound of the C/A end-to-end cases from
   its own copy of the former formula, because that generator was not
