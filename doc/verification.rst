@@ -1382,8 +1382,13 @@ so no part of the jitter comes from a C/N0 reading.
        Hz), ``boc_rate_neg_long`` failed at its second epoch (4.166 Hz) after
        PLL lock at 27.1 ms, and both terrestrial runs passed (lock 17.1 and
        131.1 ms, at most 0.041 chip and 1.67 Hz), about 18 to 20 million
-       cycles each. With the new epochs only ``top:boc_rate_neg_long`` has
-       been run (known issues)
+       cycles each. With the new epochs ``top:boc_rate_neg_long`` passes
+       (``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_rate_neg_long``,
+       23.4 million cycles, 1,400 CPU seconds): PLL lock 27.1 ms after the
+       collection, code error 0.0373 and 0.0343 chip, Doppler error 0.488
+       and 0.251 Hz against 6.092 Hz, carrier advance error 0.0015 cycle,
+       C/N0 38 and 47 dB-Hz. The other three runs have not been made with
+       the new epochs (known issues)
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
