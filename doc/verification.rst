@@ -1265,8 +1265,10 @@ so no part of the jitter comes from a C/N0 reading.
      - the same flow for a C/A signal at 45 dB-Hz, -392 Hz and -123.8 Hz/s,
        T = 20 ms, loop set 0 with a 35 Hz PLL, a 25 Hz FLL and a 4 Hz DLL
        (lock filter shift 3, 32-dump C/N0 window), epochs 83 and 87 ms after
-       the last collected dump, after the predicted lock at 70 ms (bounds
-       18.6 Hz and 0.122 chip)
+       the last collected dump, after the predicted lock at 70 ms and after
+       the loop has settled on the handover errors (50 ms high-dynamic, 19 ms
+       terrestrial), bounds 24.0 Hz (18.6 Hz before the derived bound) and
+       0.122 chip
      - C/A through the same flow at 8.184 Msps
      - in ``make test-long``, CI twins ``e2e_ca_short`` and
        ``boc_ca_r8_short``. Passed in the last CI
@@ -1306,7 +1308,7 @@ so no part of the jitter comes from a C/N0 reading.
        to 8,750 s each): handover record equal to the model, PLL lock 68.0
        ms (high-dynamic) and 61.0 ms (terrestrial) after the collection,
        code error -0.075 and -0.074 chip (bound 0.121), Doppler error within
-       0.77 Hz (bound 18.6 Hz)
+       0.77 Hz (bound 18.6 Hz then, 24.0 Hz with the derived bound)
    * - ``boc_ca_r8_short``
      - the signal of ``boc_ca_r8`` (seed 43) through a one-block search, a
        fine record of T = 20 ms with N_B = 1 starting 12,000 samples after
