@@ -1254,8 +1254,13 @@ so no part of the jitter comes from a C/N0 reading.
        collection, 0.056 cycle of carrier advance). Both builds
      - BOC(1,1) through search, fine acquisition, handover and tracking
      - in ``make test-long``, CI twins ``boc_rate_pos`` and ``boc_rate_neg``.
-       Not run with the epochs after settling, nor on the quarter-period fine
-       dumps. On the earlier design with
+       With the new epochs the high-dynamic build passes
+       (``RUN_TIMEOUT=30000 scripts/run_tests.sh top:boc_mem_r8``, 23.2
+       million cycles, 1,395 CPU seconds): PLL lock 29.1 ms after the
+       collection, code error 0.0362 and 0.0364 chip, Doppler error 0.337
+       and 1.208 Hz against 6.092 Hz, carrier advance error 0.0047 cycle,
+       C/N0 48 dB-Hz. The terrestrial build has not been run with the new
+       epochs nor on the quarter-period fine dumps. On the earlier design with
        4 ms fine dumps and T = 64 ms it passed in both builds. High-dynamic:
        PLL lock 28.0 ms after the collection, code error 0.051 chip, Doppler
        error 0.91 and 1.82 Hz, carrier advance error 0.007 cycle, C/N0 48
