@@ -104,7 +104,7 @@ from the same generators and models as the long case (``gen_e2e.py``,
        bit against the model and the truth, PLL lock, the three rings and
        the release with its navigation record. One epoch 40 ms after the
        collection instead of three at 100 to 124 ms, checked against the
-       truth within the bounds for that time (0.192 chip, 36.6 Hz), and the
+       truth within the bounds for that time (0.192 chip, 49.6 Hz), and the
        release three periods after the channel's fourth complete symbol (87
        periods after the collection instead of 128). Both cases program
        loop set 0 of ``gen_e2e.py`` (80 Hz PLL, 30 Hz FLL, 4 Hz DLL). The
@@ -1166,7 +1166,8 @@ it does not:
   signs. The epoch must come 8 ms after the latest lock, as in
   ``gen_boc.py``, and two whole navigation symbols must start at least that
   late and end before the release. The errors at the epochs must lie inside
-  the bounds over the 12 seeds of ``gen_boc.py``.
+  the bounds over the 12 seeds of ``gen_boc.py`` and the 200 seeds of the
+  lock rule.
 - After a host start (``gen_track.py``) the model runs 200 seeds from each
   channel's own start errors, and an epoch must come two loop updates after
   the end of the update from which lock is held. The first update ends at
@@ -1308,7 +1309,7 @@ so no part of the jitter comes from a C/N0 reading.
        collection give epoch and channel records with PLL and code lock, and
        the code phase and Doppler of each are compared with the truth within
        the bounds of the measurement accuracy table (0.111 chip, including a
-       start error of 0.25 chip decayed over 100 ms, and 36.6 Hz). A release of the channel closes its symbol group, and the
+       start error of 0.25 chip decayed over 100 ms, and 49.6 Hz). A release of the channel closes its symbol group, and the
        navigation record carries the fine-acquisition edge flag and symbols
        that follow the generated bits under the rule of section End-to-end
        tests

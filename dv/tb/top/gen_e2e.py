@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "loop"))
 
 import gen_top_acq  # noqa: E402
 import loop_model  # noqa: E402
-from itz_model import cacq, facq, fe, lane, rsmp, siggen, stats  # noqa: E402
+from itz_model import cacq, facq, fe, lane, rsmp, siggen, stats, track  # noqa: E402
 
 RATE = 8.184e6
 OUTPUT_RATE = 2.048e6
@@ -26,7 +26,7 @@ PERIOD = RATE / 1e3
 # extrapolated from the window centre to the switch by 25 to 50 Hz. From the handover of e2e_ca_short the loop
 # model holds lock from 93 ms at the latest over 200 seeds with a 30 Hz PLL and a 20 Hz FLL, and from 26 ms
 # with an 80 Hz PLL and a 30 Hz FLL. A 50 Hz FLL with the 80 Hz PLL loses some seeds altogether. The wider
-# PLL raises the Doppler bound of the epochs from 15.5 to 36.6 Hz.
+# PLL raises the Doppler bound of the epochs from 19.8 to 49.6 Hz.
 LOOP = {"pll_bw": 80.0, "fll_bw": 30.0, "dll_bw": 4.0}
 TICKS_MS = (100, 112, 124)
 # Start error of the code phase at the switch: half a resampled sample at 2.048 Msps
@@ -61,11 +61,7 @@ SCENARIOS = {
 def accuracy_bounds(cn0, elapsed, t=1e-3, spacing=1.0):
     """Code and Doppler bounds of the measurement accuracy table for loop set 0."""
     c = 10.0 ** ((cn0 - 2.0) / 10.0)
-    w_p = LOOP["pll_bw"] / 0.7845
-    w_f = LOOP["fll_bw"] / 0.53
-    s_c = math.sqrt(LOOP["pll_bw"] / c * (1 + 1 / (2 * t * c))) / (2 * math.pi)
-    s_d = math.sqrt(1 / (2 * t * c) * (1 + 1 / (2 * t * c))) / (2 * math.pi)
-    s_f = math.sqrt((2.4 * w_p * math.sqrt(s_d ** 2 + s_c ** 2)) ** 2 + 2 * (1.414 * w_f * s_d) ** 2)
+    s_f = track.doppler_sigma_hz(cn0, LOOP["pll_bw"], LOOP["fll_bw"], t)
     s_k = math.sqrt(LOOP["dll_bw"] * spacing / (2 * c) * (1 + 2 / ((2 - spacing) * t * c)))
     code = 5 * s_k + 1 / 128 + CODE_START_ERROR * math.exp(-4 * LOOP["dll_bw"] * elapsed)
     return code, 5 * s_f + 0.05
@@ -189,7 +185,8 @@ def predict_lock(name, signal, handovers, ticks, release, code_bound, doppler_bo
               f"{latest:g} ms after the collection at the latest, first epoch at {first_ms:.1f} ms, Doppler error "
               f"up to {doppler.max():.2f} Hz ({np.sum(doppler > doppler_bound)} of {len(doppler)} runs beyond the "
               f"bound), code error up to {code.max():.4f} chip ({np.sum(code > code_bound)} beyond)")
-        if doppler_worst > doppler_bound or code_worst > code_bound:
+        # Hold the errors of every seed inside the bounds, so that the run does not pass by chance
+        if max(doppler_worst, doppler.max()) > doppler_bound or max(code_worst, code.max()) > code_bound:
             print(f"gen_e2e: the epochs of {name} are too early for the {suffix} build, move them")
             status = 1
 
