@@ -41,11 +41,11 @@ Targets and tests not met
   collection, about 144 million cycles), because one run takes close to
   three hours on this machine.
 - ``top:boc_mem_r32``, ``top_terr:boc_mem_r8``,
-  ``top:boc_rate_pos_long``, ``top_terr:boc_rate_pos_long`` and
-  ``top_terr:boc_rate_neg_long`` (``make test-long``) have not been run with
-  the new epochs and the derived Doppler bound, because each takes 20
-  million cycles or more and only the two release runs fitted
-  (``top:boc_rate_neg_long`` and ``top:boc_mem_r8`` pass).
+  ``top:boc_rate_pos_long`` and ``top_terr:boc_rate_pos_long`` (``make
+  test-long``) have not been run with the new epochs and the derived Doppler
+  bound, because each takes 20 million cycles or more
+  (``top:boc_rate_neg_long``, ``top_terr:boc_rate_neg_long`` and
+  ``top:boc_mem_r8`` pass).
 - The CI cases that reach a fine handover cannot be made much shorter,
   because a fine record takes at least T + 2 N_B - 1 dumps of 1 ms (T of
   20 ms or more) and the testbench strobes a sample every 12 cycles. The

@@ -1394,8 +1394,12 @@ so no part of the jitter comes from a C/N0 reading.
        23.4 million cycles, 1,400 CPU seconds): PLL lock 27.1 ms after the
        collection, code error 0.0373 and 0.0343 chip, Doppler error 0.488
        and 0.251 Hz against 6.092 Hz, carrier advance error 0.0015 cycle,
-       C/N0 38 and 47 dB-Hz. The other three runs have not been made with
-       the new epochs (known issues)
+       C/N0 38 and 47 dB-Hz. ``top_terr:boc_rate_neg_long`` passes (28.1
+       million cycles): PLL lock 131.1 ms after the collection, code error
+       0.0100 and 0.0072 chip, Doppler error 0.005 and -0.476 Hz against
+       6.092 Hz, carrier advance error -0.0009 cycle, C/N0 35 and 39 dB-Hz.
+       ``boc_rate_pos_long`` has not been run with the new epochs in either
+       build (known issues)
    * - ``e2e_noise``
      - The coarse threshold is lowered until noise hypotheses become
        candidates (3 candidates). Every handover record bit for bit against
