@@ -19,6 +19,11 @@ package e2e_probe_pkg;
   int starts_waited = 0;
   int starts_taken = 0;
   longint start_taken_cycle = -1;
+  int fine_starts_taken = 0;
+  longint fine_start_cycle = -1;
+  int fine_start_ch = -1;
+  int fine_start_slot = -1;
+  longint active_rise_cycle[48];
 endpackage
 
 module e2e_fft_probe (
@@ -144,5 +149,43 @@ endmodule
 bind itz_loop e2e_loop_probe u_e2e_loop_probe (
     .clk        (clk),
     .rst_n      (rst_n),
+    .chan_status(chan_status)
+);
+
+// Fine starts taken by the loop engine, and the cycle each channel last became active
+module e2e_start_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic fst_valid,
+    input logic fst_ready,
+    input logic [5:0] fst_ch,
+    input logic [5:0] fst_slot,
+    input logic [`ITZ_NUM_CH*16-1:0] chan_status
+);
+  logic [47:0] active_last = '0;
+
+  initial for (int ch = 0; ch < 48; ch++) e2e_probe_pkg::active_rise_cycle[ch] = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && fst_valid && fst_ready) begin
+      e2e_probe_pkg::fine_starts_taken++;
+      e2e_probe_pkg::fine_start_cycle = e2e_probe_pkg::probe_cycle;
+      e2e_probe_pkg::fine_start_ch = int'(fst_ch);
+      e2e_probe_pkg::fine_start_slot = int'(fst_slot);
+    end
+    for (int ch = 0; ch < 48; ch++) begin
+      if (rst_n && chan_status[16*ch+2] && !active_last[ch]) e2e_probe_pkg::active_rise_cycle[ch] = e2e_probe_pkg::probe_cycle;
+      active_last[ch] <= rst_n && chan_status[16*ch+2];
+    end
+  end
+endmodule
+
+bind itz_loop e2e_start_probe u_e2e_start_probe (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fst_valid  (fst_valid),
+    .fst_ready  (fst_ready),
+    .fst_ch     (fst_ch),
+    .fst_slot   (fst_slot),
     .chan_status(chan_status)
 );

@@ -711,6 +711,328 @@
     $display("MEASURE rules_commit_track_cycles %0d", cycle);
   endtask
 
+  // Short searches on noise: 4-bit input, two input samples per output, acquisition records on ring 2
+  localparam logic [39:0] RulesAcqBase = 40'h08_0000;
+
+  task automatic rules_search_setup(input logic [31:0] ctrl);
+    logic [31:0] data;
+    rules_setup(32'h0000_0072, ctrl);
+    apb_write(REG_OWN_RELEASE_LO, 32'hFFFF_FFFF);
+    apb_write(REG_OWN_RELEASE_HI, 32'h0000_FFFF);
+    apb_write(16'h030, 32'h6);
+    apb_write(16'h038, 32'h8000_0000);
+    mem.clear_region(RulesAcqBase, 32 * 64);
+    ring_setup(2, RulesAcqBase, 6);
+    apb_write(REG_SNAP_CTRL, 32'h8000_0010);
+    do begin
+      repeat (200) @(posedge clk);
+      apb_read(REG_SNAP_STATUS, data);
+    end while (data[0] || !data[1]);
+    $display("[%0t] snapshot of 128 samples captured", $time);
+  endtask
+
+  // Search registers for one hypothesis with a zero threshold, so exactly one candidate, without the go
+  task automatic rules_search(input int slot, input longint fine_start);
+    apb_write(REG_SRCH_CFG, 32'(slot) | 32'd6 << 6 | 32'd1 << 10 | 32'd1 << 18);
+    apb_write(16'h064, 32'h0);
+    apb_write(16'h068, 32'h0001_0000);
+    apb_write(16'h06C, 32'h1);
+    apb_write(16'h070, 32'h0);
+    apb_write(16'h074, 32'h7FE0_0000);
+    apb_write(16'h078, 32'h0);
+    apb_write(16'h07C, 32'(fine_start));
+    apb_write(16'h080, 32'(fine_start >> 32));
+    apb_write(16'h084, 32'd63 << 16);
+    apb_write(16'h0A0, 32'h0);
+    apb_write(16'h0A4, 32'h0);
+  endtask
+
+  // Outcome of a code write raced against a channel start on its slot. The write is issued at cycle
+  // issue (first access cycle issue + 2). Before the start is taken it must be accepted, from three
+  // cycles after the channel shows active it must be refused, and in between either outcome is allowed.
+  function automatic int rules_race_class(input longint issue, input longint taken, input longint active);
+    if (taken > issue + 3) return 0;
+    if (active >= 0 && issue >= active + 3) return 2;
+    return 1;
+  endfunction
+
+  // Code write of one kind to the selected slot: 0 CODE_SEC_LEN, 1 CODE_LEN, 2 CODE_DATA word 0
+  task automatic rules_code_access(input int kind, input logic [31:0] value, output logic err);
+    logic [31:0] data;
+    logic [15:0] addr = kind == 0 ? REG_CODE_SEC_LEN : kind == 1 ? REG_CODE_LEN : REG_CODE_DATA;
+    apb_access(1'b1, addr, value, 4'hF, data, err);
+  endtask
+
+  // Code writes swept across the fine start of the candidate of a search on their slot
+  task automatic rules_fine_code();
+    localparam int Slot = 0;
+    localparam string Kinds[3] = '{"CODE_SEC_LEN", "CODE_LEN", "CODE_DATA"};
+    logic [31:0] data;
+    logic [31:0] index;
+    logic [31:0] previous;
+    logic [31:0] value;
+    logic err;
+    bit [1022:0] chips = rules_ca_chips(10'h3F0);
+    int offsets[$];
+    int counts[3] = '{0, 0, 0};
+    int delay = 0;
+    int search_cycles = 0;
+    int latest_accept = -1000;
+    int earliest_refuse = 1000;
+    rules_search_setup(32'h3);
+
+    // T = 20 ms, N_B = 1, one rate bin, N_f = 64, zero Doppler, code rate 15/64 chip per sample
+    apb_write(REG_FA_CFG, 32'd20 | 32'd1 << 10 | 32'd1 << 15 | 32'd6 << 22);
+    apb_write(REG_NOM_CODE_FREQ_LO, RulesFastCodeFreq[31:0]);
+    apb_write(REG_NOM_CODE_FREQ_HI, RulesFastCodeFreq[63:32]);
+    code_slot0();
+
+    for (int round = 0; round < 19; round++) begin
+      int kind = round % 3;
+      int ch;
+      int offset = round == 0 ? 300 : offsets[round - 1];
+      int cls;
+      longint go;
+      longint issue;
+      longint taken;
+      longint active;
+      int starts = e2e_probe_pkg::fine_starts_taken;
+      longint fine_start = longint'(samples_sent) + (round == 0 ? 2000 : (delay + 6000) / RulesStrobe);
+
+      // Slot as loaded, then the search with the raced write prepared
+      apb_write(REG_CODE_SLOT, 32'(Slot));
+      apb_write(REG_CODE_LEN, 32'd1023);
+      apb_write(REG_CODE_SEC_LEN, 32'h0);
+      apb_read(kind == 0 ? REG_CODE_SEC_LEN : REG_CODE_LEN, previous);
+      value = kind == 0 ? 32'h1 : kind == 1 ? 32'd1023 | 32'h1_0000 : chips[31:0];
+      rules_search(Slot, fine_start);
+      apb_write(REG_CODE_SLOT, 32'(Slot));
+      apb_write(REG_SRCH_CTRL, 32'h1);
+      go = e2e_probe_pkg::probe_cycle;
+
+      // The first round measures the delay from the go to the fine start
+      if (round == 0) begin
+        while (e2e_probe_pkg::fine_starts_taken == starts && e2e_probe_pkg::probe_cycle < go + 100_000) @(posedge clk);
+        if (e2e_probe_pkg::fine_starts_taken == starts) begin
+          fail("no fine start within 100,000 cycles of the go");
+          return;
+        end
+        delay = int'(e2e_probe_pkg::fine_start_cycle - go);
+        apb_read(REG_SRCH_CYCLES, data);
+        search_cycles = int'(data);
+        $display("[%0t] fine start taken %0d cycles after the go, the search took %0d cycles", $time, delay, search_cycles);
+        offsets = '{-72, -48, -32, -16, -8, -3, 0, 2, 4, 6, 8, 10, 12, 14, 16, 18, 20, 24};
+      end
+      while (e2e_probe_pkg::probe_cycle < go + longint'(delay + offset)) @(posedge clk);
+      issue = e2e_probe_pkg::probe_cycle;
+      rules_code_access(kind, value, err);
+      while (e2e_probe_pkg::fine_starts_taken == starts && e2e_probe_pkg::probe_cycle < go + 100_000) @(posedge clk);
+      if (e2e_probe_pkg::fine_starts_taken == starts) begin
+        fail($sformatf("round %0d: no fine start", round));
+        continue;
+      end
+      ch = e2e_probe_pkg::fine_start_ch;
+      if (e2e_probe_pkg::fine_start_slot != Slot) fail($sformatf("round %0d: fine start on slot %0d", round, e2e_probe_pkg::fine_start_slot));
+      repeat (20) @(posedge clk);
+      taken = e2e_probe_pkg::fine_start_cycle;
+      active = e2e_probe_pkg::active_rise_cycle[ch] >= taken ? e2e_probe_pkg::active_rise_cycle[ch] : -1;
+      cls = rules_race_class(issue, taken, active);
+      counts[cls]++;
+      if (!err && int'(issue - taken) > latest_accept) latest_accept = int'(issue - taken);
+      if (err && issue > go + longint'(search_cycles) + 40 && int'(issue - taken) < earliest_refuse)
+        earliest_refuse = int'(issue - taken);
+      $display("[%0t] round %0d: %s write issued %0d cycles from the fine start of channel %0d (active %0d cycles after it), %s",
+               $time, round, Kinds[kind], issue - taken, ch, active - taken, err ? "refused" : "accepted");
+      if (cls == 0 && issue > go + longint'(search_cycles) + 40 && err)
+        fail($sformatf("round %0d: %s write refused %0d cycles before the fine start", round, Kinds[kind], taken - issue));
+      if (cls == 2 && !err)
+        fail($sformatf("round %0d: %s write accepted %0d cycles after channel %0d was active", round, Kinds[kind],
+                       issue - active, ch));
+
+      // Accepted writes read back, refused ones change nothing
+      if (kind != 2) apb_check(kind == 0 ? REG_CODE_SEC_LEN : REG_CODE_LEN, err ? previous : value,
+                               kind == 0 ? 32'h7F : 32'h1_1FFF, $sformatf("%s after round %0d", Kinds[kind], round));
+      apb_read(ch_reg(ch, CH_STATUS), data);
+      if (!data[5] || data[1:0] != 2'd1) fail($sformatf("round %0d: channel %0d status %h, expected active and fine", round, ch, data));
+
+      // A write well after the start meets the active channel
+      if (round == 0) begin
+        apb_write(REG_CODE_SLOT, 32'(Slot));
+        apb_read(REG_CODE_SEC_LEN, previous);
+        apb_expect_error(1'b1, REG_CODE_SEC_LEN, previous ^ 32'h1, "code write to the slot of a fine channel");
+        apb_check(REG_CODE_SEC_LEN, previous, 32'h7F, "CODE_SEC_LEN after a refused write");
+      end
+
+      // Release the channel, which ends the candidate with an aborted record
+      apb_write(ch < 32 ? REG_OWN_RELEASE_LO : REG_OWN_RELEASE_HI, 32'(1) << (ch % 32));
+      do begin
+        repeat (500) @(posedge clk);
+        apb_read(ch_reg(ch, CH_STATUS), data);
+      end while (data[5] && longint'(samples_sent) < fine_start + 3 * RulesFastPeriod);
+      if (data[5]) fail($sformatf("round %0d: channel %0d still active after its release", round, ch));
+      ring_wait(2, round + 1, 100_000, index);
+      if (index[16:0] != 17'(round + 1)) fail($sformatf("round %0d: acquisition ring index %0d", round, index[16:0]));
+      else begin
+        logic [255:0] record = ring_record(RulesAcqBase, round);
+        if (record[7:0] != 8'h05 || record[10:8] != 3'd3 || record[27:22] != 6'(Slot))
+          fail($sformatf("round %0d: record %h, expected an aborted handover record of slot %0d", round, record, Slot));
+      end
+    end
+    $display("MEASURE rules_fine_code_before %0d", counts[0]);
+    $display("MEASURE rules_fine_code_between %0d", counts[1]);
+    $display("MEASURE rules_fine_code_after %0d", counts[2]);
+    $display("MEASURE rules_fine_code_latest_accept %0d", latest_accept);
+    $display("MEASURE rules_fine_code_earliest_refuse %0d", earliest_refuse);
+    if (counts[0] == 0 || counts[2] == 0)
+      fail($sformatf("sweep missed its aim: %0d writes before the fine start, %0d after the channel was active", counts[0], counts[2]));
+    apb_read(REG_IRQ_RAW, data);
+    if (data[IRQ_FINE_ERROR]) fail($sformatf("IRQ_RAW %h reports a late candidate", data));
+    rules_stop_strobes();
+    $display("MEASURE rules_fine_code_cycles %0d", cycle);
+  endtask
+
+  // A search started on a slot while the generator fills it
+  task automatic rules_search_gen();
+    localparam int Slot = 2;
+    logic [31:0] data;
+    logic [31:0] gen;
+    logic [31:0] index;
+    logic [31:0] tag;
+    logic err;
+    longint go;
+    int waits;
+    rules_search_setup(32'h1);
+    rules_short_slot(Slot);
+    apb_read(REG_SNAP_TAG_SAMPLE_LO, tag);
+    rules_search(Slot, longint'(tag));
+
+    // Generator, then the go at once
+    apb_write(REG_CODE_SLOT, 32'(Slot));
+    apb_write(REG_CODE_GEN, 32'h8000_0000 | 32'h3F0);
+    go = e2e_probe_pkg::probe_cycle;
+    apb_access(1'b1, REG_SRCH_CTRL, 32'h1, 4'hF, data, err);
+    waits = apb_last_waits;
+    apb_read(REG_CODE_STATUS, gen);
+    $display("[%0t] go written with the generator %s, %0d wait cycles, %s", $time, gen[0] ? "busy" : "done", waits,
+             err ? "pslverr" : "no pslverr");
+    if (!gen[0]) fail("generator finished before the go, the case missed its aim");
+    if (err) fail("search go on a slot being generated answered with pslverr");
+
+    // The go is not refused and the search runs to its end
+    do begin
+      repeat (100) @(posedge clk);
+      apb_read(REG_SRCH_STATUS, data);
+    end while (data[0] && e2e_probe_pkg::probe_cycle < go + 2_000_000);
+    $display("[%0t] SRCH_STATUS %h", $time, data);
+    if (data[0] || !data[1] || data[2] || data[3] || data[15:8] != 8'd1 || data[31:16] != 16'd1)
+      fail($sformatf("SRCH_STATUS %h, expected done, not refused, one candidate, search id 1", data));
+    do apb_read(REG_CODE_STATUS, gen); while (gen[0] && e2e_probe_pkg::probe_cycle < go + 2000);
+    if (gen[0]) fail("generator still busy 2,000 cycles after its write");
+    rules_check_gen_len(32'd128, "generator met by a search");
+
+    // Coarse-only record: the code phase at the snapshot tag is -n1 chips of the search rate, reduced
+    // modulo the length the search read, 128 before the generator or 1,023 after
+    ring_wait(2, 1, 200_000, index);
+    if (index[16:0] != 17'd1) fail($sformatf("acquisition ring index %0d, expected one record", index[16:0]));
+    else begin
+      logic [255:0] record = ring_record(RulesAcqBase, 0);
+      string length = "neither length";
+      int fits = 0;
+      int lengths[2] = '{128, 1023};
+      if (record[7:0] != 8'h05 || record[10:8] != 3'd4 || record[27:22] != 6'(Slot) || record[64+:48] != 48'(tag))
+        fail($sformatf("record %h, expected a coarse-only record of slot %0d at sample %0d", record, Slot, tag));
+      for (int n1 = 0; n1 < 64; n1++) begin
+        logic [63:0] phi = -(64'(n1) * 64'h7FE0_0000);
+        if (phi[31:0] != record[128+:32]) continue;
+        foreach (lengths[k]) begin
+          longint len = lengths[k];
+          longint whole = longint'($signed(phi) >>> 32);
+          longint chip = ((whole % len) + len) % len;
+          if (chip == longint'(record[160+:12])) begin
+            fits++;
+            length = $sformatf("%0d chips (offset %0d)", len, n1);
+          end
+        end
+      end
+      $display("[%0t] coarse-only record code chip %0d fraction %h: searched with %s", $time, record[160+:12],
+               record[128+:32], fits > 1 ? "both lengths alike" : length);
+      if (fits == 0) fail($sformatf("record code phase %0d.%h fits neither slot length", record[160+:12], record[128+:32]));
+    end
+    rules_stop_strobes();
+    $display("MEASURE rules_search_gen_cycles %0d", cycle);
+  endtask
+
+  // Code writes swept behind a host start that waits for the loop engine, across the take
+  task automatic rules_start_sweep();
+    localparam int Background = 16;
+    localparam int RaceCh = 44;
+    localparam int RaceSlot = 3;
+    logic [31:0] data;
+    logic [31:0] sec_len;
+    logic err;
+    int counts[3] = '{0, 0, 0};
+    int just_after = 0;
+    rules_setup(32'h0000_0062, 32'h1);
+    rules_short_slot(1);
+    rules_short_slot(RaceSlot);
+    for (int ch = 0; ch < Background; ch++) begin
+      rules_shadows(ch, 3, 1, 1, 0, 64'h0, 0, HoldCodeFreq, 4096);
+      apb_write(ch_reg(ch, CH_CTRL), 32'h1);
+    end
+    $display("[%0t] %0d background channels dump together every %0d samples", $time, Background, RulesShortPeriod);
+    wait (longint'(samples_sent) >= 4096 + 2 * RulesShortPeriod);
+
+    for (int round = 0; round < 24; round++) begin
+      int taken_dumps = e2e_probe_pkg::dumps_taken;
+      int starts = e2e_probe_pkg::starts_taken;
+      int cls;
+      longint issue;
+      longint taken;
+      longint active;
+      longint start = longint'(samples_sent) + 2000;
+      rules_shadows(RaceCh, 3, RaceSlot, 1, 0, 64'h0, 0, HoldCodeFreq, start);
+      apb_write(REG_CODE_SLOT, 32'(RaceSlot));
+      apb_read(REG_CODE_SEC_LEN, sec_len);
+
+      // Start right behind a dump, then the write 0 to 105 cycles later, or 1 to 31 cycles after the take
+      while (e2e_probe_pkg::dumps_taken == taken_dumps) @(posedge clk);
+      apb_wait_allow = APB_WAIT_MAX + LoopJobCycles;
+      apb_write(ch_reg(RaceCh, CH_CTRL), 32'h1);
+      apb_wait_allow = 0;
+      if (round < 8) repeat (round * 15) @(posedge clk);
+      else begin
+        while (e2e_probe_pkg::starts_taken == starts) @(posedge clk);
+        repeat (2 * (round - 8)) @(posedge clk);
+      end
+      issue = e2e_probe_pkg::probe_cycle;
+      apb_access(1'b1, REG_CODE_SEC_LEN, sec_len ^ 32'h1, 4'hF, data, err);
+      rules_wait_idle_command(RaceCh, data);
+      if (e2e_probe_pkg::starts_taken != starts + 1) fail($sformatf("round %0d: start of channel %0d not seen", round, RaceCh));
+      taken = e2e_probe_pkg::start_taken_cycle;
+      active = e2e_probe_pkg::active_rise_cycle[RaceCh] >= taken ? e2e_probe_pkg::active_rise_cycle[RaceCh] : -1;
+      cls = rules_race_class(issue, taken, active);
+      counts[cls]++;
+      if (cls == 2 && issue <= active + 40) just_after++;
+      $display("[%0t] round %0d: code write issued %0d cycles from the take (channel active %0d cycles after the take), %s",
+               $time, round, issue - taken, active - taken, err ? "refused" : "accepted");
+      if (cls == 0 && err) fail($sformatf("round %0d: code write refused %0d cycles before the start was taken", round, taken - issue));
+      if (cls == 2 && !err) fail($sformatf("round %0d: code write accepted %0d cycles after the channel was active", round, issue - active));
+      apb_check(REG_CODE_SEC_LEN, err ? sec_len : sec_len ^ 32'h1, 32'h7F, $sformatf("CODE_SEC_LEN after round %0d", round));
+      if (!data[5]) fail($sformatf("round %0d: channel %0d status %h, expected active", round, RaceCh, data));
+      rules_stop(RaceCh);
+    end
+    $display("MEASURE rules_start_sweep_before %0d", counts[0]);
+    $display("MEASURE rules_start_sweep_between %0d", counts[1]);
+    $display("MEASURE rules_start_sweep_after %0d", counts[2]);
+    if (counts[0] == 0 || just_after == 0)
+      fail($sformatf("sweep missed its aim: %0d writes before the take, %0d within 40 cycles after the channel was active",
+                     counts[0], just_after));
+    apb_read(REG_IRQ_RAW, data);
+    if (data[IRQ_OVERRUN]) fail($sformatf("IRQ_RAW %h reports an overrun", data));
+    rules_stop_strobes();
+    $display("MEASURE rules_start_sweep_cycles %0d", cycle);
+  endtask
+
   task automatic run_rules_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -719,6 +1041,9 @@
       "rules_nav_order": rules_nav_order();
       "rules_coef_write": rules_coef_write();
       "rules_commit_track": rules_commit_track();
+      "rules_fine_code": rules_fine_code();
+      "rules_search_gen": rules_search_gen();
+      "rules_start_sweep": rules_start_sweep();
       default: handled = 1'b0;
     endcase
   endtask
