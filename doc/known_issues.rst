@@ -512,12 +512,14 @@ Weaknesses found by reasoning or probes
   2^8 and 2^9 samples.
 - ``OVERRUN_COUNT`` and ``FE_ERROR_COUNT`` saturate at 0xFFFF and are
   cleared only by reset.
-- A code write accepted before a fine start takes a channel on its slot,
-  and a search started on a slot while the generator fills it, have no test.
-  ``top:rules_code_write`` covers host starts only, because a fine start
-  needs a candidate that reaches fine acquisition within the cycles of the
-  write, and a search needs a snapshot captured within the 1,030 cycles of
-  the generator.
+- A search started while the generator fills its slot is accepted and
+  read a length of 1,023 (``top:rules_search_gen``). Which chips it
+  correlated with is not checked, because the specification leaves it open.
+- The code write races (``top:rules_fine_code``, ``top:rules_start_sweep``)
+  accept either outcome from 3 cycles before to 16 cycles after a start is
+  taken, because the specification gives no cycle at which a started channel
+  becomes active. A raced ``CODE_DATA`` write rewrites the chips the slot
+  already holds, so only its answer is checked.
 - A stop written 300 cycles after an epoch tick, before the lanes reached
   ``S_e``, still cleared the channel's latch (word 2 and valid), which
   ``top:rules_epoch_mask`` accepts under the rule for a channel that stops

@@ -1643,10 +1643,68 @@ fail.
        boundary one integration after the dump that carried it, and every
        epoch showed the committed frequency. 597,000 cycles, 38 CPU seconds
        (``scripts/run_tests.sh top+points:rules_commit_track``)
+   * - ``rules_fine_code``
+     - Noise input, fine acquisition enabled and every channel free. In 19
+       rounds a search of one hypothesis with a zero threshold on the C/A
+       slot 0 queues one candidate, and a write to slot 0 (``CODE_SEC_LEN``,
+       ``CODE_LEN`` with the subcarrier flag, or the unchanged word 0 of
+       ``CODE_DATA`` in turn) is issued from 72 cycles before to 300 cycles
+       after the fine start of that candidate. The first round measures the
+       delay from the go to the fine start. A write issued after the search
+       and more than three cycles before the fine start is taken must be
+       accepted and read back, and one
+       issued three or more cycles after the channel shows active must be
+       refused and change nothing. In between either outcome is allowed.
+       The channel must be active in fine mode on slot 0, and its release
+       must end the candidate with an aborted record
+     - the in-use check of a code write against a fine start on its slot
+     - passes in both builds. The fine start came 973 cycles after the go
+       (search 376 cycles). Writes issued up to 9 cycles after the fine
+       start was taken were accepted and writes from 10 cycles on were
+       refused, and the loop engine showed the channel active 14 cycles
+       after the take. 34,700 cycles, 2 CPU seconds (``scripts/run_tests.sh
+       top+points:rules_fine_code``)
+   * - ``rules_search_gen``
+     - Noise input with a valid snapshot. Slot 2 holds 128 random chips, and
+       ``CODE_GEN`` of a C/A code is followed at once by a search go on
+       slot 2 while ``CODE_STATUS[0]`` is set. The go must end without
+       ``pslverr`` within 16 wait cycles, and the search must run to done
+       with one candidate, search id 1 and neither the refused nor the
+       aborted bit. The generator must finish, and the code phase of the
+       coarse-only record, propagated to the snapshot tag, must match the
+       code offset of the search reduced modulo 128 or 1,023 chips
+     - a search started on a slot while the generator fills it
+     - passes in both builds with one KNOWN line, because ``CODE_LEN`` reads
+       the written 128 after ``CODE_GEN`` (known issues). The go took one
+       wait cycle, and the record matches a search over 1,023 chips. Which
+       chips the search read is not fixed by the specification and is not
+       checked. 4,500 cycles, below 1 CPU second (``scripts/run_tests.sh
+       top+points:rules_search_gen``)
+   * - ``rules_start_sweep``
+     - 16 hold-mode channels on a 128-chip slot dump together, so that a
+       host start waits for the loop engine. In 24 rounds a start of a
+       channel on slot 3 is written right after a dump, and a
+       ``CODE_SEC_LEN`` write to slot 3 follows 0 to 105 cycles after the
+       start is queued, or 0 to 30 cycles after the engine took it. A write
+       issued more than three cycles before the take must be accepted and
+       read back, and one
+       issued three or more cycles after the channel shows active must be
+       refused and change nothing. In between either outcome is allowed.
+       At least one write must land before the take and one within 40
+       cycles after the channel is active
+     - the refusal branch of a code write raced against a host start
+     - passes in both builds. Writes issued up to 8 cycles after the take
+       were accepted and from 10 cycles on refused, and the loop engine
+       showed the channel active 13 cycles after the take. Eight writes
+       landed before the take, eight in between and eight after. 125,000
+       cycles, 9 CPU seconds (``scripts/run_tests.sh
+       top+points:rules_start_sweep``)
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. The five
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. The eight
 ``rules_*`` cases pass in both builds, and CI runs ``rules_commit_track`` in
-both. With coverage they take 42, 33, 28, 27 and 23 CPU seconds
+both. ``rules_fine_code``, ``rules_search_gen`` and ``rules_start_sweep``
+gave the same outcome in every round in both builds (``VERILATOR_JOBS=2
+scripts/run_tests.sh top+points:<case> top_terr:<case>``, without coverage). With coverage they take 42, 33, 28, 27 and 23 CPU seconds
 (``commit_track``, ``code_write``, ``epoch_mask``, ``coef_write`` and
 ``nav_order`` of ``COVERAGE=1 scripts/run_tests.sh top+points:<case>``), and
 ``COVERAGE=1 scripts/run_tests.sh top_terr:rules_commit_track`` takes 60. ``obs_boc_r8``,
