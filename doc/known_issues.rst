@@ -507,11 +507,6 @@ Weaknesses found by reasoning or probes
   ``dv/model/itz_model/track.py``), and no register check stops such a set,
   because the engine takes the coefficients as written. The BOC(1,1) set
   has ``B_p T = 0.1``.
-- ``gen_e2e.py`` computes the Doppler bound of the C/A end-to-end cases from
-  its own copy of the former formula, because that generator was not
-  changed with the shared ``doppler_sigma_hz()``, so those cases check a
-  bound below the derived one (18.61 against 24.01 Hz for the 35 Hz set at
-  45 dB-Hz).
 - The FFT bank schedule proof (``dv/formal/fft/fft.sby``) is unbounded only
   for 64-point jobs of one transform. Larger sizes and batches rest on the
   address map proof and the simulation twins.
