@@ -897,6 +897,58 @@ Known limits
   (Cycles per candidate). The nine FFT waits of a long code take most of its
   time.
 
+Thresholds of a long code
+-------------------------
+
+The chi-square thresholds do not hold for a 4,092-chip code. Noise-only
+records of the bit-accurate model (NB0 = 64) pass both fine tests at those
+thresholds far more often than predicted, and the excess grows with ``T``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - T
+     - Noise passes
+     - Predicted
+     - Command
+   * - 20 ms
+     - 0 of 10,000
+     - 10
+     - ``python3 dv/model/targets/fine_trials.py --boc --noise 20 --trials 10000``
+   * - 100 ms
+     - 156 of 1,000
+     - 1
+     - ``python3 dv/model/targets/fine_trials.py --boc --noise 100 --trials 1000 --seed 5``
+   * - 500 ms
+     - 200 of 200
+     - 0.2
+     - ``python3 dv/model/targets/fine_trials.py --boc --noise 500 --trials 200``
+
+The ``facq`` cases at T = 100 and 500 ms therefore set their thresholds just
+above the largest noise-only statistics of 3,000 and 1,200 model runs
+(rate and residual 22 and 25 at T = 100 ms, 64 and 66 at T = 500 ms). At
+those values the model gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Command
+   * - noise, T = 100 ms
+     - 0 of 1,000 pass
+     - ``fine_trials.py --boc --noise 100 --trials 1000 --seed 21 --thresholds 5632 6400``
+   * - noise, T = 500 ms
+     - 0 of 1,200 pass
+     - ``fine_trials.py --boc --noise 500 --trials 400 --thresholds 16384 16896``, seeds 11 to 13
+   * - the 200 BOC target trials
+     - 195 of 200 right, as at the chi-square values
+     - ``fine_trials.py --boc --thresholds 16384 16896``
+
+No threshold has been derived for other settings. When you use a long code
+at another ``T`` or ``NB0``, run the noise-only trials of the model at that
+setting and set both thresholds above the largest statistic.
+
 Verification
 ------------
 
