@@ -531,6 +531,15 @@ counters. It is expected to run near the build without coverage, about 1.5
 times faster per cycle than the line-coverage build, but no rate of that
 build has been recorded.
 
+The build options above gain about 5 % together. A profile of
+``top:acq_r8`` without coverage (``perf record``, shares estimated from the
+statements of each sampled function) puts about 13 % of the time in
+``itz_trk_sched``, 10 % in the eight tracking lanes, 7 % in
+``itz_host_own`` and 4 % in ``itz_host_chan``. ``itz_trk_sched`` and
+``itz_host_own`` evaluate all 48 channels in every cycle, with 48-step
+loops for their priority picks, although one or two channels change in a
+cycle.
+
 Design-review rows in CI
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1023,6 +1032,37 @@ lock filter (shift 3). Over 36 ms runs of the loop model with seeds 30 to
 all six, and the 0.3 threshold with shift 3 in two (seed 30 lost it for the
 last 10 ms). The case uses seed 31, whose lock holds at both epochs.
 
+The C/N0 field of the records is compared with the loop model in the
+``loop`` unit test (``cn0`` group), in ``top:track_lock_latch`` and in its
+CI twin ``top:track_lock_latch_short``. The other top-level cases print it,
+with these readings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Signal
+     - C/N0 field
+   * - ``top:track_lock_latch`` (``make test-long``)
+     - 47 to 50 dB-Hz
+     - 44 to 51 dB-Hz once the first window ends
+   * - ``top:track_lock_latch_short``
+     - 47 to 50 dB-Hz
+     - 41 to 49 dB-Hz from 8-dump windows
+   * - ``top:track_lock_r8`` (``make test-long``)
+     - 47 to 50 dB-Hz
+     - 46 to 51 dB-Hz
+   * - ``top:track_boc_lock`` (``make test-long``)
+     - 48 dB-Hz
+     - 37, then 43 dB-Hz
+   * - ``top:track_boc_lock_short``
+     - 48 dB-Hz
+     - 33 dB-Hz from its first 4-dump window, 13 ms after the start with
+       the code still 0.11 chip off, as in the loop model
+   * - ``top:track_cn0_35``
+     - 35 dB-Hz
+     - 33 dB-Hz
+
 A code phase step that moves the code back across a code period end, as
 every negative step applied at a boundary does, makes the NCO cross that
 period end a second time. The lanes do not count the second crossing (see
@@ -1115,6 +1155,20 @@ inside the generated bits. With ``RUN_ARGS=+nav_flip_locked=<n>`` the
 testbench also checks a copy of the records in which symbol ``n`` after
 lock (0 first) is inverted, as a deliberate test bug, and fails unless the
 check rejects that copy.
+
+In ``top:e2e_ca_edge`` the first symbol begins one period after the bit
+switch and ends before lock, and it has the other sign than the symbols
+after it. The closed-loop replay of the bit-accurate models on the case's
+own samples gives that sign change for half of the start phases, because
+the carrier can move by half a cycle during the pull-in, so the RTL follows
+the models there (``python3 dv/tb/top/loop_trials.py e2e_ca_edge --replay
+16``). The same replay is how you check a case whose epoch comes before the
+loop model's lock. At a 40 ms epoch, for example, the replays gave no lock
+in 20 of 32 runs of ``e2e_ca_noise`` and 24 of 32 of ``e2e_ca_edge``
+(``python3 dv/tb/top/loop_trials.py e2e_ca_noise --epochs-ms 40 --replay
+16`` and the same for ``e2e_ca_edge``), because their records take the +500
+and -500 Hz/s rate bins for a true 105.7 Hz/s. Both cases therefore place
+their epoch 100 ms after the collection.
 
 The generators choose the epochs of a tracking case from a behavioral loop
 model (``predict_tracking`` of ``dv/tb/top/gen_boc.py``). It runs the loop
