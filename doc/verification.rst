@@ -1032,37 +1032,6 @@ lock filter (shift 3). Over 36 ms runs of the loop model with seeds 30 to
 all six, and the 0.3 threshold with shift 3 in two (seed 30 lost it for the
 last 10 ms). The case uses seed 31, whose lock holds at both epochs.
 
-The C/N0 field of the records is compared with the loop model in the
-``loop`` unit test (``cn0`` group), in ``top:track_lock_latch`` and in its
-CI twin ``top:track_lock_latch_short``. The other top-level cases print it,
-with these readings:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Signal
-     - C/N0 field
-   * - ``top:track_lock_latch`` (``make test-long``)
-     - 47 to 50 dB-Hz
-     - 44 to 51 dB-Hz once the first window ends
-   * - ``top:track_lock_latch_short``
-     - 47 to 50 dB-Hz
-     - 41 to 49 dB-Hz from 8-dump windows
-   * - ``top:track_lock_r8`` (``make test-long``)
-     - 47 to 50 dB-Hz
-     - 46 to 51 dB-Hz
-   * - ``top:track_boc_lock`` (``make test-long``)
-     - 48 dB-Hz
-     - 37, then 43 dB-Hz
-   * - ``top:track_boc_lock_short``
-     - 48 dB-Hz
-     - 33 dB-Hz from its first 4-dump window, 13 ms after the start with
-       the code still 0.11 chip off, as in the loop model
-   * - ``top:track_cn0_35``
-     - 35 dB-Hz
-     - 33 dB-Hz
-
 A code phase step that moves the code back across a code period end, as
 every negative step applied at a boundary does, makes the NCO cross that
 period end a second time. The lanes do not count the second crossing (see
@@ -1093,6 +1062,40 @@ shorter (4.5 to 34 ms in CI, 35 to 152 ms in ``make test-long``) than in
 service. The probe ``dv/tb/top/track_probe.sv`` is bound to ``itz_trk`` and
 counts dumps pushed and taken and updates sent, with the channel of each
 update and the channel and sample of each dump taken.
+
+C/N0 readings
+^^^^^^^^^^^^^
+
+The C/N0 field of the records is compared with the loop model in the
+``loop`` unit test (``cn0`` group), in ``top:track_lock_latch`` and in its
+CI twin ``top:track_lock_latch_short``, and the other top-level cases print
+it. The tracking cases read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Signal
+     - C/N0 field
+   * - ``top:track_lock_latch`` (``make test-long``)
+     - 47 to 50 dB-Hz
+     - 44 to 51 dB-Hz once the first window ends
+   * - ``top:track_lock_latch_short``
+     - 47 to 50 dB-Hz
+     - 41 to 49 dB-Hz from 8-dump windows
+   * - ``top:track_lock_r8`` (``make test-long``)
+     - 47 to 50 dB-Hz
+     - 46 to 51 dB-Hz
+   * - ``top:track_boc_lock`` (``make test-long``)
+     - 48 dB-Hz
+     - 37, then 43 dB-Hz
+   * - ``top:track_boc_lock_short``
+     - 48 dB-Hz
+     - 33 dB-Hz from its first 4-dump window, 13 ms after the start with
+       the code still 0.11 chip off, as in the loop model
+   * - ``top:track_cn0_35``
+     - 35 dB-Hz
+     - 33 dB-Hz
 
 End-to-end tests
 ----------------
