@@ -133,8 +133,9 @@ Targets and tests not met
   (``top:obs_fine_abort`` releases and reclaims a fine channel without that
   check).
 - ``facq:boc_4092`` (``+boc_trials=100``) is right in 99 of 100 trials, and
-  the bit-accurate model misses the same one (976 of 1,000 in
-  ``boc_4092_rate.txt`` of the generator). Every record of those trials
+  the bit-accurate model misses the same one (the model is right in 976 of
+  1,000 fresh trials, ``boc_4092_rate.txt`` of the generator). Every record
+  of those trials
   passes, so no failed record of a 4,092-chip code is compared with the
   model.
 - ``facq:boc_4092_abort`` stops the channel in the first cycle of the symbol
