@@ -161,12 +161,11 @@ Targets and tests not met
   because it locked 60.1 ms after the collection where the model predicted
   56 ms (on the 4 ms fine dumps, the last terrestrial run of the case).
 - In CI the tracking after a BOC(1,1) handover is not compared with the
-  truth. ``top:track_boc_lock_short`` starts from the host with a 1/8-chip
-  code error and ends 14 ms later, before ``1 / B_p`` (67 ms), so only the
-  continuity bounds apply, and ``top:boc_rate_pos`` and
-  ``top:boc_rate_neg`` stop at track mode. Lock and epochs after a fine
-  handover of a 4,092-chip code run in ``top:boc_mem_r8`` of ``make
-  test-long``.
+  truth, because ``top:track_boc_lock_short`` starts from the host with a
+  1/8-chip code error and ends 14 ms later, before ``1 / B_p`` (67 ms), and
+  ``top:boc_rate_pos`` and ``top:boc_rate_neg`` stop at track mode. Lock
+  and epochs after a fine handover of a 4,092-chip code run only in
+  ``top:boc_mem_r8`` of ``make test-long``.
 - Navigation symbols are checked at 8.184 Msps only, and the C/N0 field is
   compared with the loop model only in the ``loop`` unit test,
   ``top:track_lock_latch`` and ``top:track_lock_latch_short``, because the
@@ -181,9 +180,9 @@ Targets and tests not met
   top_terr:e2e_ca_short top+points:e2e_ca_short``), ``top+points:e2e_noise``
   and ``top_terr:boc_rate_pos`` (467 and 357 in ``.ci/run``). The chain
   cases need a 59-dump fine record and two navigation symbols that start 8
-  ms after the model's latest lock, about 16.3 million cycles each. CI with
-  the present ``e2e_ca_short`` has not been timed (``doc/verification.rst``,
-  Run time of the CI set).
+  ms after the model's latest lock, about 16.3 million cycles each, and CI
+  with the present ``e2e_ca_short`` has not been timed
+  (``doc/verification.rst``, Run time of the CI set).
 - The top-level testbench runs about 10,000 cycles per CPU second with
   coverage and 15,400 without (``scripts/run_tests.sh top:acq_r8``), far
   from the factor of 1.5 to 2 that the CI budget needs, because the design
@@ -301,8 +300,8 @@ Weaknesses found by reasoning or probes
   a 32-dump window of 1 ms dumps often reads 0 and the mean falls 3 to 5 dB
   low. A 4-dump window reads 1 to 2 dB high with a 4 dB spread, and a power
   that swings within the window reads 1 to 4 dB low at 45 to 50 dB-Hz with
-  4 ms dumps (``python3 dv/tb/loop/cn0_bias.py``). Smoothing across windows
-  would reach 1 dB and is not built.
+  4 ms dumps (``python3 dv/tb/loop/cn0_bias.py``), and smoothing across
+  windows, which would reach 1 dB, is not built.
 - A 15 Hz PLL with a 10 Hz FLL needs about 200 ms to pull in after a
   handover from a 20 ms record whose rate may be 500 Hz/s off (``python3
   dv/tb/loop/pull_in.py``), so the end-to-end cases use wider loops. In that
