@@ -85,7 +85,9 @@ Targets and tests not met
   rtl/facq/facq.f "" red_facq_after``) and ``syn/config.mk`` lists no
   sub-modules for it.
 - ``make pnr U=fft/itz_fft_mem`` (3,654 cells with 16 macros) has no result,
-  because its run has not finished.
+  because the macro placer (``rtl_macro_placer``) stalled in both runs, at
+  about 5 % of one core for 13 minutes on a floorplan whose standard cells
+  fill almost none of it, and the second run was stopped.
 - These layouts have not been run, because layouts run one at a time at
   about 30,000 cells an hour (cell counts from ``doc/units/timing.rst``,
   Sub-modules):
@@ -241,6 +243,13 @@ Targets and tests not met
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
+- ``make ci`` took 2,297 s on eight cores beside a layout, above the 30
+  minutes it aims at, because ``top_terr:e2e_ca_short`` now tracks to its
+  fourth symbol (about 1,500 CPU seconds) and starts after the top-level
+  builds.
+- The ``host`` unit test does not notice ``srch_done_reg`` reset to one in
+  ``itz_host_glob`` (the reset line of the statement that mutant M15 names),
+  which a mutant run showed when M15 followed its text to that line.
 - Eight 4,092-chip candidates of T = 20 ms that complete together fit the
   fine schedule with less than 2 % of their 27 ms record to spare
   (``python3 dv/tb/facq/schedule.py``), because each of their nine FFT jobs
