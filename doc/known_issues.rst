@@ -72,11 +72,12 @@ Targets and tests not met
   because hold repair stops at its 5 ps margin and the routed wires take
   part of it (``doc/units/timing.rst``, Layout results and Macro clock
   drivers in the other units).
-- ``make pnr U=rsmp`` fails hold at BC by 20.7 ps on the write data of the
-  snapshot RAM, because the routed wires took about 40 ps of the 20 ps
-  margin that repair left there. That layout and the one of ``itz_fe``
-  predate the shared wipe-off mixer ``itz_wipe_mix``, which holds the same
-  registers as the stages it replaced.
+- ``make pnr U=rsmp`` fails hold at BC by 13.0 ps on the write data of the
+  snapshot RAM, the best of two attempts (20.7 ps with the stock clock tree,
+  13.0 ps with the macro clock drivers), because the routed wires take more
+  of the hold margin at those pins than repair leaves. The ``itz_fe``
+  layout predates the shared wipe-off mixer ``itz_wipe_mix``, which holds
+  the same registers as the stages it replaced.
 - ``itz_trk`` is laid out at one lane and four channels with a two-record
   dump FIFO (``make pnr U=trk``), so the multiplexers between lanes are in
   no layout.

@@ -76,10 +76,12 @@ export TNS_END_PERCENT ?= 100
 # the stock tree, because its macros are packed so closely that the nearest free point lies up to
 # 48 um from their clock pins, where a driver leaves the long wire in place and adds its own delay
 # (448 more hold buffers). The reduced itz_trk keeps it too, where the drivers cost 134 hold
-# buffers. itz_rsmp keeps the stock tree of its passing layout, with which it needs only 57 more
-# hold buffers. A unit without a line here gets the stock clock tree stage.
+# buffers. itz_rsmp takes them, because with the stock tree its snapshot RAM write data missed BC
+# hold by 20.7 ps, and by 13.0 ps with the drivers. A unit without a line here gets the stock clock
+# tree stage.
 MACRO_CLOCK_DRIVERS_itz_code = 1
 MACRO_CLOCK_DRIVERS_itz_fe = 1
+MACRO_CLOCK_DRIVERS_itz_rsmp = 1
 ifeq ($(MACRO_CLOCK_DRIVERS_$(DESIGN_NAME)),1)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PROJECT_ROOT)/syn/cts_macro_clock.tcl

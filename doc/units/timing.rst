@@ -1268,14 +1268,14 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 781.3 / 58.9
      - 1,174.6 / 4.1
      - 21 min, 6,899 MB
-   * - ``itz_rsmp``
-     - 6,654 and 8 macros
+   * - ``itz_rsmp``, macro clock drivers
+     - 6,751 and 8 macros
      - 69,372
-     - 0 unrouted nets of 7,066
+     - 0 unrouted nets of 7,165
      - 0
-     - 408.2 / 22.8
-     - 1,000.7 / -20.7 (fails)
-     - 23 min, 13,921 MB
+     - 320.8 / 46.7
+     - 902.5 / -13.0 (fails)
+     - 54 min, 13,305 MB
    * - ``itz_fe``
      - 10,386 and 4 macros
      - 6,051
