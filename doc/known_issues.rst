@@ -244,7 +244,7 @@ Targets and tests not met
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
-- ``make ci`` took 2,297 s on eight cores beside a layout, above the 30
+- ``make ci`` took 2,327 s on eight cores beside a layout, above the 30
   minutes it aims at, because ``top_terr:e2e_ca_short`` now tracks to its
   fourth symbol (about 1,500 CPU seconds) and starts after the top-level
   builds.
