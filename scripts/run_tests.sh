@@ -59,7 +59,7 @@ for test in "$@"; do
     done
     build_status=0
     TIMEFORMAT="%U %S"
-    { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags $define_flags ${TB_DEFINES:-} \
+    { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $cov_flags $define_flags \
         -I"$rtl_root" -I"$dir" -Idv/sva -I"$gen_dir" -O2 --x-assign unique --x-initial unique \
         $(scripts/filelist.sh "$dir/tb.f" | sed "s#^rtl/#$rtl_root/#") --top-module "$top" \
         -Mdir "$out/obj" -j "${VERILATOR_JOBS:-$(nproc)}" $split_flags -MAKEFLAGS "-f $(pwd)/scripts/verilator_tb.mk" \

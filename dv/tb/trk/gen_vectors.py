@@ -102,8 +102,8 @@ def fmt_start(cmd):
 
 
 def channel_count():
-    """Channels of the build, from -DITZ_NUM_CH in TB_DEFINES (48 unless given)."""
-    match = re.search(r"-DITZ_NUM_CH=(\d+)", os.environ.get("TB_DEFINES", ""))
+    """Channels of the build, from ITZ_NUM_CH in RTL_DEFINES (48 unless given)."""
+    match = re.search(r"(?:^|\s)ITZ_NUM_CH=(\d+)", os.environ.get("RTL_DEFINES", ""))
     return int(match.group(1)) if match else 48
 
 
