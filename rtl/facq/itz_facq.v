@@ -177,7 +177,8 @@ module itz_facq #(
   reg [SLOTS-1:0] done_mask;
   reg [SLOTS-1:0] return_mask;
   reg [SLOTS-1:0] dump_hit;
-  reg [SLOTS-1:0] release_hit;
+  reg [SLOTS-1:0] revoke_hit;
+  reg [SLOTS-1:0] stop_hit;
   reg [SLOT_W-1:0] free_index;
   reg [SLOT_W-1:0] ready_index;
   reg [SLOT_W-1:0] done_index;
@@ -376,10 +377,12 @@ module itz_facq #(
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       free_mask[i] = (slot_state_reg[i] == SL_FREE);
       collecting[i] = (slot_state_reg[i] == SL_COLLECT);
+      revoke_hit[i] = revoke_valid && (slot_ch_reg[i] == revoke_ch) &&
+          (slot_state_reg[i] != SL_FREE);
+      stop_hit[i] = stop_valid && (slot_ch_reg[i] == stop_ch) && (slot_state_reg[i] != SL_FREE) &&
+          slot_live_reg[i];
       // A slot released in this cycle ends with its aborted record and is not started
-      release_hit[i] = (revoke_valid && (slot_ch_reg[i] == revoke_ch)) ||
-          (stop_valid && (slot_ch_reg[i] == stop_ch) && slot_live_reg[i]);
-      ready_mask[i] = (slot_state_reg[i] == SL_READY) && !release_hit[i];
+      ready_mask[i] = (slot_state_reg[i] == SL_READY) && !revoke_hit[i] && !stop_hit[i];
       done_mask[i] = (slot_state_reg[i] == SL_DONE);
       return_mask[i] = (slot_state_reg[i] == SL_RETURN);
       dump_hit[i] = fdump_valid && (slot_state_reg[i] == SL_COLLECT) && !slot_abort_reg[i] &&
@@ -523,20 +526,13 @@ module itz_facq #(
 
       // Revokes and stops of slot channels
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (revoke_valid && (slot_ch_reg[i] == revoke_ch) && (slot_state_reg[i] != SL_FREE)) begin
+        if (revoke_hit[i]) begin
           slot_released_reg[i] <= 1'b1;
-          case (slot_state_reg[i])
-            SL_COLLECT, SL_READY: begin
-              slot_abort_reg[i] <= 1'b1;
-              slot_state_reg[i] <= SL_DONE;
-            end
-            SL_PROC, SL_DONE: slot_abort_reg[i] <= 1'b1;
-            default: ;
-          endcase
         end
-        if (stop_valid && (slot_ch_reg[i] == stop_ch) && (slot_state_reg[i] != SL_FREE) &&
-            slot_live_reg[i]) begin
+        if (stop_hit[i]) begin
           slot_stopped_reg[i] <= 1'b1;
+        end
+        if (revoke_hit[i] || stop_hit[i]) begin
           case (slot_state_reg[i])
             SL_COLLECT, SL_READY: begin
               slot_abort_reg[i] <= 1'b1;
