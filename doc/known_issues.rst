@@ -244,6 +244,9 @@ Targets and tests not met
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
+- The ``facq`` unit test at two fine slots (``RTL_DEFINES=ITZ_FA_SLOTS=2``)
+  fails in its eight-slot groups, because they need eight slots, so the
+  layout size is simulated only on the cases before them.
 - ``make ci`` took 2,327 s on eight cores beside a layout, above the 30
   minutes it aims at, because ``top_terr:e2e_ca_short`` now tracks to its
   fourth symbol (about 1,500 CPU seconds) and starts after the top-level

@@ -980,7 +980,10 @@ The same test runs at the layout size of two fine slots with
 ``BUILD=build/slots2 RTL_DEFINES=ITZ_FA_SLOTS=2 scripts/run_tests.sh facq``.
 ``RTL_DEFINES`` takes a list of macros for the testbench build, and the
 separate ``BUILD`` folder keeps that build apart from the full-size one. It
-is not part of CI.
+is not part of CI. At two slots every case up to ``boc_rate_bins`` passes.
+The eight-slot groups (``slots8_*``) then fail, because they hold eight
+candidates on eight channels at once, so six of them end late and the
+testbench stops while it waits for eight held dumps.
 
 The sequential multiplier that the dispatch and the result conversion share
 (``itz_facq_mul``) has a testbench of its own (``dv/tb/facq_mul``), which you

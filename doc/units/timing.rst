@@ -1030,7 +1030,8 @@ itz_<unit>``) reports only these warnings.
      - none
 
 The slot numbers of ``itz_facq`` take the width of the slot count, and its
-unit test passes at two slots (``itz_facq`` unit document, Verification).
+unit test passes at two slots up to its eight-slot groups, which need eight
+slots (``itz_facq`` unit document, Verification).
 The bound checkers of ``itz_trk`` and ``itz_facq`` take their channel, lane
 and slot widths from the size macros.
 
