@@ -2166,6 +2166,14 @@ free, wherever two requests can meet on one register, channel, slot or ring.
 Each test named below was read and does exercise its rule. The other rules
 are stated from a reading of the RTL, and the known issues list them.
 
+In the ``host``, ``cacq`` and ``meas`` unit tests a broken rule prints
+``ERROR <rule>: <reason>`` (for example ``host_restart_not_halted``). The
+test runs on through its other rule checks and then stops with ``$fatal``, so
+it fails as it would on any other check. The interface leaves open whether an
+abort that meets the end of a search takes effect. The unit document of
+``itz_cacq`` fixes it, and ``cacq`` case ``abort_last`` expects an abort in
+the last busy cycle or in the ``done`` cycle to be ignored.
+
 .. list-table::
    :header-rows: 1
 

@@ -381,13 +381,13 @@ module tb_itz_cacq;
   endtask
 
   // ---------------------------------------------------------------- requests that meet
-  int known_count = 0;
+  int rule_errors = 0;
 
-  // Print a check that disagrees with the specification without failing the run
-  function automatic void check_known(bit ok, string name, string what);
+  // Report a broken rule and go on, the test fails at its end
+  function automatic void check_rule(bit ok, string name, string what);
     if (!ok) begin
-      $display("KNOWN %s: %s (cycle %0d)", name, what, cycle);
-      known_count++;
+      $display("ERROR %s: %s (cycle %0d)", name, what, cycle);
+      rule_errors++;
     end
   endfunction
 
@@ -443,23 +443,23 @@ module tb_itz_cacq;
 
     if (mode == MODE_GO_ABORT) begin
       // The abort is ignored and the search runs to its end
-      check_known(!refused_seen, name, "go refused");
-      check_known(!aborted, name, "search aborted by the abort written with its go");
-      check_known(search_id === cfg_words[31][15:0], name, $sformatf("search id %0d, expected %0d",
-                  search_id, cfg_words[31]));
-      check_known(received == expected_count && cand_count === 8'(expected_count), name, $sformatf(
-                  "%0d candidates received and %0d counted, %0d expected", received, cand_count,
-                  expected_count));
+      check_rule(!refused_seen, name, "go refused");
+      check_rule(!aborted, name, "search aborted by the abort written with its go");
+      check_rule(search_id === cfg_words[31][15:0], name, $sformatf("search id %0d, expected %0d",
+                 search_id, cfg_words[31]));
+      check_rule(received == expected_count && cand_count === 8'(expected_count), name, $sformatf(
+                 "%0d candidates received and %0d counted, %0d expected", received, cand_count,
+                 expected_count));
     end else begin
       // The go is refused and the running search is aborted
-      check_known(refused_seen, name, "go not refused while a search runs");
-      check_known(aborted, name, "running search not aborted");
-      check_known(search_id === id_before, name, $sformatf("search id %0d, expected %0d", search_id,
-                  id_before));
-      check_known(abort_pulses == 1 && jobs_after_abort == 0, name, $sformatf(
-                  "%0d FFT aborts and %0d jobs after them", abort_pulses, jobs_after_abort));
-      check_known(received == 0 && cand_count === 8'd0, name, $sformatf(
-                  "%0d candidates after an abort during the transforms", received));
+      check_rule(refused_seen, name, "go not refused while a search runs");
+      check_rule(aborted, name, "running search not aborted");
+      check_rule(search_id === id_before, name, $sformatf("search id %0d, expected %0d", search_id,
+                 id_before));
+      check_rule(abort_pulses == 1 && jobs_after_abort == 0, name, $sformatf(
+                 "%0d FFT aborts and %0d jobs after them", abort_pulses, jobs_after_abort));
+      check_rule(received == 0 && cand_count === 8'd0, name, $sformatf(
+                 "%0d candidates after an abort during the transforms", received));
     end
     if (busy) $fatal(1, "busy after done");
     $display("[cacq] case %0d: done, aborted %0d, refused %0d, %0d candidates", case_index, aborted,
@@ -560,17 +560,17 @@ module tb_itz_cacq;
         met_last++;
       end
       if (expect_abort) begin
-        check_known(busy_at_abort && aborted, name, $sformatf(
-                    "abort two cycles before the end: busy %0d, aborted %0d", busy_at_abort, aborted));
-        check_known(cand_count === 8'(received), name, $sformatf(
-                    "cand_count %0d, %0d candidates queued", cand_count, received));
+        check_rule(busy_at_abort && aborted, name, $sformatf(
+                   "abort two cycles before the end: busy %0d, aborted %0d", busy_at_abort, aborted));
+        check_rule(cand_count === 8'(received), name, $sformatf(
+                   "cand_count %0d, %0d candidates queued", cand_count, received));
       end else begin
-        check_known(!aborted && done_at == last_fft + tail, name, $sformatf(
-                    "abort %0d cycles before done: aborted %0d, done %0d cycles after the abort",
-                    -offsets[trial], aborted, done_at - abort_at));
-        check_known(received == expected_count && cand_count === 8'(expected_count), name, $sformatf(
-                    "abort %0d cycles before done: %0d candidates received and %0d counted, %0d expected",
-                    -offsets[trial], received, cand_count, expected_count));
+        check_rule(!aborted && done_at == last_fft + tail, name, $sformatf(
+                   "abort %0d cycles before done: aborted %0d, done %0d cycles after the abort",
+                   -offsets[trial], aborted, done_at - abort_at));
+        check_rule(received == expected_count && cand_count === 8'(expected_count), name, $sformatf(
+                   "abort %0d cycles before done: %0d candidates received and %0d counted, %0d expected",
+                   -offsets[trial], received, cand_count, expected_count));
       end
     end
     if (met_last == 0) $fatal(1, "no abort met the last cycle of a search");
@@ -746,7 +746,8 @@ module tb_itz_cacq;
     end else begin
       for (int index = 0; index < case_count; index++) run_case(index);
     end
-    $display("[cacq] requests that meet: %0d KNOWN lines", known_count);
+    if (rule_errors != 0) $fatal(1, "requests that meet: %0d rule checks failed", rule_errors);
+    $display("[cacq] requests that meet: every rule held");
     $display("TEST PASSED");
     $finish;
   end

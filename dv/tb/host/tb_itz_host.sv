@@ -1962,13 +1962,13 @@ module tb_itz_host;
   endtask
 
   // ---------------------------------------------------------------- requests that meet
-  int known_count = 0;
+  int rule_errors = 0;
 
-  // Print a check that disagrees with the specification without failing the run
-  function automatic void check_known(bit ok, string name, string what);
+  // Report a broken rule and go on with the sweep, the test fails at its end
+  function automatic void check_rule(bit ok, string name, string what);
     if (!ok) begin
-      $display("KNOWN %s: %s (cycle %0d)", name, what, cycle);
-      known_count++;
+      $display("ERROR %s: %s (cycle %0d)", name, what, cycle);
+      rule_errors++;
     end
   endfunction
 
@@ -2078,10 +2078,10 @@ module tb_itz_host;
       if (taken_at == first + 2) met_take++;
       $display("[%0d] record %0d cycles after the first access cycle: RING_WR %0d to %0d, drops %0d to %0d",
                cycle, taken_at - first, wr0, wr1, drops0, drops1);
-      check_known(wr1 == wr0 + (taken ? 1 : 0) && drops1 == drops0 + (taken ? 0 : 1),
-                  "host_ring_room_race", $sformatf(
-                  "record %0d cycles after the RING_RD access: expected %s, RING_WR %0d to %0d, drops %0d to %0d",
-                  taken_at - first, taken ? "written" : "dropped", wr0, wr1, drops0, drops1));
+      check_rule(wr1 == wr0 + (taken ? 1 : 0) && drops1 == drops0 + (taken ? 0 : 1),
+                 "host_ring_room_race", $sformatf(
+                 "record %0d cycles after the RING_RD access: expected %s, RING_WR %0d to %0d, drops %0d to %0d",
+                 taken_at - first, taken ? "written" : "dropped", wr0, wr1, drops0, drops1));
     end
     check(met_drop > 0 && met_take > 0, $sformatf(
           "RING_RD write met no record in its effect cycle (%0d) or the cycle after (%0d)", met_drop,
@@ -2116,9 +2116,9 @@ module tb_itz_host;
       if (taken_at == first + 1) met++;
       $display("[%0d] drop %0d cycles after the first access cycle of the disable: drops %0d, RING_WR %0d",
                cycle, taken_at - first, drops, wr_idx);
-      check_known(drops == expect_drops && wr_idx == 2, "host_disable_drop_race", $sformatf(
-                  "drop %0d cycles after the disable access: expected drops %0d and RING_WR 2, read %0d and %0d",
-                  taken_at - first, expect_drops, drops, wr_idx));
+      check_rule(drops == expect_drops && wr_idx == 2, "host_disable_drop_race", $sformatf(
+                 "drop %0d cycles after the disable access: expected drops %0d and RING_WR 2, read %0d and %0d",
+                 taken_at - first, expect_drops, drops, wr_idx));
     end
     check(met > 0, "no disable met a dropped record in its effect cycle");
     $display("[%0d] %0d disables met a dropped record in their effect cycle", cycle, met);
@@ -2163,16 +2163,16 @@ module tb_itz_host;
       meas_ring_state(wr_idx, drops, full);
 
       // Expect every record written once at its own index
-      check_known(wr_idx == 6 && drops == drops0 && meas_aw_count == 6 && !full,
-                  "host_restart_not_halted", $sformatf(
-                  "restart while not halted: RING_WR %0d, drops %0d to %0d, %0d AW bursts for 6 records",
-                  wr_idx, drops0, drops, meas_aw_count));
+      check_rule(wr_idx == 6 && drops == drops0 && meas_aw_count == 6 && !full,
+                 "host_restart_not_halted", $sformatf(
+                 "restart while not halted: RING_WR %0d, drops %0d to %0d, %0d AW bursts for 6 records",
+                 wr_idx, drops0, drops, meas_aw_count));
       for (int s = 0; s < 6; s++) begin
         bit [255:0] got;
         bit [AW-1:0] a = ring_base[0] + AW'(32 * s);
         for (int k = 0; k < 4; k++) got[64*k+:64] = mem.exists(a + AW'(8 * k)) ? mem[a+AW'(8*k)] : 64'hX;
-        check_known(got === expected[0][1000 * trial + s], "host_restart_not_halted", $sformatf(
-                    "restart while not halted: index %0d holds the wrong record", s));
+        check_rule(got === expected[0][1000 * trial + s], "host_restart_not_halted", $sformatf(
+                   "restart while not halted: index %0d holds the wrong record", s));
       end
     end
     check(met_b > 0 && met_take > 0, $sformatf(
@@ -2209,9 +2209,9 @@ module tb_itz_host;
       join
       check(access_addr == R_SAMPLE_HI, "access cycle sampled on SAMPLE_HI");
       if (at_access[31:0] == 32'hFFFF_FFFF) carried++;
-      check_known(lo == at_access[31:0] && hi == 32'(at_access[47:32]), "host_read_first_cycle",
-                  $sformatf("SAMPLE_LO/HI read %h_%h, count in the first access cycle %h", hi[15:0], lo,
-                            at_access));
+      check_rule(lo == at_access[31:0] && hi == 32'(at_access[47:32]), "host_read_first_cycle",
+                 $sformatf("SAMPLE_LO/HI read %h_%h, count in the first access cycle %h", hi[15:0], lo,
+                           at_access));
     end
     check(carried > 0, "no read met a carry into SAMPLE_HI during its access");
     smp_count = 0;
@@ -2222,7 +2222,8 @@ module tb_itz_host;
     test_disable_drop_race();
     test_restart_not_halted();
     test_read_first_cycle();
-    $display("[%0d] requests that meet: %0d KNOWN lines", cycle, known_count);
+    check(rule_errors == 0, $sformatf("requests that meet: %0d rule checks failed", rule_errors));
+    $display("[%0d] requests that meet: every rule held", cycle);
   endtask
 
   // ---------------------------------------------------------------- main

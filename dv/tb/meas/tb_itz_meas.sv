@@ -215,13 +215,13 @@ module tb_itz_meas;
   int ready_pct = 60;
   bit ready_hold = 0;
   bit [7:0] exp_types[$];
-  int known_count = 0;
+  int rule_errors = 0;
 
-  // Print a check that disagrees with the specification without failing the run
-  function automatic void check_known(bit ok, string name, string what);
+  // Report a broken rule and go on, the test fails at its end
+  function automatic void check_rule(bit ok, string name, string what);
     if (!ok) begin
-      $display("KNOWN %s: %s (cycle %0d)", name, what, cyc);
-      known_count++;
+      $display("ERROR %s: %s (cycle %0d)", name, what, cyc);
+      rule_errors++;
     end
   endfunction
 
@@ -236,8 +236,8 @@ module tb_itz_meas;
         if (exp_types.size() > 0) begin
           bit [7:0] t;
           t = exp_types.pop_front();
-          check_known(rec_data[7:0] == t, "meas_mark_before_epoch", $sformatf(
-                      "record type %0d taken where the order gives %0d", rec_data[7:0], t));
+          check_rule(rec_data[7:0] == t, "meas_mark_before_epoch", $sformatf(
+                     "record type %0d taken where the order gives %0d", rec_data[7:0], t));
         end
         if (rec_data[7:0] == 8'h03) begin
           check(exp_marks.size() > 0, "unexpected time mark record");
@@ -693,7 +693,8 @@ module tb_itz_meas;
     $display("[%0d] mark rising in the second cycle out of reset", cyc);
     early_mark();
     mark_direct = 0;
-    $display("[%0d] requests that meet: %0d KNOWN lines", cyc, known_count);
+    check(rule_errors == 0, $sformatf("requests that meet: %0d rule checks failed", rule_errors));
+    $display("[%0d] requests that meet: every rule held", cyc);
     $display("TEST PASSED");
     $finish;
   end
