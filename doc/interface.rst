@@ -739,7 +739,10 @@ the shadow fields named by the mask to the loop engine and clears the mask.
    * - +0x20
      - ``CH_CODE_CHIP``
      - RW
-     - [11:0] code chip (7), [22:16] secondary code index (10).
+     - [11:0] code chip (7), [22:16] secondary code index (10). The
+       secondary index counts code periods for the measurement record and
+       does not enter the correlation, because the correlator does not
+       remove the secondary code (``SYNC_CFG[18]`` does).
    * - +0x24
      - ``CH_CARR_PHASE``
      - RW

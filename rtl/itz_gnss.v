@@ -864,7 +864,6 @@ module itz_gnss #(
       .code_rd_len      (code_rd_len),
       .code_rd_boc      (code_rd_boc),
       .code_rd_sec_len  (code_rd_sec_len),
-      .code_rd_sec_mask (code_rd_sec_mask),
       .slot_busy        (slot_busy_trk),
       .cmd_valid        (lcmd_valid),
       .cmd_ready        (lcmd_ready),

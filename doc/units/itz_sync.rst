@@ -63,6 +63,15 @@ symbol before the loss.
 Secondary-code synchronization
 ------------------------------
 
+The correlator does not remove the secondary code (see the ``itz_trk``
+unit document), so on a slot with a secondary code each prompt of a
+one-period integration carries the signal's own secondary chip times the
+data sign. This unit finds the code phase in the prompt signs, removes the
+chips and sums one symbol per secondary period. The lock does not depend on
+the channel's secondary index, and because one prompt stands for one code
+period, a channel on such a slot must use an integration length of one
+period.
+
 When enabled, the unit reads the mask and length of each channel's slot
 through client 9 of the code read service and keeps them in the mask RAM.
 A prompt whose channel has no valid entry for its ``prompt_slot`` asks for

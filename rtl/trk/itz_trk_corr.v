@@ -12,15 +12,10 @@ module itz_trk_corr (
     input  wire [                           3:0] in_q,
     input  wire [                           5:0] in_carr_index,
     input  wire [                          13:0] in_tap_base,
-    input  wire [                           6:0] in_sec,
-    input  wire [                          11:0] in_chip,
     input  wire                                  in_last,
     input  wire [                          15:0] spacing,
     input  wire [                         127:0] window,
     input  wire                                  boc,
-    input  wire [                          12:0] code_len,
-    input  wire [                           6:0] sec_len,
-    input  wire [                          99:0] sec_mask,
     output wire [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] acc,
     output reg                                   dump_strobe,
     output reg  [`ITZ_NUM_TAPS*2*`ITZ_ACC_W-1:0] dump_acc,
@@ -36,13 +31,6 @@ module itz_trk_corr (
   reg signed  [      3:0] b_q_reg;
   reg         [      5:0] b_index_reg;
   reg         [     13:0] b_base_reg;
-  reg                     b_sec_prev_reg;
-  reg                     b_sec_now_reg;
-  reg                     b_sec_next_reg;
-  reg                     b_start1_reg;
-  reg                     b_start2_reg;
-  reg                     b_end1_reg;
-  reg                     b_end2_reg;
   reg                     b_last_reg;
 
   // Stage C: table values and replica signs
@@ -92,63 +80,12 @@ module itz_trk_corr (
   assign tap_pos[3] = b_base_reg + {6'd0, early_late};
   assign tap_pos[4] = b_base_reg + {6'd0, very_early_late};
 
-  // Look up the secondary chips of the prompt's period and its two neighbours
-  wire [6:0] sec_prev = (in_sec == 7'd0) ? sec_len - 7'd1 : in_sec - 7'd1;
-  wire [7:0] sec_plus = {1'b0, in_sec} + 8'd1;
-  wire [6:0] sec_next = (sec_plus >= {1'b0, sec_len}) ? 7'd0 : sec_plus[6:0];
-  wire sec_on = (sec_len != 7'd0);
-  wire chip_prev = sec_on && (sec_prev < 7'd100) && sec_mask[sec_prev];
-  wire chip_now = sec_on && (in_sec < 7'd100) && sec_mask[in_sec];
-  wire chip_next = sec_on && (sec_next < 7'd100) && sec_mask[sec_next];
-
-  // Flag prompt chips within two chips of a period edge
-  wire [12:0] chip_wide = {1'b0, in_chip};
-  wire at_start1 = (in_chip == 12'd0);
-  wire at_start2 = (in_chip <= 12'd1);
-  wire at_end1 = (chip_wide == code_len - 13'd1);
-  wire at_end2 = (chip_wide >= code_len - 13'd2);
-
-  // Count whole chips between each tap and the prompt, modulo four
-  wire [1:0] early_far = tap_pos[0][8:7] - b_base_reg[8:7];
-  wire [1:0] early_near = tap_pos[1][8:7] - b_base_reg[8:7];
-  wire [1:0] late_near = tap_pos[3][8:7] - b_base_reg[8:7];
-  wire [1:0] late_far = tap_pos[4][8:7] - b_base_reg[8:7];
-
-  // Give each tap the secondary chip of the period its code chip lies in
-  function tap_early_chip;
-    input [1:0] step;
-    begin
-      if ((step == 2'b11 && b_start1_reg) || (step == 2'b10 && b_start2_reg)) begin
-        tap_early_chip = b_sec_prev_reg;
-      end else begin
-        tap_early_chip = b_sec_now_reg;
-      end
-    end
-  endfunction
-
-  function tap_late_chip;
-    input [1:0] step;
-    begin
-      if ((step == 2'b01 && b_end1_reg) || (step == 2'b10 && b_end2_reg)) begin
-        tap_late_chip = b_sec_next_reg;
-      end else begin
-        tap_late_chip = b_sec_now_reg;
-      end
-    end
-  endfunction
-
-  wire [TAPS-1:0] tap_sec;
-  assign tap_sec[0] = tap_early_chip(early_far);
-  assign tap_sec[1] = tap_early_chip(early_near);
-  assign tap_sec[2] = b_sec_now_reg;
-  assign tap_sec[3] = tap_late_chip(late_near);
-  assign tap_sec[4] = tap_late_chip(late_far);
-
+  // Form the replica signs from the code and subcarrier chips
   reg [TAPS-1:0] replica_neg;
   integer tap;
   always @(*) begin
     for (tap = 0; tap < TAPS; tap = tap + 1) begin
-      replica_neg[tap] = window[tap_pos[tap][13:7]] ^ (boc & tap_pos[tap][6]) ^ tap_sec[tap];
+      replica_neg[tap] = window[tap_pos[tap][13:7]] ^ (boc & tap_pos[tap][6]);
     end
   end
 
@@ -177,13 +114,6 @@ module itz_trk_corr (
     b_q_reg <= $signed(in_q);
     b_index_reg <= in_carr_index;
     b_base_reg <= in_tap_base;
-    b_sec_prev_reg <= chip_prev;
-    b_sec_now_reg <= chip_now;
-    b_sec_next_reg <= chip_next;
-    b_start1_reg <= at_start1;
-    b_start2_reg <= at_start2;
-    b_end1_reg <= at_end1;
-    b_end2_reg <= at_end2;
     b_last_reg <= in_valid && in_last;
   end
 

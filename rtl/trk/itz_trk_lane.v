@@ -32,7 +32,6 @@ module itz_trk_lane #(
     input  wire [                           12:0] code_len,
     input  wire                                   code_boc,
     input  wire [                            6:0] code_sec_len,
-    input  wire [                           99:0] code_sec_mask,
     output wire                                   dump_req,
     input  wire                                   dump_grant,
     output wire [            `ITZ_TRK_DUMP_W-1:0] dump_data,
@@ -89,7 +88,6 @@ module itz_trk_lane #(
   reg [127:0] window_reg;
   reg boc_reg;
   reg [6:0] sec_len_reg;
-  reg [99:0] sec_mask_reg;
 
   // Sample buffer, two ring words
   reg [63:0] word_reg[0:1];
@@ -242,15 +240,10 @@ module itz_trk_lane #(
       .in_q         (head_sample[3:0]),
       .in_carr_index(carr_acc[63:58]),
       .in_tap_base  ({window_offset, code_phase[63:57]}),
-      .in_sec       (sec),
-      .in_chip      (chip),
       .in_last      (end_of_integration),
       .spacing      (spacing_reg),
       .window       (window_reg),
       .boc          (boc_reg),
-      .code_len     (len_reg),
-      .sec_len      (sec_len_reg),
-      .sec_mask     (sec_mask_reg),
       .acc          (acc),
       .dump_strobe  (corr_dump),
       .dump_acc     (corr_dump_acc),
@@ -463,7 +456,6 @@ module itz_trk_lane #(
       window_reg <= code_window;
       boc_reg <= code_boc;
       sec_len_reg <= code_sec_len;
-      sec_mask_reg <= code_sec_mask;
     end
   end
 

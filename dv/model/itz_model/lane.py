@@ -52,7 +52,7 @@ class Code:
 
 
 def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code_freq, spacing=FINE_SPACING,
-              carr_phase=0, sec=0, int_len=1, dump_chips=None):
+              carr_phase=0, int_len=1, dump_chips=None):
     """Open-loop channel from sample `start`: every dump of the next `count` samples.
 
     `samples` is the front-end output (n, 2) counted from enable. The NCOs carry no rate or jerk,
@@ -87,7 +87,6 @@ def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code
     s = SIN_T[index]
     yi = block[:, 0] * c + block[:, 1] * s
     yq = block[:, 1] * c - block[:, 0] * s
-    sec_table = np.array([(code.sec_mask >> int(x)) & 1 for x in range(code.sec_len)], dtype=np.int64)
     base = chips[:-1] * 128 + visible[:-1]
     s1 = spacing & 0xFF
     s2 = (spacing >> 8) & 0xFF
@@ -99,12 +98,7 @@ def correlate(samples, start, count, code, carr_freq, code_chip, code_frac, code
         chip = code.chips[np.mod(position >> 7, code.length)]
         sub = (position >> 6) & 1
 
-        # take the secondary chip of the period that the tap itself lies in
-        if code.sec_len:
-            sec_bits = sec_table[(sec + np.floor_divide(position >> 7, code.length)) % code.sec_len]
-        else:
-            sec_bits = 0
-        sign = 1 - 2 * (chip ^ (code.boc & sub) ^ sec_bits)
+        sign = 1 - 2 * (chip ^ (code.boc & sub))
         cum_i = np.concatenate([[0], np.cumsum(sign * yi)])
         cum_q = np.concatenate([[0], np.cumsum(sign * yq)])
         sums.append((cum_i[edges[1:-1]] - cum_i[edges[:-2]], cum_q[edges[1:-1]] - cum_q[edges[:-2]]))
@@ -178,12 +172,11 @@ def self_test(verbose=True):
         freq = int(rng.integers(0, 1 << 62))
         code_freq = int(round(1.023e6 / 8.184e6 * 2.0 ** 64)) + int(rng.integers(-1 << 40, 1 << 40))
         frac0, start = int(rng.integers(0, 1 << 32)), 123
-        got = correlate(samples, start, 20000, code, freq, chip0, frac0, code_freq, sec=3,
+        got = correlate(samples, start, 20000, code, freq, chip0, frac0, code_freq,
                         dump_chips=dump_chips if quarter else None)
         carr = 0
         phase = frac0 << 32
         chip = chip0
-        sec = 3
         acc = [[0, 0] for _ in range(5)]
         want = []
         for k in range(20000):
@@ -197,10 +190,6 @@ def self_test(verbose=True):
                 neg = int(values[(position >> 7) % length])
                 if boc:
                     neg ^= (position >> 6) & 1
-                    # a tap across a period edge takes the neighbouring secondary chip
-                    whole = chip + (((phase >> 57) + offset) >> 7)
-                    tap_sec = (sec - 1) % 25 if whole < 0 else ((sec + 1) % 25 if whole >= length else sec)
-                    neg ^= (0x1234567 >> tap_sec) & 1
                 sign = -1 if neg else 1
                 acc[tap][0] += sign * yi
                 acc[tap][1] += sign * yq
@@ -210,11 +199,9 @@ def self_test(verbose=True):
                 phase &= M64
                 chip += 1
 
-                # the secondary index moves at the code wrap alone, a quarter end only dumps
+                # wrap at the period end
                 if chip == length:
                     chip = 0
-                    if boc:
-                        sec = (sec + 1) % 25
                 if chip % dump_chips == 0:
                     want.append({"sample": start + k + 1, "taps": acc})
                     acc = [[0, 0] for _ in range(5)]

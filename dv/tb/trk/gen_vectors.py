@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Write samples, codes, commands and expected results for the itz_trk testbench."""
+import copy
 import os
 import re
 import sys
@@ -268,17 +269,17 @@ def scenario_secedge(slots, samples):
     # Period edge inside a two-period integration
     sc.start(40, 42, 500, 7, 2, (255 << 8) | 255, nco_terms(fs, 700.0, chip=1000, frac=0.5),
              sec=5)
-    # Check that the dumps depend on the secondary chip of each tap
+    # Check that the dumps do not depend on the channel's secondary index
     for chan in sc.channels:
-        new, _ = tm.run_channel(chan["st"], chan["start"], sc.count, samples, slots, {})
-        old, _ = tm.run_channel(chan["st"], chan["start"], sc.count, samples, slots, {},
-                                per_tap_sec=False)
-        differ = sum(1 for a, b in zip(new, old) if a["acc"] != b["acc"])
-        print("secedge: ch %d, %d of %d dumps differ from a correlator that gives every tap the "
-              "prompt's secondary chip" % (chan["ch"], differ, len(new)))
-        if differ == 0:
-            raise SystemExit("secedge: ch %d does not depend on the secondary chip of each tap"
-                             % chan["ch"])
+        moved = copy.deepcopy(chan["st"])
+        moved.sec = (moved.sec + 7) % slots[moved.slot].sec_len
+        own, _ = tm.run_channel(chan["st"], chan["start"], sc.count, samples, slots, {})
+        other, _ = tm.run_channel(moved, chan["start"], sc.count, samples, slots, {})
+        differ = sum(1 for a, b in zip(own, other) if a["acc"] != b["acc"])
+        print("secedge: ch %d, %d dumps, %d differ with the secondary index moved by 7" % (
+            chan["ch"], len(own), differ))
+        if differ:
+            raise SystemExit("secedge: ch %d dumps depend on the channel's secondary index" % chan["ch"])
     return sc
 
 

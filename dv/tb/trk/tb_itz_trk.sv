@@ -29,7 +29,6 @@ module tb_itz_trk;
   logic [12:0] code_rd_len;
   logic code_rd_boc;
   logic [6:0] code_rd_sec_len;
-  logic [99:0] code_rd_sec_mask;
   logic chips[8*4096];
   int slot_len[8];
   int slot_boc[8];
@@ -164,7 +163,6 @@ module tb_itz_trk;
       .code_rd_len      (code_rd_len),
       .code_rd_boc      (code_rd_boc),
       .code_rd_sec_len  (code_rd_sec_len),
-      .code_rd_sec_mask (code_rd_sec_mask),
       .slot_busy        (slot_busy_h),
       .cmd_valid        (cmd_valid),
       .cmd_ready        (cmd_ready_h),
@@ -232,7 +230,6 @@ module tb_itz_trk;
       .code_rd_len      (code_rd_len),
       .code_rd_boc      (code_rd_boc),
       .code_rd_sec_len  (code_rd_sec_len),
-      .code_rd_sec_mask (code_rd_sec_mask),
       .slot_busy        (slot_busy_t),
       .cmd_valid        (cmd_valid),
       .cmd_ready        (cmd_ready_t),
@@ -590,7 +587,6 @@ module tb_itz_trk;
       code_rd_len <= 13'(slot_len[slot]);
       code_rd_boc <= slot_boc[slot][0];
       code_rd_sec_len <= 7'(slot_sec_len[slot]);
-      code_rd_sec_mask <= slot_sec_mask[slot];
       code_rd_ack[code_busy_lane] <= 1'b1;
       code_busy_lane <= -1;
     end

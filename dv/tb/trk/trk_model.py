@@ -91,7 +91,7 @@ def _rate_terms(rate0, jerk, count):
 class Segment:
     """Samples [n0, n0 + count) from one state without updates."""
 
-    def __init__(self, st, slot, n0, count, samples, high_dynamic=True, per_tap_sec=True):
+    def __init__(self, st, slot, n0, count, samples, high_dynamic=True):
         self.st, self.slot, self.n0, self.count = st, slot, n0, count
         m = count + 1
         jerk = st.jerk if high_dynamic else 0
@@ -145,8 +145,6 @@ class Segment:
         s = SIN_T[self.carr_index[:-1]]
         yi = si * c + sq * s
         yq = sq * c - si * s
-        mask_bits = np.array([(slot.sec_mask >> int(x)) & 1 if x < 100 else 0 for x in range(128)],
-                             dtype=np.int64)
         base = chips[:-1] * 128 + (self.code_hi[:-1] >> np.int64(25))
         s1 = st.spacing & 0xFF
         s2 = (st.spacing >> 8) & 0xFF
@@ -154,16 +152,9 @@ class Segment:
         for offset in (-s2, -s1, 0, s1, s2):
             x = base + offset
             chip = x >> np.int64(7)
-            # Each tap takes the secondary chip of the code period its own chip lies in
-            if not slot.sec_len:
-                secbit = np.zeros(count, dtype=np.int64)
-            elif per_tap_sec:
-                secbit = mask_bits[(st.sec + chip // length) % slot.sec_len]
-            else:
-                secbit = mask_bits[self.sec[:-1]]
             code = slot.chips[np.mod(chip, length)]
             sub = (x >> np.int64(6)) & 1
-            neg = code ^ (slot.boc & sub) ^ secbit
+            neg = code ^ (slot.boc & sub)
             sign = 1 - 2 * neg
             self.cum.append((_excl_cumsum(sign * yi, np.int64), _excl_cumsum(sign * yq, np.int64)))
 
@@ -244,14 +235,11 @@ def apply_update(st, upd, slots, high_dynamic=True):
     return st
 
 
-def run_channel(st, start, end, samples, slots, updates, epoch=None, high_dynamic=True,
-                per_tap_sec=True):
+def run_channel(st, start, end, samples, slots, updates, epoch=None, high_dynamic=True):
     """Dumps of one channel incarnation from start up to sample end.
 
     updates maps a dump index to the update that answers it. Returns the dump
-    list and the latched state at the epoch sample (or None). With
-    per_tap_sec False every tap takes the prompt's secondary chip, which the
-    generator uses to show that a scenario depends on the per-tap rule."""
+    list and the latched state at the epoch sample (or None)."""
     dumps = []
     latch = None
     n = start
@@ -259,7 +247,7 @@ def run_channel(st, start, end, samples, slots, updates, epoch=None, high_dynami
     pending = None
     index = 0
     while n < end:
-        seg = Segment(st, slots[st.slot], n, end - n, samples, high_dynamic, per_tap_sec)
+        seg = Segment(st, slots[st.slot], n, end - n, samples, high_dynamic)
         k0 = 0
         cut = None
         for k in seg.boundaries:
