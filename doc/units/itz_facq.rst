@@ -104,10 +104,9 @@ and dump ``n`` of tap ``k`` is
 ``B(n)`` is the data sign of the bit that holds dump ``n``. Bit edges fall on
 the dumps ``n`` with ``n = b0 (mod NB)``, so dumps ``b0 + j NB`` to
 ``b0 + (j+1) NB - 1`` share one sign. For a long code every code period is
-one symbol, and ``B(n)`` is the product of the data sign (+1 on a pilot),
-the signal's chip of the 25-chip secondary code and the replica's secondary
-chip, which the tracking unit applies from index 0 at the fine start and
-moves on at every code epoch. The unit does not know these signs, but it
+one symbol, and ``B(n)`` is the product of the data sign (+1 on a pilot)
+and the signal's chip of the 25-chip secondary code, which the tracking
+unit does not remove. The unit does not know these signs, but it
 knows the edge ``b0`` from the code phase (see Dispatch). ``a_k`` is the correlation of
 the tap for a code error ``e`` in chips and tap offsets ``s_k`` of ``-1/2``,
 ``0`` and ``+1/2`` chip. It is ``1 - |e + s_k|`` for a C/A code. For a BOC
