@@ -179,7 +179,8 @@ Register map
 ------------
 
 All registers are 32 bits at word addresses. Reset values are zero unless
-stated. RW registers read back what was written. W1C bits clear when written
+stated. RW registers read back what was written to their fields, and bits
+outside the fields read as zero. W1C bits clear when written
 with one. ``go`` bits read as zero.
 
 Global registers
@@ -318,7 +319,7 @@ Global registers
      - ``SRCH_FINE_START_LO/HI``
      - RW
      - Fine start sample (input sample index) for the candidates of the next
-       search.
+       search, ``LO`` [31:0] and ``HI`` [15:0].
    * - 0x084 to 0x090
      - ``SRCH_MASK0`` to ``SRCH_MASK3``
      - RW
@@ -467,7 +468,8 @@ Three rings at ``0x180 + 0x20*r`` (r = 0 measurement, 1 navigation,
    * - +0x00, +0x04
      - ``RING_BASE_LO/HI``
      - RW
-     - Base byte address, 32-byte aligned (low 5 bits ignored).
+     - Base byte address, 32-byte aligned: ``LO`` [31:5], with [4:0]
+       reading as zero, and ``HI`` [AXI_ADDR_W-33:0].
    * - +0x08
      - ``RING_SIZE``
      - RW
@@ -747,7 +749,7 @@ the shadow fields named by the mask to the loop engine and clears the mask.
    * - +0x28, +0x2C
      - ``CH_START_LO/HI``
      - RW
-     - First sample for a start command.
+     - First sample for a start command, ``LO`` [31:0] and ``HI`` [15:0].
    * - +0x30, +0x34
      - ``CH_CODE_FREQ_LO/HI``
      - RW
@@ -922,7 +924,10 @@ of the channel's coefficient set (``w_p = B_p / 0.7845`` and ``w_f = B_f /
 0.53`` as in the ``itz_loop`` unit document), ``T`` the integration time,
 ``d`` the early-late spacing in chips, and ``c`` the C/N0 as a ratio after an
 implementation loss of 2 dB. For a 4,092-chip BOC(1,1) channel ``T`` is 4 ms
-and ``d`` is 0.25 chip.
+and ``d`` is 0.25 chip. With ``FE_IF_FREQ`` of zero, the requantization adds
+to every channel a carrier phase offset that depends on the input level and
+the shift (about -0.06 cycle for a 4-bit input at shift 6), and the carrier
+phase bound holds after that offset.
 
 .. list-table::
    :header-rows: 1
@@ -1034,6 +1039,12 @@ is not counted as lost. Marks whose rising edges are at least five cycles
 apart, and that stay high and low for at least two cycles each, are all
 recorded. A time mark record goes ahead of any epoch record that waits at the
 same time, so it can fall between the records of one epoch.
+
+Only strobes that the front end accepts count. A mark taken while the front
+end is disabled, or before its first accepted sample, has free index and
+offset fields. The time mark number counts the time mark records produced
+before this one, so a mark lost on the full queue takes no number, and a
+record dropped by the ring keeps its number.
 
 Navigation record (type 0x04)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1170,8 +1181,10 @@ NCO then adds ``RS_SB_FREQ``.
 
 Both resampler NCOs and the accumulator restart at the sample whose index is
 zero (the first sample after the front end is enabled). A capture starts with
-the first input sample after the next dump, so its
-first snapshot sample is a whole output period. The snapshot holds samples in
+the first input sample after the next dump, so its first snapshot sample is
+a whole output period. The capture starts after the first output period
+that ends with a sample strobed no earlier than three cycles before the
+first access cycle of the ``SNAP_CTRL`` go. The snapshot holds samples in
 the ring format above (8 per word), word 0 first.
 
 FFT arithmetic

@@ -825,7 +825,8 @@ is lost.
      - all, with the values of the best cell and job reached
    * - 2 late
      - ``Sf`` passed before the start
-     - identity, ``Sf``, propagated code phase, coarse Doppler
+     - identity, channel when one was claimed (63 otherwise), ``Sf``,
+       propagated code phase, coarse Doppler
    * - 3 aborted
      - revoke or stop of the channel before the handover
      - identity, channel, ``Sf``, propagated code phase, coarse Doppler
@@ -872,6 +873,11 @@ Known limits
 ------------
 
 - Code lengths other than 1,023 and 4,092 chips are retired with status 5.
+- The products show the bit edge only where the product sign B_k B_(k+1)
+  changes from one bit to the next. With T below 2 NB only the bits next to
+  the edge take part, so the edge is found only when B_(k-1) differs from
+  B_(k+1) and B_k from B_(k+2). Otherwise any b0 can win, and the record can
+  fail or carry a Doppler up to 1/(2 NB Ts) off.
 - The statistics of a long code do not follow the chi-square law. Sign
   selection over ``J = T/4`` blocks raises the noise-only rate statistic
   with ``J``, and the decided symbol signs make noise partly coherent in
