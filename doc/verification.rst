@@ -2218,6 +2218,10 @@ are stated from a reading of the RTL, and the known issues list them.
    * - abort in the last cycle of a search
      - ``cacq`` case ``abort_last`` (aborts in the last busy cycle, the
        ``done`` cycle and two cycles before the end)
+   * - search abort while a search job waits for the FFT engine
+     - ``cacq`` case ``abort_offer`` (job waiting behind a fine job, behind
+       a coarse job and in the last cycle of that coarse job, each abort
+       followed by a search checked against the model)
 
 Not covered yet
 ---------------

@@ -56,12 +56,23 @@ transforms B (1 to 256, with B 2^L at most 16,384), and 0 is illegal. Input beat
 ``out_valid``/``out_ready`` in the stream order of the interface
 specification. ``done`` pulses once per job after its last output beat is
 accepted. ``done`` and ``job_ready`` of the next job may be high in the same
-cycle. ``job_abort`` applies to the client's job in the engine, and may also
-withdraw a ``job_valid`` that the engine has not accepted yet. The
-client sends no further input after it. The engine drops the job: beats in
+cycle.
+
+A client never withdraws a request. Once it raises ``job_valid`` it holds
+``job_valid`` and the job fields until ``job_ready``, also when it must abort.
+An input beat on ``in_valid`` is held in the same way until ``in_ready`` or
+until the ``job_abort`` of its job. The engine grants a job in the cycle where
+``job_valid`` and ``job_ready`` are both high, and from the next cycle the job
+is running. ``job_abort`` is a one-cycle pulse that applies only to the running
+job of the client. The engine ignores it while it is idle, which includes the
+grant cycle, and while it serves the other client. A client that aborts
+before its job is granted therefore keeps offering the job and its input
+beat, and it ends the job with one ``job_abort`` after the grant. The client
+sends no further input after ``job_abort``. The engine drops the job: beats in
 flight finish, no further pass runs, ``out_valid`` is low from the cycle after
 ``job_abort``, and ``done`` pulses. A beat whose handshake completes in the
 abort cycle counts as transferred.
+
 Arbitration happens at job boundaries. The coarse search has priority, and at most four coarse jobs are granted
 while a fine job waits.
 

@@ -252,16 +252,30 @@ bit-accurate model follows the same rules where it covers the case.
 Abort and reset
 ---------------
 
-An abort while busy stops the feeders, withdraws a job that the engine has
-not yet accepted, drops the beats in the input FIFO and pulses
-``fft_job_abort`` once when a job is open. The unit then waits until the
-engine has pulsed ``fft_done`` for that job, discarding any output beats,
-and ends with ``done`` and ``aborted``. Candidates already in the queue stay
-there, and no later candidate enters it. An abort during deduplication
-therefore keeps the candidates pushed up to and including the abort cycle,
-and ``cand_count`` counts them. An abort in the last cycle of a search
-(``ST_DONE``) is ignored. A code read that is pending at the abort keeps its
-request until its ack, as the read service requires.
+An abort while busy stops the feeders, pulses ``fft_job_abort`` once when a
+job is open and drops the beats in the input FIFO. A job that waits for the
+engine at the abort is not withdrawn, because a client never withdraws an
+FFT request (see FFT clients in the internal interfaces document). The unit
+keeps ``fft_job_valid``, the job fields and the input beat that it offers
+until the engine grants the job, and it ends that job with one
+``fft_job_abort`` in the cycle after the grant. Only then are the remaining
+beats of the input FIFO dropped. The unit waits until the engine has pulsed
+``fft_done`` for every job it was granted, discarding any output beats, and
+ends with ``done`` and ``aborted``. A job that waits behind a fine
+acquisition job therefore delays the end of the abort until the engine has
+finished the fine job.
+
+When the open job ends in the cycle of the abort, its ``fft_job_abort``
+reaches the engine in the grant cycle of the waiting job, where the idle
+engine ignores it, and the pulse in the next cycle ends the waiting job.
+This is the only case with two ``fft_job_abort`` cycles in a row.
+
+Candidates already in the queue stay there, and no later candidate enters
+it. An abort during deduplication therefore keeps the candidates pushed up
+to and including the abort cycle, and ``cand_count`` counts them. An abort
+in the last cycle of a search (``ST_DONE``) is ignored. A code read that is
+pending at the abort keeps its request until its ack, as the read service
+requires.
 
 A reset clears the search, the staging state and the candidate queue. A
 command at the second rising edge with ``rst_n`` high is accepted when the
@@ -317,7 +331,7 @@ deduplication about 300 cycles.
      - Measured by
    * - Cycles from command to last candidate, C/A target
      - 2,000,000
-     - 1,476,613
+     - 1,476,618
      - ``make unit U=cacq`` (``MEASURE search_cycles``)
 
 The search holds its priority on the engine, so fine acquisition jobs add at
@@ -406,7 +420,9 @@ difference. Run it with ``make unit U=cacq``.
      - 39 candidates through a queue held full for 2,000 cycles
    * - abort
      - small search aborted with a transform in flight
-     - One ``fft_job_abort``, no later job, no candidate, ``aborted``
+     - One ``fft_job_abort`` for the transform in flight and, when a job
+       waits at the abort, its grant and one ``fft_job_abort`` for it, no
+       other job, no candidate, ``aborted``
    * - again
      - small search after the abort
      - Recovery after an abort
@@ -457,14 +473,29 @@ difference. Run it with ``make unit U=cacq``.
      - The first two aborts are ignored (``done`` as measured, all
        candidates, no ``aborted``), the third ends the search with
        ``aborted``
+   * - abort_offer
+     - three searches of N = 128, K = 2, 6 hypotheses and two masks, each
+       after a reset, aborted from 500 cycles after the go while a job
+       waits for the engine: behind a 2,048-point fine job, behind the
+       previous coarse job, and in the last cycle of the previous coarse
+       job. Each is followed by the same search without abort.
+     - The waiting job keeps ``fft_job_valid`` and is granted, exactly one
+       ``fft_job_abort`` follows its grant, no other job is granted, the
+       open coarse job gets its own ``fft_job_abort``, the fine job
+       delivers all its output, and the search ends with ``aborted`` and no
+       candidate. The next search matches the model.
 
 The bound checkers (``dv/sva/itz_cacq_sva.sv``) check the valid/ready and
-request/ack holds, the FFT input bound ``|I|, |Q| < 2^14``, that no input
-follows an abort, that no spectrum bank is read and written in one cycle,
-that no accumulator bank sees two accesses in one cycle, that a command
+request/ack holds (a job request and an input beat are held also across an
+abort), the FFT input bound ``|I|, |Q| < 2^14``, that no input follows an
+abort other than the beat held for a waiting job, that no spectrum bank is
+read and written in one cycle, that no accumulator bank sees two accesses in one cycle, that a command
 without a valid snapshot or with K times N above ``8 * snap_words`` is
 refused (``a_refuse_snapshot``), that the input
 FIFO never overflows, and the candidate queue order against a shadow queue.
+The testbench also binds the engine assertions of ``dv/sva/itz_fft_sva.sv``
+to its ``itz_fft``, whose port ``f`` serves the fine jobs of a testbench
+client.
 
 The candidate queue is proved with SymbiYosys (``dv/formal/cacq``) at a depth
 of four entries with 8-bit sequence numbers as data. The harness asserts that

@@ -751,14 +751,13 @@ their results are discarded, so no RAM write of the cancelled candidate
 lands after the drain. A sequential product in flight runs to its ``done``
 (at most 133 cycles) and is discarded.
 
-The FFT handshake does not let a client withdraw a request, and ``itz_fft``
-ignores ``job_abort`` while it serves the other client. A requested job
-therefore keeps ``fft_job_valid`` until ``fft_job_ready``, also after a
-cancel, and a job is granted in the cycle of ``fft_job_valid`` and
-``fft_job_ready``. The engine ends a granted job with one ``fft_job_abort``
-pulse and sends no further input. It latches ``fft_done`` of its job
-whenever it comes, so a ``done`` in the cycle of the abort, or before it,
-also ends the wait. Only then is the aborted record queued and the slot
+A requested job keeps ``fft_job_valid`` and its fields until
+``fft_job_ready``, also after a cancel, because a client never withdraws a
+request (see FFT clients in the internal interfaces document). The job is
+granted in the cycle of ``fft_job_valid`` and ``fft_job_ready``. The engine
+ends a granted job with one ``fft_job_abort`` pulse and sends no further
+input. It latches ``fft_done`` of its job whenever it comes, so a ``done``
+in the cycle of the abort, or before it, also ends the wait. Only then is the aborted record queued and the slot
 freed, so no read of the cancelled candidate reaches the buffer of a new
 candidate in the same slot. A release of a slot that is still collecting or
 waiting for the engine does not involve the engine (see Aborts).

@@ -14,8 +14,10 @@ Jobs
 ----
 
 A client requests a job with ``job_valid`` and the fields below, which it
-holds until ``job_ready``. The engine accepts a job only when it is idle,
-which includes the cycle in which ``done`` of the previous job pulses.
+holds until ``job_ready``. A request is never withdrawn, also not by an abort
+(see FFT clients in the internal interfaces document). The engine accepts a
+job only when it is idle, which includes the cycle in which ``done`` of the
+previous job pulses.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +151,8 @@ Abort
 -----
 
 ``job_abort`` is taken from the client that owns the running job. It is
-ignored while the engine is idle or serving the other client. On an abort
+ignored while the engine is idle or serving the other client, so it never
+ends a job that waits for its grant. On an abort
 the engine stops issuing reads and accepting input, lets the beats in flight
 finish for 12 cycles, discards the output buffer and pulses ``done``. Passes
 that have not started are not run. A beat that completes its handshake in
@@ -237,7 +240,9 @@ The assertions in ``dv/sva/itz_fft_sva.sv`` check that no bank sees a read
 and a write in one cycle, that reads and writes always use all four banks
 of one set, that every bank word is read only after the previous pass of
 the same job wrote it, and that no word is written twice in one pass. They
-also check the client handshakes, the job fields, the input bound
+also check the client handshakes, among them that each client holds a job
+request and its fields until the grant (``a_a_job_hold`` and
+``a_f_job_hold``), the job fields, the input bound
 (``|I|, |Q| < 2^14``), the output buffer and that no handshake output is
 high during reset.
 

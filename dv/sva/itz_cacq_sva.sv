@@ -39,7 +39,7 @@ module itz_cacq_sva (
     input logic         bank_conflict
 );
 
-  // Handshakes hold until taken, and an abort may withdraw a job request
+  // Handshakes hold until taken
   a_cand_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_valid && !cand_ready |=> cand_valid && $stable(
@@ -47,15 +47,14 @@ module itz_cacq_sva (
   ));
   a_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_job_valid && !fft_job_ready |=>
-      cmd_abort || (fft_job_valid && $stable(
+      fft_job_valid && !fft_job_ready |=> fft_job_valid && $stable(
       fft_job_log2n
   ) && $stable(
       fft_job_inverse
-  )));
+  ));
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_in_valid && !fft_in_ready && !cmd_abort |=> fft_in_valid && $stable(
+      fft_in_valid && !fft_in_ready |=> fft_in_valid && $stable(
       fft_in_data
   ));
   a_code_hold :
@@ -67,12 +66,17 @@ module itz_cacq_sva (
   ));
 
   // No input after an abort, one abort per job
+  // Only the beat offered with a held job stays, up to the abort that answers its grant
   a_abort_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) aborting |-> !fft_in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) aborting && !fft_job_valid && !$past(
+      fft_job_valid && fft_job_ready
+  ) |-> !fft_in_valid);
   a_abort_open :
   assert property (@(posedge clk) disable iff (!rst_n) fft_job_abort |-> jobs_open != 3'd0);
+  // A pulse in the grant cycle of a held job meets the idle engine, so a second one follows it
   a_abort_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_job_abort |=> !fft_job_abort);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_job_abort && !(fft_job_valid && fft_job_ready) |=> !fft_job_abort);
   a_one_job :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_open <= 3'd1);
 

@@ -103,6 +103,7 @@ module itz_cacq (
 
   wire accept;
   wire aborting;
+  wire hold_input;
   wire [DESC_W-1:0] job_desc;
   wire [2:0] jobs_open;
   wire code_start;
@@ -177,6 +178,7 @@ module itz_cacq (
       .fft_job_inverse(fft_job_inverse),
       .fft_job_abort  (fft_job_abort),
       .aborting       (aborting),
+      .hold_input     (hold_input),
       .job_desc       (job_desc),
       .jobs_open      (jobs_open),
       .job_done       (fft_done),
@@ -313,10 +315,11 @@ module itz_cacq (
       .level    (in_level)
   );
 
-  // Beats queued on abort are dropped, because no input may follow the abort
+  // Beats queued on abort are dropped, because no input may follow the abort. A beat offered for a
+  // held job stays until the abort of that job.
   assign in_credit = (in_level < IN_SLACK[IN_DEPTH_LOG2:0]);
-  assign in_fifo_ready = aborting || fft_in_ready;
-  assign fft_in_valid = in_fifo_valid && !aborting;
+  assign in_fifo_ready = (aborting && !hold_input) || fft_in_ready;
+  assign fft_in_valid = in_fifo_valid && (!aborting || hold_input);
   assign fft_in_data = in_fifo_data;
   assign input_empty = !in_fifo_valid && !in_push;
 

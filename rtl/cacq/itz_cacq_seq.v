@@ -35,6 +35,7 @@ module itz_cacq_seq (
     output wire                        fft_job_inverse,
     output wire                        fft_job_abort,
     output wire                        aborting,
+    output wire                        hold_input,
     output wire [`ITZ_CACQ_DESC_W-1:0] job_desc,
     input  wire [                 2:0] jobs_open,
     input  wire                        job_done,
@@ -149,6 +150,29 @@ module itz_cacq_seq (
   wire job_offer = (state_reg == ST_CODE) || (state_reg == ST_SIGNAL) || (state_reg == ST_CORR);
   wire job_take = job_offer && fft_job_ready && !abort_now;
 
+  // Keep offering a job that waits at the abort, because a request is never withdrawn. The engine
+  // grants it later, and the grant is answered with an abort of that job. The beat offered to the
+  // engine is kept as well until that abort.
+  reg  held_reg;
+  reg  held_inverse_reg;
+  reg  held_abort_reg;
+  wire abort_grant = fft_job_ready && (held_reg || abort_now);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg         <= 1'b0;
+      held_inverse_reg <= 1'b0;
+      held_abort_reg   <= 1'b0;
+    end else begin
+      held_abort_reg <= abort_grant;
+      if (abort_now && job_offer && !fft_job_ready) begin
+        held_reg         <= 1'b1;
+        held_inverse_reg <= (state_reg == ST_CORR);
+      end else if (fft_job_ready) begin
+        held_reg <= 1'b0;
+      end
+    end
+  end
+
   // Start the feeder when the job is offered, so that its first beats wait in
   // the input FIFO while the engine finishes the previous job
   reg  prefill_reg;
@@ -199,7 +223,8 @@ module itz_cacq_seq (
       ST_DEDUP:  if (dedup_finished) state_next = ST_DONE;
       ST_DONE:   state_next = ST_IDLE;
       ST_ABORT: begin
-        if (jobs_open == 3'd0 && !feeding && input_empty && output_idle && !abort_pulse_reg) begin
+        if (jobs_open == 3'd0 && !held_reg && !feeding && input_empty && output_idle &&
+            !abort_pulse_reg) begin
           state_next = ST_DONE;
         end
       end
@@ -349,8 +374,8 @@ module itz_cacq_seq (
   assign job_desc = {
     job_last, job_first, member_hyp_reg[plane_reg[HYP_W-1:0]], plane_reg[HYP_W-1:0], job_kind
   };
-  assign fft_job_valid = job_offer && !abort_now;
-  assign fft_job_inverse = (state_reg == ST_CORR);
+  assign fft_job_valid = job_offer || held_reg;
+  assign fft_job_inverse = held_reg ? held_inverse_reg : (state_reg == ST_CORR);
   assign code_start = feed_start && (state_reg == ST_CODE);
   assign snap_start = feed_start && (state_reg == ST_SIGNAL);
   assign prod_start = feed_start && (state_reg == ST_CORR);
@@ -375,7 +400,7 @@ module itz_cacq_seq (
     end else begin
       done_reg        <= (state_reg == ST_DONE);
       refused_reg     <= refuse;
-      abort_pulse_reg <= abort_now && (jobs_open != 3'd0) && !job_done;
+      abort_pulse_reg <= (abort_now && (jobs_open != 3'd0) && !job_done) || abort_grant;
       if (accept) begin
         search_id_reg   <= search_id_reg + 16'd1;
         cand_count_reg  <= 8'd0;
@@ -406,5 +431,6 @@ module itz_cacq_seq (
   assign cycles = cycles_reg;
   assign fft_job_abort = abort_pulse_reg;
   assign aborting = (state_reg == ST_ABORT);
+  assign hold_input = held_reg || held_abort_reg;
 
 endmodule

@@ -20,6 +20,7 @@ MODE_ABORT_DEDUP = 5
 MODE_GO_ABORT = 6
 MODE_GO_ABORT_BUSY = 7
 MODE_ABORT_LAST = 8
+MODE_ABORT_OFFER = 9
 
 
 def code_inc(chips, samples):
@@ -154,6 +155,14 @@ def cases(rng):
     # abort around the last cycle of a search, each search after a reset
     cfg = dict(small[1], search_id=1)
     out.append(("abort_last", cfg, small[2], small[3], False, MODE_ABORT_LAST))
+
+    # abort while a job waits for the engine, then the same search to its end, after a reset each
+    chips = rng.integers(0, 2, size=63)
+    inc = code_inc(63, 128)
+    cfg = base_cfg(7, 2, 6, -3 << 14, 0x6000, inc, 3 * 256, 1, 2)
+    cfg.update(mask_count=2, masks=[(0, 63), (64, 127)])
+    snap = snapshot(rng, chips, 63, False, inc, 256, 90, 0.4, 7, 3.0, 1.0)
+    out.append(("abort_offer", cfg, snap, chips, False, MODE_ABORT_OFFER))
     return out
 
 

@@ -4,3 +4,5 @@
 -f rtl/fft/fft.f
 dv/tb/cacq/tb_itz_cacq.sv
 dv/sva/itz_cacq_sva.sv
+dv/sva/itz_fft_sva.sv
+dv/tb/fft/tb_fft_bind.sv

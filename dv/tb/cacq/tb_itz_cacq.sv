@@ -15,6 +15,7 @@ module tb_itz_cacq;
   localparam int MODE_GO_ABORT = 6;
   localparam int MODE_GO_ABORT_BUSY = 7;
   localparam int MODE_ABORT_LAST = 8;
+  localparam int MODE_ABORT_OFFER = 9;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -76,6 +77,41 @@ module tb_itz_cacq;
   wire cand_valid;
   logic cand_ready = 1'b0;
   wire [383:0] cand_data;
+
+  // Fine acquisition client of the engine, one forward transform per request
+  localparam int FINE_LOG2N = 11;
+  logic fine_request = 1'b0;
+  logic fine_job_valid;
+  wire fine_job_ready;
+  int fine_in_left;
+  wire fine_in_valid = fine_in_left != 0;
+  wire fine_in_ready;
+  wire fine_out_valid;
+  wire fine_done;
+  bit fine_owns;
+  int fine_out_beats;
+  int fine_dones;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fine_job_valid <= 1'b0;
+      fine_in_left <= 0;
+      fine_owns <= 1'b0;
+    end else begin
+      if (fine_request) fine_job_valid <= 1'b1;
+      if (fine_job_valid && fine_job_ready) begin
+        fine_job_valid <= 1'b0;
+        fine_in_left <= 1 << (FINE_LOG2N - 2);
+        fine_owns <= 1'b1;
+      end else if (fine_in_valid && fine_in_ready) begin
+        fine_in_left <= fine_in_left - 1;
+      end
+      if (fine_out_valid) fine_out_beats <= fine_out_beats + 1;
+      if (fine_done) begin
+        fine_owns <= 1'b0;
+        fine_dones <= fine_dones + 1;
+      end
+    end
+  end
 
   itz_cacq u_dut (
       .clk             (clk),
@@ -162,22 +198,22 @@ module tb_itz_cacq;
       .a_out_last   (fa_out_last),
       .a_out_exp    (fa_out_exp),
       .a_done       (fa_done),
-      .f_job_valid  (1'b0),
-      .f_job_ready  (),
-      .f_job_log2n  (4'd6),
+      .f_job_valid  (fine_job_valid),
+      .f_job_ready  (fine_job_ready),
+      .f_job_log2n  (4'(FINE_LOG2N)),
       .f_job_batch  (9'd1),
       .f_job_inverse(1'b0),
       .f_job_abort  (1'b0),
-      .f_in_valid   (1'b0),
-      .f_in_ready   (),
-      .f_in_data    (144'd0),
-      .f_out_valid  (),
+      .f_in_valid   (fine_in_valid),
+      .f_in_ready   (fine_in_ready),
+      .f_in_data    ({8{18'd100}}),
+      .f_out_valid  (fine_out_valid),
       .f_out_ready  (1'b1),
       .f_out_data   (),
       .f_out_index  (),
       .f_out_last   (),
       .f_out_exp    (),
-      .f_done       ()
+      .f_done       (fine_done)
   );
 
   // Behavioral snapshot memory
@@ -576,10 +612,135 @@ module tb_itz_cacq;
     if (met_last == 0) $fatal(1, "no abort met the last cycle of a search");
   endtask
 
+  // Abort while a coarse job waits for the engine, then run the search to its end, after a reset
+  // each. Trial 0 aborts while the engine serves a fine job, trial 1 while it runs the previous
+  // coarse job, and trial 2 in the last cycle of the previous coarse job, so that the abort of that
+  // job meets the idle engine in the grant cycle of the waiting one.
+  task automatic abort_offer_case();
+    string names[3] = '{"during a fine job", "during a coarse job", "at the end of a coarse job"};
+    for (int trial = 0; trial < 3; trial++) begin
+      int start_cycle, abort_at, grant_at, done_at, done_cycle;
+      int grants, pulses_before, pulses_held, kept;
+      bit found, held_done;
+      logic [2:0] open_at_abort;
+
+      // Reset, so that both searches take the ids of the model
+      @(negedge clk);
+      rst_n = 1'b0;
+      wait_cycles(3);
+      @(negedge clk);
+      rst_n = 1'b1;
+      received = 0;
+      fine_out_beats = 0;
+      fine_dones = 0;
+      start_cycle = cycle;
+      pulse_command();
+      if (!busy) $fatal(1, "search did not start");
+      if (trial == 0) begin
+        @(negedge clk);
+        fine_request = 1'b1;
+        @(negedge clk);
+        fine_request = 1'b0;
+      end
+
+      // Find a cycle from 500 after the go on in which a coarse job waits as the trial needs. The
+      // values are read at the falling edge, before the abort can act on them.
+      found = 1'b0;
+      while (!found) begin
+        @(negedge clk);
+        if (cycle - start_cycle > 20_000 || !busy)
+          $fatal(1, "case %0d trial %0d: no waiting coarse job %s", case_index, trial, names[trial]);
+        if (cycle - start_cycle < 500 || !fa_job_valid || fa_job_ready) continue;
+        case (trial)
+          0: found = fine_owns && u_dut.jobs_open == 3'd0;
+          1: found = u_dut.jobs_open == 3'd1 && !u_fft.idle && !u_fft.u_ctrl.done_next;
+          default: found = u_dut.jobs_open == 3'd1 && u_fft.u_ctrl.done_next;
+        endcase
+      end
+
+      // Abort in this cycle and watch the held job to the end of the search
+      cmd_abort = 1'b1;
+      open_at_abort = u_dut.jobs_open;
+      @(posedge clk);
+      abort_at = cycle;
+      @(negedge clk);
+      cmd_abort = 1'b0;
+      grants = 0;
+      grant_at = -1;
+      held_done = 1'b0;
+      pulses_before = 0;
+      pulses_held = 0;
+      kept = 0;
+      forever begin
+        @(posedge clk);
+        if (u_dut.aborting && fa_in_valid) kept++;
+        if (cycle - abort_at > CASE_CYCLES) $fatal(1, "case %0d trial %0d timed out", case_index, trial);
+        if (fa_job_abort) begin
+          if (grant_at >= 0 && cycle > grant_at && !held_done) pulses_held++;
+          else if (grant_at < 0 || cycle == grant_at) pulses_before++;
+          else $fatal(1, "case %0d trial %0d: FFT abort after the held job ended", case_index, trial);
+        end
+        if (fa_done && grant_at >= 0 && cycle > grant_at) held_done = 1'b1;
+        if (fa_job_valid && fa_job_ready) begin
+          grants++;
+          grant_at = cycle;
+        end
+        if (done) break;
+      end
+      done_at = cycle;
+      wait_cycles(300);
+
+      // The held job is granted, ends with one abort, and the search ends aborted
+      $display("[cacq] case %0d: abort %s %0d cycles after the go, %0d jobs open, held job granted %0d cycles after the abort",
+               case_index, names[trial], abort_at - start_cycle, open_at_abort, grant_at - abort_at);
+      if (grants != 1) $fatal(1, "case %0d trial %0d: %0d grants after the abort, expected the held job only",
+                              case_index, trial, grants);
+      if (!held_done) $fatal(1, "case %0d trial %0d: held job ended without fft_done", case_index, trial);
+      if (pulses_held != 1)
+        $fatal(1, "case %0d trial %0d: %0d FFT aborts for the held job, expected one", case_index, trial,
+               pulses_held);
+      if (pulses_before != (trial == 0 ? 0 : 1))
+        $fatal(1, "case %0d trial %0d: %0d FFT aborts before the grant of the held job", case_index, trial,
+               pulses_before);
+      if (!aborted || busy) $fatal(1, "case %0d trial %0d: aborted %0d busy %0d at the end", case_index, trial,
+                                   aborted, busy);
+      if (received != 0 || cand_count !== 8'd0 || cand_valid)
+        $fatal(1, "case %0d trial %0d: %0d candidates after the abort", case_index, trial, received);
+      if (trial == 0 && kept == 0)
+        $fatal(1, "case %0d trial 0: no input beat offered with the held job", case_index);
+      if (trial == 0 && (fine_dones != 1 || fine_out_beats != 1 << (FINE_LOG2N - 2)))
+        $fatal(1, "case %0d trial 0: fine job ended %0d times with %0d output beats", case_index, fine_dones,
+               fine_out_beats);
+      $display("[cacq] case %0d: %0d FFT aborts before the grant and one for the held job, input beat kept %0d cycles, search aborted after %0d cycles",
+               case_index, pulses_before, kept, done_at - abort_at);
+
+      // The next search matches the model
+      start_cycle = cycle;
+      pulse_command();
+      if (!busy) $fatal(1, "search after the abort did not start");
+      wait_done(start_cycle, done_cycle);
+      while (received < expected_count) begin
+        @(posedge clk);
+        if (cycle - start_cycle > CASE_CYCLES) $fatal(1, "candidates missing in case %0d", case_index);
+      end
+      wait_cycles(50);
+      if (aborted) $fatal(1, "case %0d trial %0d: search after the abort ended aborted", case_index, trial);
+      if (search_id !== cfg_words[31][15:0])
+        $fatal(1, "search id %0d, expected %0d", search_id, cfg_words[31]);
+      if (received != expected_count || cand_count !== 8'(expected_count) || cand_valid)
+        $fatal(1, "case %0d trial %0d: %0d candidates received and %0d counted, %0d expected", case_index,
+               trial, received, cand_count, expected_count);
+      $display("[cacq] case %0d: search after the abort, %0d candidates match the model", case_index,
+               received);
+    end
+  endtask
+
   task automatic run_case(int index);
     int start_cycle;
     int jobs_seen;
     bit done_seen;
+    bit held_at_abort;
+    logic [2:0] open_at_abort;
     case_index = index;
     load_case(index);
     received = 0;
@@ -598,6 +759,10 @@ module tb_itz_cacq;
     end
     if (mode == MODE_ABORT_LAST) begin
       abort_last_case();
+      return;
+    end
+    if (mode == MODE_ABORT_OFFER) begin
+      abort_offer_case();
       return;
     end
 
@@ -638,6 +803,8 @@ module tb_itz_cacq;
       $display("[cacq] case %0d: abort during the code fetch, request %0d", index, code_rd_req);
       @(negedge clk);
       cmd_abort = 1'b1;
+      held_at_abort = fa_job_valid && !fa_job_ready;
+      open_at_abort = u_dut.jobs_open;
       @(negedge clk);
       cmd_abort = 1'b0;
     end else if (mode == MODE_ABORT) begin
@@ -651,6 +818,8 @@ module tb_itz_cacq;
       $display("[cacq] case %0d: abort after %0d jobs", index, jobs_seen);
       @(negedge clk);
       cmd_abort = 1'b1;
+      held_at_abort = fa_job_valid && !fa_job_ready;
+      open_at_abort = u_dut.jobs_open;
       @(negedge clk);
       cmd_abort = 1'b0;
     end
@@ -687,11 +856,16 @@ module tb_itz_cacq;
     if (aborted !== (mode == MODE_ABORT || mode == MODE_ABORT_DEDUP))
       $fatal(1, "aborted flag %0d in mode %0d", aborted, mode);
     if (mode == MODE_ABORT) begin
-      if (abort_pulses != 1)
-        $fatal(1, "%0d FFT aborts, expected one for the job in flight", abort_pulses);
-      if (jobs_after_abort != 0)
-        $fatal(1, "%0d FFT jobs started after the abort", jobs_after_abort);
-      $display("[cacq] case %0d: job in flight aborted on the FFT, no job after it", index);
+      // A job that waits at the abort is granted after it and ends with an abort of its own
+      if (open_at_abort != 3'd1)
+        $fatal(1, "%0d jobs open at the abort, expected one in flight", open_at_abort);
+      if (abort_pulses != 1 + int'(held_at_abort))
+        $fatal(1, "%0d FFT aborts, expected %0d", abort_pulses, 1 + int'(held_at_abort));
+      if (jobs_after_abort != int'(held_at_abort))
+        $fatal(1, "%0d FFT jobs started after the abort, waiting job %0d", jobs_after_abort,
+               held_at_abort);
+      $display("[cacq] case %0d: job in flight aborted on the FFT, waiting job %0d granted and aborted, no other job after it",
+               index, held_at_abort);
     end
     if (mode == MODE_ABORT_DEDUP) begin
       // Candidates queued before the abort stay, in model order, and no later one enters
