@@ -439,7 +439,7 @@ module tb_itz_cacq;
   task automatic go_abort_case();
     int start_cycle = cycle;
     int done_at;
-    bit idle_at_command, met, refused_seen;
+    bit idle_at_command, met, refused_seen, held_at_abort;
     bit [15:0] id_before;
     string name = mode == MODE_GO_ABORT ? "cacq_go_abort" : "cacq_go_abort_busy";
     if (mode == MODE_GO_ABORT_BUSY) begin
@@ -458,6 +458,7 @@ module tb_itz_cacq;
     @(negedge clk);
     cmd_valid = 1'b1;
     cmd_abort = 1'b1;
+    held_at_abort = fa_job_valid && !fa_job_ready;
     @(posedge clk);
     met = cmd_valid && cmd_abort;
     idle_at_command = !busy;
@@ -492,8 +493,10 @@ module tb_itz_cacq;
       check_rule(aborted, name, "running search not aborted");
       check_rule(search_id === id_before, name, $sformatf("search id %0d, expected %0d", search_id,
                  id_before));
-      check_rule(abort_pulses == 1 && jobs_after_abort == 0, name, $sformatf(
-                 "%0d FFT aborts and %0d jobs after them", abort_pulses, jobs_after_abort));
+      // A job that waits at the abort is granted after it and ends with an abort of its own
+      check_rule(abort_pulses == 1 + int'(held_at_abort) && jobs_after_abort == int'(held_at_abort), name,
+                 $sformatf("%0d FFT aborts and %0d jobs after them, waiting job %0d", abort_pulses,
+                           jobs_after_abort, held_at_abort));
       check_rule(received == 0 && cand_count === 8'd0, name, $sformatf(
                  "%0d candidates after an abort during the transforms", received));
     end
