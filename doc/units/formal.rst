@@ -29,10 +29,16 @@ Proofs
        and its level and ``in_ready`` agree with the entries held.
      - ``abc pdr``, unbounded
      - 300 s
-   * - ``trk/trk_sched.sby``
-     - With 4 channels, 2 lanes and 8-sample blocks an eligible channel waits
-       for at most 3 dispatches of other channels.
+   * - ``trk/trk_sched.sby lemma``
+     - With 4 channels, 2 lanes and 8-sample blocks the dispatch pointer
+       stays on one channel for a bounded number of cycles and passes the
+       eligible channel at most once (below).
      - ``abc pdr``, unbounded
+     - 300 s
+   * - ``trk/trk_sched.sby bound``
+     - From the lemmas, an eligible channel is dispatched within 46 cycles
+       with a free lane (``12 * NUM_CH - 2``).
+     - ``smtbmc yices``, k-induction at depth 4, unbounded
      - 300 s
    * - ``meas/meas.sby prove``
      - A post follows an accepted tick and never falls inside an open epoch,
@@ -88,9 +94,12 @@ to a machine of your own.
    * - ``fft/fft_map.sby``
      - 11 s
      - 4 s
-   * - ``trk/trk_sched.sby``
-     - 12 s
-     - 2 s
+   * - ``trk/trk_sched.sby lemma``
+     - 105 s
+     - 36 s
+   * - ``trk/trk_sched.sby bound``
+     - 3 s
+     - 1 s
    * - ``meas/meas.sby cover``
      - 23 s
      - 4 s
@@ -113,6 +122,10 @@ to a machine of your own.
      - 187 s
      - 201 s
 
+The two ``trk_sched.sby`` rows come from a later run of the same script at a
+load average of about 18. That run took 275 s of wall time and 346 s of CPU
+time in all, of which the ``bmc`` task of ``trk_atomic`` took 198 s. The
+other rows are from the earlier run.
 The ``bmc`` task of ``trk_atomic`` is the longest job and starts first, so
 the whole run takes about as long as that task. At a load average of 40 to
 55, a run of the same proofs took 670 s of wall time and 313 s of CPU time,
@@ -198,6 +211,115 @@ an abort in the last pass of the next job at step 134. It was stopped after
 the depth is now 165.
 The task has not been run to its end, so no cover trace shows a second whole
 job. The unbounded proof includes it all the same.
+
+Lane scheduler dispatch bound
+-----------------------------
+
+``dv/formal/trk/trk_sched_formal.sv`` instantiates ``itz_trk_sched`` with 4
+channels, 2 lanes, 8-sample blocks and a 12-bit sample counter that never
+wraps. A lane model in the harness is busy from a dispatch until its
+write-back, and its completion is free. Commands, write-back results, dump
+pushes, mailbox clears, latch reports, sample ticks and epoch posts are free
+inputs within the rules below. One channel is watched, chosen freely in the
+first cycle, so the proof holds for every channel.
+
+The property counts, for the watched channel, the cycles in which it is
+eligible and at least one lane is free (``lane_busy`` not all ones). The
+count restarts whenever the channel is not eligible, and it is never
+restarted by a cycle with all lanes busy. Eligible means running, not in a
+lane, no stop pending, ready (``state_block < state_ready_block``), not in
+overrun and not held by the dispatch interlock. The count must stay at or
+below ``WAIT_BOUND = 12 * NUM_CH - 2``, which is 46 cycles here. A scheduler
+that stops dispatching leaves the lanes free, so its count grows without
+limit.
+
+The environment follows these rules, each an ``assume`` in the harness:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Source
+   * - ``cmd_kind`` 0 is never sent
+     - not a command kind (internal interfaces)
+   * - a dump push names a channel in a lane
+     - only a lane pushes dumps
+   * - ``epoch_post_sample`` is not below ``smp_count`` in the cycle of the
+       post
+     - internal interfaces, epoch latch
+   * - ``epoch_post_valid`` is a one-cycle pulse, and two posts are at least
+       6 cycles apart
+     - ``itz_meas`` posts one cycle after an accepted tick and drops ticks
+       until the last record of the epoch is taken. ``itz_trk`` answers with
+       ``epoch_mask_valid`` two cycles after the post, and the epoch record
+       follows two cycles after it at the earliest, so the next post is 6
+       cycles after the previous one at the earliest
+
+The documents give no minimum post spacing as a number. The 6 cycles follow
+from the steps in the ``itz_meas`` document and the mask timing of
+``itz_trk``, and ``dv/sva/itz_trk_sva.sv`` checks them in simulation. The
+bound depends on this spacing. With posts 4 cycles apart, posts could hold
+every second decision of the pointer and the constants below would grow.
+Commands need no rate limit. A command may come in every cycle, and a start
+need not hold while ``cmd_ready`` is low.
+
+Derivation of the bound
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The dispatch pointer takes two cycles per channel, one to read and one to
+decide. In the decision cycle it dispatches, moves on, stays for a recheck
+when ``hold`` is high, or stays without a recheck when the channel is
+eligible and no lane is free. ``hold`` has four causes: ``epoch_busy`` (the
+post cycle and the next), ``disp_touched_reg`` and ``touch_now`` (a start or
+a write-back of the channel at the pointer), and a stop by the stop pointer
+at the same channel. A lane becomes busy only by a dispatch, so while the
+pointer stays on one channel its counted cycles form one run, plus at most
+one read cycle just after the previous dispatch, before the lane shows busy.
+
+- On a channel other than the watched one, at most three holds come from that
+  channel: a write-back or a start, then a stop, then a start. A further stop
+  needs the stop pointer to come round again, ``2 * NUM_CH`` cycles later.
+  A post holds exactly one decision, and posts 6 cycles apart hold at most
+  one decision in three. The pointer therefore moves by the sixth decision
+  after a lane is free, which is 11 counted cycles before the move
+  (``STAY_OTHER``). After the extra read cycle the pointer has parked on an
+  eligible channel, which leaves only two holds from it.
+- On the watched channel, only posts hold, so it is dispatched by the second
+  decision, 4 counted cycles before the move (``STAY_WATCH``).
+- The pointer passes every other channel once. It passes the watched channel
+  at most once before it dispatches it, because the check is read one cycle
+  ahead and can miss a channel in the cycle it becomes ready.
+
+With one counted cycle per move, the bound is ``12 (NUM_CH - 1) + 2
+(STAY_WATCH + 1) = 12 * NUM_CH - 2``. It is an upper bound. The missed
+check costs one cycle rather than five, so by the same count the longest
+wait is at most ``12 * NUM_CH - 6``, which is not proved. The two stay
+figures are tight. A stay of 11 cycles on another channel is reached at
+step 23 (``abc pdr`` on the stay alone with a limit of 10), and a stay of 4
+on the watched channel at step 15 (a bounded run of the ``lemma`` task with
+``STAY_WATCH`` set to 3).
+
+The proof has two default tasks. A 10-minute run of ``abc pdr`` on the count
+alone (with a limit of 58) did not close, so the ``lemma`` task proves with
+``abc pdr`` two lemmas, the stay on one position and the pointer walk (moves
+from other channels plus the distance left to the watched channel at most
+``NUM_CH - 1``, and after a pass of the watched channel exactly the moves
+since). The ``bound`` task assumes the lemmas, which is sound because
+``lemma`` proves them for the same harness, and closes by k-induction at
+depth 4 that the count is at most the sum of the stays left behind and
+therefore at most ``WAIT_BOUND``. Because ``bound`` assumes the lemmas, it
+passes on a scheduler that breaks them, and only ``lemma`` fails there. The
+``wait`` task is not a default task. It checks the count alone, without the
+lemmas, with ``abc bmc3`` to depth 64 (steps 0 to 63), and shows a failing
+count as a trace. It takes about 20 s.
+
+The proof covers 4 channels only. The derivation does not depend on the
+number of channels or lanes, as long as the stop pointer needs at least 8
+cycles for a round (``NUM_CH`` of 4 or more). The simulation twin in
+``dv/sva/itz_trk_sva.sv`` therefore counts the same cycles for every channel
+and asserts the same ``12 * NUM_CH - 2`` (574 cycles at 48 channels), and it
+checks the post spacing. It is bound in the ``trk`` unit testbench and in
+the top-level testbenches.
 
 Measurement epochs
 ------------------
@@ -338,7 +460,11 @@ task of ``fft.sby`` does not pass on any of the three FFT faults either (the
 induction ends ``UNKNOWN`` for the gap and the write fault, and an invariant
 fails in the base case for the read fault), so ``make formal`` fails on
 each. The lane
-faults ran with the ``trk_atomic`` harness at depth 14.
+faults ran with the ``trk_atomic`` harness at depth 14. The scheduler faults
+were applied to a whole copy of ``rtl/`` and ran with the ``lemma``,
+``bound`` and ``wait`` tasks of ``trk_sched.sby``. The ``bound`` task passes
+on all three, because it assumes the lemmas that they break, so ``make
+formal`` fails on each through ``lemma``.
 
 .. list-table::
    :header-rows: 1
@@ -369,3 +495,19 @@ faults ran with the ``trk_atomic`` harness at depth 14.
        copy)
      - the assertion "sample processed after the commit boundary" fires in
        ``corr``
+   * - ``itz_trk_sched.v``: ``disp_fire`` is constant 0
+     - ``lemma`` fails at step 20, pointer walk. ``wait`` fails at step 58
+   * - same fault in ``scripts/run_tests.sh trk`` (``RTL_ROOT`` set to the
+       copy)
+     - the dispatch bound fires in ``corr`` ("channel 5 eligible with a free
+       lane for more than 574 cycles")
+   * - ``itz_trk_sched.v``: ``hold`` is also high while any channel waits
+       for its epoch latch (``epoch_wait_reg``)
+     - ``lemma`` fails at step 21, stay on one position. ``wait`` fails at
+       step 58
+   * - same fault in ``scripts/run_tests.sh trk``
+     - the dispatch bound fires in ``corr`` after the epoch mask ("channel 0
+       eligible with a free lane for more than 574 cycles")
+   * - ``itz_trk_sched.v``: the dispatch pointer moves on when no lane is
+       free
+     - ``lemma`` fails at step 38, pointer walk. ``wait`` fails at step 59

@@ -32,7 +32,8 @@ module itz_trk_sva #(
     input logic                    stop_valid,
     input logic [`ITZ_CH_W-1:0]    stop_ch,
     input logic                    latch_valid,
-    input logic                    ring_rd_en
+    input logic                    ring_rd_en,
+    input logic                    epoch_post_valid
 );
 
   // Dump handshake holds its payload
@@ -62,8 +63,23 @@ module itz_trk_sva #(
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_kind) && $stable(cmd_ch))
   else $error("command changed while waiting");
 
-  // Dispatch bound: a ready channel waits at most NUM_CH - 1 other dispatches
+  // Epoch posts keep the spacing that the dispatch bound relies on
+  localparam int POST_SPACING = 6;
+  int post_quiet;
+  always @(posedge clk) begin
+    if (!rst_n) post_quiet <= POST_SPACING;
+    else if (epoch_post_valid) post_quiet <= 1;
+    else if (post_quiet < POST_SPACING) post_quiet <= post_quiet + 1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_post_valid |-> post_quiet == POST_SPACING)
+  else $error("epoch posts closer than %0d cycles", POST_SPACING);
+
+  // Dispatch bound: an eligible channel is dispatched within WAIT_BOUND cycles with a free
+  // lane (derivation in dv/formal/trk/trk_sched_formal.sv)
+  localparam int WAIT_BOUND = 12 * NUM_CH - 2;
   logic [NUM_CH-1:0] eligible;
+  wire free_lane = (lane_busy != {LANES{1'b1}});
   int wait_count[NUM_CH];
   genvar c;
   generate
@@ -76,13 +92,13 @@ module itz_trk_sva #(
       always @(posedge clk) begin
         if (!rst_n || !eligible[c]) begin
           wait_count[c] <= 0;
-        end else if (disp_valid && disp_ch != c) begin
+        end else if (free_lane) begin
           wait_count[c] <= wait_count[c] + 1;
         end
       end
 
-      assert property (@(posedge clk) disable iff (!rst_n) wait_count[c] <= NUM_CH - 1)
-      else $error("channel %0d waited more than %0d dispatches", c, NUM_CH - 1);
+      assert property (@(posedge clk) disable iff (!rst_n) wait_count[c] <= WAIT_BOUND)
+      else $error("channel %0d eligible with a free lane for more than %0d cycles", c, WAIT_BOUND);
     end
   endgenerate
 
@@ -122,7 +138,8 @@ bind itz_trk itz_trk_sva u_trk_sva (
     .stop_valid         (stop_valid),
     .stop_ch            (stop_ch),
     .latch_valid        (latch_valid),
-    .ring_rd_en         (ring_rd_en)
+    .ring_rd_en         (ring_rd_en),
+    .epoch_post_valid   (epoch_post_valid)
 );
 
 // Lane checker: window reach and one boundary per dispatch

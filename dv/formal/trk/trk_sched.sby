@@ -1,12 +1,25 @@
+[tasks]
+lemma default
+bound default
+wait
+
 [options]
-mode prove
+lemma: mode prove
+bound: mode prove
+bound: depth 4
+wait: mode bmc
+wait: depth 64
 timeout 300
 
 [engines]
-abc pdr
+lemma: abc pdr
+bound: smtbmc yices
+wait: abc bmc3
 
 [script]
-read_slang -DFORMAL itz_trk_sched.v trk_sched_formal.sv --top trk_sched_formal
+lemma: read_slang -DFORMAL itz_trk_sched.v trk_sched_formal.sv --top trk_sched_formal
+bound: read_slang -DFORMAL -DBOUND itz_trk_sched.v trk_sched_formal.sv --top trk_sched_formal
+wait: read_slang -DFORMAL -DWAIT_ONLY itz_trk_sched.v trk_sched_formal.sv --top trk_sched_formal
 prep -top trk_sched_formal
 
 [files]
