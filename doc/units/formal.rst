@@ -255,7 +255,7 @@ The environment follows these rules, each an ``assume`` in the harness:
        follows two cycles after it at the earliest, so the next post is 6
        cycles after the previous one at the earliest
 
-The documents give no minimum post spacing as a number. The 6 cycles follow
+The internal interfaces give the 6 cycles (Epoch latch), which follow
 from the steps in the ``itz_meas`` document and the mask timing of
 ``itz_trk``, and ``dv/sva/itz_trk_sva.sv`` checks them in simulation. The
 bound depends on this spacing. With posts 4 cycles apart, posts could hold

@@ -189,8 +189,11 @@ active, [3] PLL lock, [4] code lock, [5] cycle slip in the last update,
 Epoch latch (``itz_meas`` and ``itz_trk``)
 ------------------------------------------
 
-``epoch_post_valid`` pulses with ``S_e``, which is never below ``smp_count``
-in that cycle. A post before the previous epoch completed replaces its mask. ``itz_trk`` answers with one
+``epoch_post_valid`` pulses for one cycle with ``S_e``, which is never below
+``smp_count`` in that cycle. Two posts are at least 6 cycles apart, because
+``itz_meas`` drops ticks until the last record of an epoch is taken, and that
+record follows ``epoch_mask_valid``, two cycles after the post, by at least
+two cycles. The dispatch bound of the lane scheduler relies on this spacing. A post before the previous epoch completed replaces its mask. ``itz_trk`` answers with one
 ``epoch_mask_valid`` pulse (channels active at ``S_e``) and then one
 ``latch_valid`` pulse per channel of that mask, with ``latch_ok`` low when
 the channel stopped before it reached ``S_e``. ``latch_rd_data`` (valid the
