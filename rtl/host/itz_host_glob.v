@@ -282,7 +282,15 @@ module itz_host_glob #(
         RW_FA_RATE_THR: rw_bits = 32'h0000_FFFF;
         RW_FA_RES_THR: rw_bits = 32'h0000_FFFF;
         RW_HZ_TO_NCO_HI: rw_bits = 32'hFFFF_FFFF;
-        default: rw_bits = 32'hFFFF_FFFF;
+        RW_SYNC_CFG: rw_bits = 32'h1FFC_0F7F;
+        default: begin
+          // Mantissa and shift of loop coefficients 0 to 2 of every set
+          if ((index >= LOOP_BASE[6:0]) && (index[2:0] <= 3'd2)) begin
+            rw_bits = 32'h3FFF_FFFF;
+          end else begin
+            rw_bits = 32'hFFFF_FFFF;
+          end
+        end
       endcase
     end
   endfunction

@@ -998,7 +998,7 @@ module tb_itz_host;
         end
         29: begin
           a = 16'h0F0;
-          m = '1;
+          m = 32'h1FFC_0F7F;
         end
         30: begin
           a = 16'h200;
@@ -1007,7 +1007,7 @@ module tb_itz_host;
         default: begin
           if (k >= 40 && k < 72) begin
             a = 16'h100 + 16'(4 * (k - 40));
-            m = '1;
+            m = ((k - 40) % 8 < 3) ? 32'h3FFF_FFFF : '1;
           end else if (k >= 80 && k < 83) begin
             a = ring_reg(k - 80, 0);
             m = 32'hFFFF_FFE0;

@@ -88,10 +88,11 @@
     fields.push_back('{16'h0B4, 32'h0000_FFFF});
     fields.push_back('{16'h0B8, 32'h0000_FFFF});
     fields.push_back('{16'h0BC, 32'hFFFF_FFFF});
-    fields.push_back('{16'h0C0, 32'h0000_FFFF});
+    fields.push_back('{16'h0C0, 32'hFFFF_FFFF});
     fields.push_back('{16'h0C4, 32'hFFFF_FFFF});
     fields.push_back('{16'h0C8, 32'hFFFF_FFFF});
-    for (int k = 0; k < 32; k++) fields.push_back('{16'h100 + 16'(4 * k), 32'hFFFF_FFFF});
+    fields.push_back('{16'h0F0, 32'h1FFC_0F7F});
+    for (int k = 0; k < 32; k++) fields.push_back('{16'h100 + 16'(4 * k), (k % 8 < 3) ? 32'h3FFF_FFFF : 32'hFFFF_FFFF});
     for (int ring = 0; ring < 3; ring++) begin
       fields.push_back('{REG_RING0 + 16'(32 * ring) + RING_BASE_LO, 32'hFFFF_FFE0});
       fields.push_back('{REG_RING0 + 16'(32 * ring) + RING_BASE_HI, 32'h0000_00FF});
@@ -102,6 +103,10 @@
       foreach (fields[f]) apb_write(fields[f].addr, patterns[p]);
       foreach (fields[f]) apb_check(fields[f].addr, patterns[p], fields[f].mask, "read-write register");
     end
+
+    // All ones read back as the defined bits only
+    foreach (fields[f]) apb_write(fields[f].addr, 32'hFFFF_FFFF);
+    foreach (fields[f]) apb_check(fields[f].addr, fields[f].mask, 32'hFFFF_FFFF, "read-write register after all ones");
 
     // Ring size over its whole range
     for (int size = 0; size <= 16; size += 4) begin
