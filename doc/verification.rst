@@ -1722,6 +1722,20 @@ so no part of the jitter comes from a C/N0 reading.
        numbers 0 to 36, 6 ignored without a record or the lost flag. The
        mark held high across the end of reset is ignored, so the first
        record has number 0
+   * - ``obs_drop_load``
+     - ``CTRL`` = 0x5, measurement ring enabled, no channel running. Epoch
+       ticks in cycles ``t`` and ``t + g`` for ``g`` of 1 to 16, each from a
+       reset, then a third tick. A dropped second tick must appear exactly
+       once, in bit 8 of the first epoch record or in ``MEAS_STATUS[1]``
+       until the next epoch record carries it. The outcomes must go from the
+       record to ``MEAS_STATUS`` to an accepted tick as ``g`` grows. A
+       monitor on ``itz_meas`` counts ticks dropped in the cycle in which the
+       epoch record is loaded, and at least one is required
+     - dropped ticks, the bound checker of ``itz_meas`` on legal input
+     - passes in both builds. Gaps 1 to 4 put the drop in the epoch
+       record, gap 4 in the cycle of the load, gap 5 in ``MEAS_STATUS[1]``,
+       and gaps 6 to 16 were accepted. The checker that required
+       ``status[1]`` after every drop stopped the run at gap 4
    * - ``obs_agc``
      - AGC histograms at 2, 3 and 4 input bits with windows of 2^8
        samples, strobe gaps of 1 to 40 cycles, a full-scale window, a width

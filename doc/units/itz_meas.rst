@@ -110,8 +110,10 @@ A tick that arrives while an epoch is open (from the tick until its last record
 is taken) is dropped. ``tick_dropped`` pulses in the next cycle and
 ``status[1]`` is set. The flag is written into bit 8 of the next epoch record
 that is loaded into the output register, and it is cleared at that moment. A
-tick dropped after the epoch record of the open epoch has been loaded therefore
-appears in the following epoch's record.
+tick dropped in the cycle in which that record is loaded goes into its bit 8
+directly, so ``status[1]`` stays low. A tick dropped after the epoch record of
+the open epoch has been loaded therefore appears in the following epoch's
+record.
 
 Note that ``MEAS_STATUS[1]`` is specified as cleared by writing ``IRQ_RAW``
 bit 2. That write is not visible to ``itz_meas``, so the bit stays set until

@@ -18,6 +18,8 @@ module itz_meas_sva (
     input logic         tick_dropped
 );
 
+  localparam logic [7:0] REC_EPOCH = 8'h01;
+
   // Record port holds until taken
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -61,9 +63,13 @@ module itz_meas_sva (
       tick_dropped |-> $past(epoch_tick && cfg_enable && status[0]))
   else $error("meas: tick_dropped without a tick in an open epoch");
 
+  // A tick dropped in the cycle in which an epoch record is loaded goes into bit 8 of that record, and
+  // the same load clears status[1]
   a_drop_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) tick_dropped |-> status[1])
-  else $error("meas: dropped tick not flagged in status");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tick_dropped |-> status[1] || (rec_valid && $past(!rec_valid || rec_ready) &&
+      (rec_data[7:0] == REC_EPOCH) && rec_data[8]))
+  else $error("meas: dropped tick neither flagged in status nor carried by the epoch record loaded with it");
 
   // Completion pulses follow a record handshake
   a_epoch_done :

@@ -55,3 +55,33 @@ bind itz_fft itz_obs_fft_mon u_obs_fft_mon (
     .a_job_ready(a_job_ready),
     .a_done     (a_done)
 );
+
+// Ticks dropped in the cycle in which an epoch record enters the output register, for the drop sweep
+module itz_obs_drop_mon (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         tick_dropped,
+    input logic         rec_valid,
+    input logic         rec_ready,
+    input logic [255:0] rec_data
+);
+
+  logic out_free = 1'b1;
+
+  // Count a drop whose tick met a load into a free output register
+  always @(posedge clk) begin
+    if (rst_n && tick_dropped && rec_valid && out_free && rec_data[7:0] == 8'h01)
+      tb_itz_gnss.obs_drop_at_load = tb_itz_gnss.obs_drop_at_load + 1;
+    out_free <= !rec_valid || rec_ready;
+  end
+
+endmodule
+
+bind itz_meas itz_obs_drop_mon u_obs_drop_mon (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tick_dropped(tick_dropped),
+    .rec_valid   (rec_valid),
+    .rec_ready   (rec_ready),
+    .rec_data    (rec_data)
+);

@@ -1286,6 +1286,86 @@
     $display("[%0t] obs_time_mark done", $time);
   endtask
 
+  // Dropped ticks whose epoch record is loaded in the cycle of the drop, from the drop monitor
+  int obs_drop_at_load = 0;
+
+  // A second tick 1 to 16 cycles after the first, with no channel running. A dropped tick is reported once,
+  // in the epoch record or in MEAS_STATUS[1] until the next epoch record carries it.
+  task automatic obs_drop_load();
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    logic [31:0] raw;
+    logic [31:0] status;
+    logic [31:0] index;
+    logic [255:0] first;
+    logic [255:0] second;
+    string outcome_name[3] = '{"in the epoch record", "in MEAS_STATUS", "accepted"};
+    int outcome;
+    int phase = 0;
+    int outcomes[3] = '{0, 0, 0};
+    obs_drop_at_load = 0;
+    for (int gap = 1; gap <= 16; gap++) begin
+      mem.clear_region(MeasBase, 32 * 16);
+      do_reset(5);
+      op_ring(0, MeasBase, 4);
+      op_write(REG_CTRL, 32'h5);
+      obs_apply("drop sweep setup");
+      repeat (20) @(posedge clk);
+
+      // Ticks in cycles t and t + gap
+      epoch_tick <= 1'b1;
+      @(posedge clk);
+      epoch_tick <= 1'b0;
+      repeat (gap - 1) @(posedge clk);
+      epoch_tick <= 1'b1;
+      @(posedge clk);
+      epoch_tick <= 1'b0;
+      repeat (200) @(posedge clk);
+
+      obs_read(REG_IRQ_RAW, raw);
+      obs_read(REG_MEAS_STATUS, status);
+      obs_read(REG_RING0 + RING_WR, index);
+      first = ring_record(MeasBase, 0);
+      second = ring_record(MeasBase, 1);
+      if (first[7:0] != 8'h01 || first[63:32] != 32'd0)
+        fail($sformatf("gap %0d: first record %h, expected epoch 0", gap, first));
+      if (status[0]) fail($sformatf("gap %0d: MEAS_STATUS %h, epoch still open", gap, status));
+      if (!raw[2]) begin
+        outcome = 2;
+        if (index[16:0] != 17'd2 || first[8] || second[7:0] != 8'h01 || second[63:32] != 32'd1 || second[8] ||
+            status[1])
+          fail($sformatf("gap %0d: tick not dropped, but %0d records, %h and %h, MEAS_STATUS %h", gap, index[16:0],
+                         first, second, status));
+      end else begin
+        outcome = first[8] ? 0 : 1;
+        if (index[16:0] != 17'd1) fail($sformatf("gap %0d: tick dropped, but %0d records", gap, index[16:0]));
+        if (first[8] == status[1])
+          fail($sformatf("gap %0d: dropped tick in the record %0d times and in MEAS_STATUS %0d times, expected once",
+                         gap, first[8], status[1]));
+
+        // The next epoch record carries a flag left in MEAS_STATUS and clears it
+        pulse_epoch_tick();
+        repeat (200) @(posedge clk);
+        obs_read(REG_MEAS_STATUS, status);
+        obs_read(REG_RING0 + RING_WR, index);
+        second = ring_record(MeasBase, 1);
+        if (index[16:0] != 17'd2 || second[7:0] != 8'h01 || second[63:32] != 32'd1 || second[8] != (outcome == 1) ||
+            status[1])
+          fail($sformatf("gap %0d: after a third tick %0d records, second %h (bit 8 expected %0d), MEAS_STATUS %h", gap,
+                         index[16:0], second, outcome == 1, status));
+      end
+      $display("[%0t] gap %0d: second tick %s", $time, gap, outcome_name[outcome]);
+      if (outcome < phase) fail($sformatf("gap %0d: second tick %s after a shorter gap gave %s", gap,
+                                          outcome_name[outcome], outcome_name[phase]));
+      phase = outcome;
+      outcomes[outcome]++;
+    end
+    $display("[%0t] %0d gaps with the drop in the record, %0d in MEAS_STATUS, %0d accepted, %0d drops in the load cycle",
+             $time, outcomes[0], outcomes[1], outcomes[2], obs_drop_at_load);
+    if (outcomes[0] == 0 || outcomes[2] == 0) fail("the sweep did not span the open epoch");
+    if (obs_drop_at_load == 0) fail("no tick was dropped in the cycle in which its epoch record was loaded");
+    $display("[%0t] obs_drop_load done", $time);
+  endtask
+
   // AGC statistics model: counts of the open window, expected windows in order
   bit agc_on = 1'b0;
   int agc_bits = 4;
@@ -1696,6 +1776,7 @@
       "obs_irq_drop_short": obs_irq_drop_sec();
       "obs_overrun": obs_overrun();
       "obs_time_mark": obs_time_mark();
+      "obs_drop_load": obs_drop_load();
       "obs_agc": obs_agc();
       "obs_fine_boc_r2": obs_fine_boc_r2();
       "obs_fine_abort": obs_fine_abort();
