@@ -26,7 +26,7 @@ TOP_TESTS += top:stop_restart top:obs_boc_dsb top:load top_terr:obs_boc_r8 top:o
              top:obs_irq_drop_short top:obs_boc_ssb_hi top:obs_boc_ssb_lo top_terr:rules_commit_track top:cmd_wait \
              top:obs_ring_nav top:obs_irq top:obs_boc_r32 top:cancel top:obs_fine_boc_r2 top:ring_full \
              top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \
-             top:regs top_terr:regs top:obs_time_mark top:obs_drop_load
+             top:regs top_terr:regs top:obs_time_mark top:obs_mark_enable top:obs_drop_load
 TOP_TESTS += top+points:rules_start_sweep top+points:rules_fine_code top+points:rules_search_gen
 TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 

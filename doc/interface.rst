@@ -1035,6 +1035,10 @@ apart, and that stay high and low for at least two cycles each, are all
 recorded. A time mark record goes ahead of any epoch record that waits at the
 same time, so it can fall between the records of one epoch.
 
+Only strobes that the front end accepts count. A mark taken while the front
+end is disabled, or before its first accepted sample, has free index and
+offset fields.
+
 Navigation record (type 0x04)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -1722,6 +1722,23 @@ so no part of the jitter comes from a C/N0 reading.
        numbers 0 to 36, 6 ignored without a record or the lost flag. The
        mark held high across the end of reset is ignored, so the first
        record has number 0
+   * - ``obs_mark_enable``
+     - strobes 12 to 17 cycles apart from the first cycle after reset with
+       ``CTRL`` = 0, then ``CTRL`` = 1 or 0x5 written between two strobes.
+       The first strobe after the enable (sample 0, cycle ``t``) comes a
+       normal spacing later, and a mark rises with its edge in cycle
+       ``t + 2``. With ``CTRL`` = 0x5 an epoch tick falls between the enable
+       and ``t``, in cycle ``t`` or in cycle ``t + 1``. A second mark follows
+       once the count has moved. Eight trials, each from a reset. Mark
+       records (index, offset), the epoch record's ``S_e`` and ``SAMPLE_LO``
+       against the strobes seen at the port after the enable
+     - strobes ignored before an enable, time marks and ``S_e`` of the
+       first samples after it
+     - passes in both builds. Sample 0 came 9 to 14 cycles after the
+       enable write completed, the first mark of every trial read index 0
+       and offset 2, and the ticks before and in cycle ``t`` gave ``S_e``
+       0 and the tick in cycle ``t + 1`` gave 1. The design that counted
+       ignored strobes gave index 1 and ``S_e`` 1 for all of them
    * - ``obs_drop_load``
      - ``CTRL`` = 0x5, measurement ring enabled, no channel running. Epoch
        ticks in cycles ``t`` and ``t + g`` for ``g`` of 1 to 16, each from a
@@ -1941,7 +1958,10 @@ so no part of the jitter comes from a C/N0 reading.
        cycles, 9 CPU seconds (``scripts/run_tests.sh
        top+points:rules_start_sweep``)
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. The eight
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass.
+``obs_time_mark``, ``obs_mark_enable`` and ``obs_drop_load`` pass in it as
+well (``scripts/run_tests.sh top_terr:<case>``), and CI runs them in the
+high-dynamic build only. The eight
 ``rules_*`` cases pass in both builds, and CI runs ``rules_commit_track`` in
 both. ``rules_fine_code``, ``rules_search_gen`` and ``rules_start_sweep``
 gave the same outcome in every round in both builds (``VERILATOR_JOBS=2

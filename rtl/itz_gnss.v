@@ -1061,6 +1061,7 @@ module itz_gnss #(
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_enable       (cfg_meas_enable),
+      .fe_enable        (cfg_fe_enable),
       .fe_strobe        (fe_strobe),
       .smp_count        (smp_count),
       .epoch_tick       (epoch_tick),

@@ -14,19 +14,26 @@ Sample index of a strobe
 The front end counts accepted samples in ``smp_count``. During the
 ``smp_valid`` cycle of a sample the count equals that sample's index, and it
 moves on in the next cycle, so the count trails the raw ``fe_strobe`` by the
-front end's pipeline delay. ``itz_meas`` does not assume that delay. A flag is
-set by every strobe and cleared when ``smp_count`` changes. While the flag is
-set, the sample of the last strobe is in flight and has not been counted yet.
-The index of the next sample to be strobed is therefore
+front end's pipeline delay. ``itz_meas`` does not assume that delay. Only
+strobes that the front end accepts count, which are the cycles with
+``fe_strobe`` and ``fe_enable`` (the front-end enable, ``CTRL[0]``) both high.
+A flag is set by every accepted strobe and cleared when ``smp_count`` changes.
+While the flag is set, the sample of the last accepted strobe is in flight and
+has not been counted yet. The index of the next sample to be strobed is
+therefore
 
 ``next_index = smp_count + inflight``
 
 where ``inflight`` is the flag, masked off in the cycle in which the count
-moves. In a cycle with ``fe_strobe`` high, ``next_index`` is the index of that
+moves. In a cycle with an accepted strobe, ``next_index`` is the index of that
 strobe's sample. This holds for any delay from ``fe_strobe`` to the count
-increment shorter than the strobe spacing (12 cycles). You must enable
-measurement epochs (``CTRL[2]``) only while the front end is enabled, because a
-strobe that the front end ignores leaves the flag set until the next strobe.
+increment shorter than the strobe spacing (12 cycles).
+
+The flag is also cleared in every cycle with ``fe_enable`` low. A disable
+discards the samples in the front-end pipeline, and when the count is still
+zero it does not move, so a flag left set would make the first sample after
+the next enable index 1. The first accepted strobe after an enable is
+therefore sample 0, as in the front end.
 
 Epochs
 ------
@@ -132,9 +139,11 @@ cycle ``E - 1``. The synchronized rise is seen in cycle ``E + 2``. The
 timestamp is the index of the last sample strobed in cycle ``E`` or earlier
 and the number of cycles ``E - s`` from that strobe's cycle ``s``. Because strobes are at least 12 cycles apart, at most one strobe falls
 in cycles ``E + 1`` and ``E + 2``. The unit keeps the index and age of the last
-two strobes and picks the older one when the newer strobe is less than two
-cycles old. The offset saturates at 0xFFFF. Before the first strobe after reset
-the record holds index 0 and offset 0xFFFF.
+two accepted strobes and picks the older one when the newer strobe is less
+than two cycles old. The offset saturates at 0xFFFF. Before the first accepted
+strobe after reset the record holds index 0 and offset 0xFFFF. A mark taken
+while the front end is disabled, or before its first accepted sample, has
+free index and offset fields.
 
 The synchronizer flops hold reset values in the first two cycles with
 ``rst_n`` high (``R`` and ``R + 1``). The edge detector therefore waits until
@@ -240,3 +249,8 @@ without the hold-off and the reset rule (an unexpected record each).
 
 The test does not cover offset saturation after 65,535 cycles without a
 strobe, a full time-mark queue, or a reset in the middle of an epoch.
+
+The testbench holds ``fe_enable`` high. Strobes that a disabled front end
+ignores, followed by an enable, are tested at the top level
+(``top:obs_mark_enable``), and a tick dropped in the cycle in which its epoch
+record is loaded by ``top:obs_drop_load``.

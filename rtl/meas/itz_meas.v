@@ -6,6 +6,7 @@ module itz_meas (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      cfg_enable,
+    input  wire                      fe_enable,
     input  wire                      fe_strobe,
     input  wire [   `ITZ_SIDX_W-1:0] smp_count,
     input  wire                      epoch_tick,
@@ -62,17 +63,22 @@ module itz_meas (
   // Sample index of the next strobe
   reg     [SIDX_W-1:0] smp_prev_reg;
   reg                  inflight_reg;
+  wire                 strobe = fe_strobe && fe_enable;
   wire                 count_moved = (smp_count != smp_prev_reg);
   wire                 inflight = inflight_reg && !count_moved;
   wire    [SIDX_W-1:0] next_index = smp_count + {{(SIDX_W - 1) {1'b0}}, inflight};
 
+  // Drop the flag while the front end is disabled, because a disable discards a sample in flight
+  // without moving a count that is still zero
   always @(posedge clk) begin
     if (!rst_n) begin
       smp_prev_reg <= {SIDX_W{1'b0}};
       inflight_reg <= 1'b0;
     end else begin
       smp_prev_reg <= smp_count;
-      if (fe_strobe) begin
+      if (!fe_enable) begin
+        inflight_reg <= 1'b0;
+      end else if (strobe) begin
         inflight_reg <= 1'b1;
       end else if (count_moved) begin
         inflight_reg <= 1'b0;
@@ -378,7 +384,7 @@ module itz_meas (
       prev_index_reg <= {SIDX_W{1'b0}};
       prev_age_reg   <= AGE_MAX;
     end else begin
-      if (fe_strobe) begin
+      if (strobe) begin
         prev_index_reg <= last_index_reg;
         prev_age_reg   <= last_age_inc;
         last_index_reg <= next_index;

@@ -69,6 +69,7 @@ module tb_itz_meas;
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_enable       (cfg_enable),
+      .fe_enable        (1'b1),
       .fe_strobe        (fe_strobe),
       .smp_count        (smp_count),
       .epoch_tick       (epoch_tick),

@@ -1286,6 +1286,192 @@
     $display("[%0t] obs_time_mark done", $time);
   endtask
 
+  // Epoch ticks seen at the port, for the enable cases
+  longint unsigned obs_tick_cycle[$];
+
+  always @(posedge clk) begin
+    if (obs_record_strobes && rst_n && epoch_tick) obs_tick_cycle.push_back(cycle);
+  end
+
+  // Strobes 12 to 17 cycles apart, ending after the strobe that finds obs_strobes_on low
+  task automatic mark_strobe_loop();
+    while (1'b1) begin
+      fe_strobe <= 1'b1;
+      fe_i <= 4'($urandom);
+      fe_q <= 4'($urandom);
+      @(posedge clk);
+      fe_strobe <= 1'b0;
+      samples_sent++;
+      if (!obs_strobes_on) break;
+      repeat ($urandom_range(17, 12) - 1) @(posedge clk);
+    end
+  endtask
+
+  // Index of the last accepted strobe at or before a cycle (-1 for none) and the first one at or after it
+  function automatic int mark_last_at(input longint unsigned accepted[$], input longint unsigned at);
+    int found = -1;
+    foreach (accepted[k]) if (accepted[k] <= at) found = k;
+    return found;
+  endfunction
+
+  function automatic int mark_first_from(input longint unsigned accepted[$], input longint unsigned at);
+    foreach (accepted[k]) if (accepted[k] >= at) return k;
+    return accepted.size();
+  endfunction
+
+  // Strobes from the first cycle after reset with CTRL = 0, then the enable. The first accepted strobe is
+  // sample 0 in cycle t and a mark rises with its edge in cycle t + 2. tick_at places an epoch tick:
+  // -1 none, 0 between the enable and t, 1 in cycle t, 2 in cycle t + 1.
+  task automatic mark_enable_trial(input logic [31:0] ctrl, input int tick_at);
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    longint unsigned accepted[$];
+    longint unsigned last_ignored;
+    longint unsigned done;
+    longint unsigned t;
+    int gap;
+    int lead_room;
+    int records;
+    int marks_seen = 0;
+    int epochs_seen = 0;
+    logic [31:0] index;
+    logic [255:0] record;
+    string what = $sformatf("CTRL %0h, tick case %0d", ctrl, tick_at);
+
+    mem.clear_region(MeasBase, 32 * 16);
+    time_mark = 1'b0;
+    epoch_tick <= 1'b0;
+    obs_record_strobes = 1'b0;
+    do_reset(10);
+    obs_strobe_cycle.delete();
+    obs_mark_cycle.delete();
+    obs_tick_cycle.delete();
+    obs_record_strobes = 1'b1;
+
+    // Ignored strobes while the ring is set up
+    obs_strobes_on = 1'b1;
+    fork
+      mark_strobe_loop();
+      begin
+        op_ring(0, MeasBase, 4);
+        obs_apply("ring setup");
+        repeat ($urandom_range(200, 120)) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    last_ignored = cycle;
+
+    // Enable, then the first accepted strobe a normal spacing after the last ignored one
+    obs_write_at(REG_CTRL, ctrl, done);
+    gap = $urandom_range(17, 12);
+    t = last_ignored + longint'(gap);
+    lead_room = int'(t - done) - 1;
+    if (tick_at == 0) begin
+      int lead = $urandom_range(lead_room - 1, 0);
+      repeat (lead) @(posedge clk);
+      epoch_tick <= 1'b1;
+      @(posedge clk);
+      epoch_tick <= 1'b0;
+      repeat (lead_room - lead - 1) @(posedge clk);
+    end else begin
+      repeat (lead_room) @(posedge clk);
+    end
+    fe_strobe <= 1'b1;
+    fe_i <= 4'($urandom);
+    fe_q <= 4'($urandom);
+    if (tick_at == 1) epoch_tick <= 1'b1;
+    @(posedge clk);
+    fe_strobe <= 1'b0;
+    samples_sent++;
+    epoch_tick <= (tick_at == 2);
+
+    // Mark edge two cycles after the strobe
+    @(negedge clk);
+    @(posedge clk);
+    epoch_tick <= 1'b0;
+    @(negedge clk);
+    time_mark = 1'b1;
+    repeat (3) @(negedge clk);
+    time_mark = 1'b0;
+
+    // Later strobes and a second mark once the count has moved
+    obs_strobes_on = 1'b1;
+    fork
+      begin
+        repeat ($urandom_range(17, 12) - 5) @(posedge clk);
+        mark_strobe_loop();
+      end
+      begin
+        repeat ($urandom_range(40, 25)) @(negedge clk);
+        time_mark = 1'b1;
+        repeat (3) @(negedge clk);
+        time_mark = 1'b0;
+        repeat (60) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    repeat (20) @(posedge clk);
+    obs_record_strobes = 1'b0;
+
+    // Expected values from the strobe schedule: only strobes after the enable count
+    foreach (obs_strobe_cycle[k]) begin
+      if (obs_strobe_cycle[k] > last_ignored && obs_strobe_cycle[k] <= done)
+        fail($sformatf("%s: strobe in cycle %0d inside the enable write", what, obs_strobe_cycle[k]));
+      if (obs_strobe_cycle[k] > done) accepted.push_back(obs_strobe_cycle[k]);
+    end
+    if (accepted.size() < 2 || accepted[0] != t)
+      fail($sformatf("%s: first accepted strobe in cycle %0d, planned %0d", what, accepted.size() > 0 ? accepted[0] : 0, t));
+    if (obs_mark_cycle.size() != 2 || obs_mark_cycle[0] != t + 2)
+      fail($sformatf("%s: %0d mark edges, the first in cycle %0d, planned %0d", what, obs_mark_cycle.size(),
+                     obs_mark_cycle.size() > 0 ? obs_mark_cycle[0] : 0, t + 2));
+    $display("[%0t] %s: enable write done in cycle %0d, sample 0 in cycle %0d, %0d strobes accepted, marks at %0d and %0d",
+             $time, what, done, t, accepted.size(), obs_mark_cycle.size() > 0 ? obs_mark_cycle[0] : 0,
+             obs_mark_cycle.size() > 1 ? obs_mark_cycle[1] : 0);
+    obs_check(REG_SAMPLE_LO, 32'(accepted.size()), 32'hFFFF_FFFF, {what, ": SAMPLE_LO"});
+
+    // Records: two marks and, with a tick, one epoch
+    records = 2 + (tick_at >= 0 ? 1 : 0);
+    obs_ring_wait(0, records, 5_000, index);
+    if (index[16:0] != 17'(records)) fail($sformatf("%s: %0d records, expected %0d", what, index[16:0], records));
+    for (int r = 0; r < records && r < int'(index[16:0]); r++) begin
+      record = ring_record(MeasBase, r);
+      if (record[7:0] == 8'h03 && marks_seen < obs_mark_cycle.size()) begin
+        longint unsigned edge_cycle = obs_mark_cycle[marks_seen];
+        int last = mark_last_at(accepted, edge_cycle);
+        longint unsigned want_offset = last < 0 ? 0 : edge_cycle - accepted[last];
+        if (last < 0) fail($sformatf("%s: mark %0d before the first accepted strobe", what, marks_seen));
+        else if (record[63:32] != 32'(marks_seen) || record[64+:48] != 48'(last) || record[128+:16] != 16'(want_offset))
+          fail($sformatf("%s: mark %0d record %h, expected index %0d and offset %0d", what, marks_seen, record, last,
+                         want_offset));
+        else
+          $display("[%0t] %s: mark %0d at index %0d, offset %0d", $time, what, marks_seen, last, want_offset);
+        marks_seen++;
+      end else if (record[7:0] == 8'h01 && epochs_seen == 0 && obs_tick_cycle.size() == 1) begin
+        int want_se = mark_first_from(accepted, obs_tick_cycle[0]);
+        if (record[63:32] != 32'd0 || record[64+:48] != 48'(want_se) || record[8])
+          fail($sformatf("%s: epoch record %h for the tick in cycle %0d, expected epoch 0 at S_e %0d", what, record,
+                         obs_tick_cycle[0], want_se));
+        else
+          $display("[%0t] %s: tick in cycle %0d, S_e %0d", $time, what, obs_tick_cycle[0], want_se);
+        epochs_seen++;
+      end else begin
+        fail($sformatf("%s: unexpected record %0d: %h", what, r, record));
+      end
+    end
+    if (obs_tick_cycle.size() != (tick_at >= 0 ? 1 : 0))
+      fail($sformatf("%s: %0d ticks seen at the port", what, obs_tick_cycle.size()));
+  endtask
+
+  // Time marks and epoch ticks right after a front-end enable that followed ignored strobes
+  task automatic obs_mark_enable();
+    for (int trial = 0; trial < 2; trial++) begin
+      mark_enable_trial(32'h1, -1);
+      mark_enable_trial(32'h5, 0);
+      mark_enable_trial(32'h5, 1);
+      mark_enable_trial(32'h5, 2);
+    end
+    $display("[%0t] obs_mark_enable done", $time);
+  endtask
+
   // Dropped ticks whose epoch record is loaded in the cycle of the drop, from the drop monitor
   int obs_drop_at_load = 0;
 
@@ -1776,6 +1962,7 @@
       "obs_irq_drop_short": obs_irq_drop_sec();
       "obs_overrun": obs_overrun();
       "obs_time_mark": obs_time_mark();
+      "obs_mark_enable": obs_mark_enable();
       "obs_drop_load": obs_drop_load();
       "obs_agc": obs_agc();
       "obs_fine_boc_r2": obs_fine_boc_r2();
