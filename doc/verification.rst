@@ -1729,16 +1729,21 @@ so no part of the jitter comes from a C/N0 reading.
        normal spacing later, and a mark rises with its edge in cycle
        ``t + 2``. With ``CTRL`` = 0x5 an epoch tick falls between the enable
        and ``t``, in cycle ``t`` or in cycle ``t + 1``. A second mark follows
-       once the count has moved. Eight trials, each from a reset. Mark
-       records (index, offset), the epoch record's ``S_e`` and ``SAMPLE_LO``
-       against the strobes seen at the port after the enable
-     - strobes ignored before an enable, time marks and ``S_e`` of the
-       first samples after it
+       once the count has moved. Eight trials, each from a reset. Then seven
+       trials in which a disable takes effect 2 to 8 cycles after sample 0,
+       which for the short delays discards the sample inside the front end,
+       and a mark edge two cycles after the first strobe of the next enable
+       must read index 0. Mark records (index, offset), the epoch record's
+       ``S_e`` and ``SAMPLE_LO`` against the strobes seen at the port after
+       the enable
+     - strobes ignored before an enable, a disable with a sample in flight,
+       time marks and ``S_e`` of the first samples after an enable
      - passes in both builds. Sample 0 came 9 to 14 cycles after the
        enable write completed, the first mark of every trial read index 0
        and offset 2, and the ticks before and in cycle ``t`` gave ``S_e``
        0 and the tick in cycle ``t + 1`` gave 1. The design that counted
-       ignored strobes gave index 1 and ``S_e`` 1 for all of them
+       ignored strobes gave index 1 and ``S_e`` 1 for all of them, and index
+       1 after the disables written 0 to 2 cycles after sample 0
    * - ``obs_drop_load``
      - ``CTRL`` = 0x5, measurement ring enabled, no channel running. Epoch
        ticks in cycles ``t`` and ``t + g`` for ``g`` of 1 to 16, each from a

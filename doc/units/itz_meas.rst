@@ -251,6 +251,6 @@ The test does not cover offset saturation after 65,535 cycles without a
 strobe, a full time-mark queue, or a reset in the middle of an epoch.
 
 The testbench holds ``fe_enable`` high. Strobes that a disabled front end
-ignores, followed by an enable, are tested at the top level
-(``top:obs_mark_enable``), and a tick dropped in the cycle in which its epoch
-record is loaded by ``top:obs_drop_load``.
+ignores, followed by an enable, and a disable that discards sample 0 are
+tested at the top level (``top:obs_mark_enable``), and a tick dropped in the
+cycle in which its epoch record is loaded by ``top:obs_drop_load``.

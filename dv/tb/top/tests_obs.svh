@@ -1461,7 +1461,77 @@
       fail($sformatf("%s: %0d ticks seen at the port", what, obs_tick_cycle.size()));
   endtask
 
-  // Time marks and epoch ticks right after a front-end enable that followed ignored strobes
+  // Sample 0 accepted, then a disable whose write takes effect delay cycles later, so that for short delays the
+  // sample is still in the front end. After the next enable the first strobe is sample 0 again, and a mark edge
+  // two cycles after it must read index 0.
+  task automatic mark_disable_trial(input int delay);
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    longint unsigned first;
+    longint unsigned off_done;
+    longint unsigned on_done;
+    longint unsigned accepted[$];
+    logic [31:0] index;
+    logic [255:0] record;
+    string what = $sformatf("disable %0d cycles after sample 0", delay);
+
+    mem.clear_region(MeasBase, 32 * 16);
+    time_mark = 1'b0;
+    obs_record_strobes = 1'b0;
+    do_reset(10);
+    op_ring(0, MeasBase, 4);
+    op_write(REG_CTRL, 32'h1);
+    obs_apply("ring setup");
+    repeat (10) @(posedge clk);
+    obs_strobe_cycle.delete();
+    obs_mark_cycle.delete();
+    obs_record_strobes = 1'b1;
+
+    // Sample 0, then the disable, which takes effect at the end of the first access cycle
+    fe_strobe <= 1'b1;
+    @(posedge clk);
+    fe_strobe <= 1'b0;
+    samples_sent++;
+    first = cycle;
+    repeat (delay) @(posedge clk);
+    obs_write_at(REG_CTRL, 32'h0, off_done);
+    repeat (12) @(posedge clk);
+
+    // Enable again and strobe a normal spacing later, with a mark edge two cycles after the strobe
+    obs_write_at(REG_CTRL, 32'h1, on_done);
+    repeat (8) @(posedge clk);
+    obs_strobes_on = 1'b1;
+    fork
+      mark_strobe_loop();
+      begin
+        repeat (3) @(negedge clk);
+        time_mark = 1'b1;
+        repeat (3) @(negedge clk);
+        time_mark = 1'b0;
+        repeat (40) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    repeat (20) @(posedge clk);
+    obs_record_strobes = 1'b0;
+
+    foreach (obs_strobe_cycle[k]) if (obs_strobe_cycle[k] > on_done) accepted.push_back(obs_strobe_cycle[k]);
+    if (obs_strobe_cycle.size() == 0 || obs_strobe_cycle[0] != first || accepted.size() < 2 ||
+        obs_mark_cycle.size() != 1 || obs_mark_cycle[0] != accepted[0] + 2)
+      fail($sformatf("%s: strobes %p, marks %p, second enable done in cycle %0d", what, obs_strobe_cycle,
+                     obs_mark_cycle, on_done));
+    $display("[%0t] %s: sample 0 in cycle %0d, disable done in cycle %0d, enable done in cycle %0d, mark at %0d", $time,
+             what, first, off_done, on_done, obs_mark_cycle.size() > 0 ? obs_mark_cycle[0] : 0);
+    obs_check(REG_SAMPLE_LO, 32'(accepted.size()), 32'hFFFF_FFFF, {what, ": SAMPLE_LO"});
+    obs_ring_wait(0, 1, 5_000, index);
+    record = ring_record(MeasBase, 0);
+    if (index[16:0] != 17'd1 || record[7:0] != 8'h03 || record[63:32] != 32'd0 || record[64+:48] != 48'd0 ||
+        record[128+:16] != 16'd2)
+      fail($sformatf("%s: %0d records, the first %h, expected mark 0 at index 0 and offset 2", what, index[16:0],
+                     record));
+  endtask
+
+  // Time marks and epoch ticks right after a front-end enable that followed ignored strobes, and after a disable
+  // that discarded sample 0
   task automatic obs_mark_enable();
     for (int trial = 0; trial < 2; trial++) begin
       mark_enable_trial(32'h1, -1);
@@ -1469,6 +1539,7 @@
       mark_enable_trial(32'h5, 1);
       mark_enable_trial(32'h5, 2);
     end
+    for (int delay = 0; delay <= 6; delay++) mark_disable_trial(delay);
     $display("[%0t] obs_mark_enable done", $time);
   endtask
 
