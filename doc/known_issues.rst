@@ -427,7 +427,11 @@ Weaknesses found by reasoning or probes
   waits behind search jobs keeps the job requested until the grant and
   only then ends it with ``fft_job_abort``, so the other slots wait behind
   up to four 16,384-point search jobs (114,879 cycles from the stop to the
-  abort, ``RUN_ARGS=+trace scripts/run_tests.sh facq:stop_fft_wait``). The
-  internal interfaces would let ``job_abort`` withdraw an unaccepted job,
-  but the ``itz_fft`` unit document says that an abort is ignored while the
-  engine serves the other client.
+  abort, ``RUN_ARGS=+trace scripts/run_tests.sh facq:stop_fft_wait``),
+  because no FFT client withdraws a request (internal interfaces, FFT
+  clients).
+- An aborted search whose FFT job waits behind a fine job ends only after
+  that fine job and the grant of its own job (3,061 cycles behind a
+  2,048-point job in the ``cacq`` case ``abort_offer``, up to about 28,744
+  cycles behind a 16,384-point job), because no FFT client withdraws a
+  request.
