@@ -28,6 +28,10 @@ TOP_TESTS += top:stop_restart top:obs_boc_dsb top:load top_terr:obs_boc_r8 top:o
              top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \
              top:regs top_terr:regs top:obs_time_mark
 TOP_TESTS += top+points:rules_start_sweep top+points:rules_fine_code top+points:rules_search_gen
+# Secondary-code sync on signals that carry their secondary code: host starts with the channel's secondary index
+# aligned and offset, and a fine handover of a BOC(1,1) code with a three-chip secondary code
+TOP_TESTS += top+points:sec_boc3 top:sec_host_offset top_terr:sec_host_offset top:sec_host_aligned \
+             top_terr:sec_host_aligned
 TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 
 # Units whose mutants run in CI

@@ -43,6 +43,9 @@ top:e2e_ca_edge|
 top_terr:acq_r8|
 top:obs_ca_r32|
 top_terr:boc_rate_neg|
+top:sec_boc25_long|
+top_terr:sec_boc25_long|
+top_terr:sec_boc3|
 sync:lowcn0_long|"
 
 # Build each testbench once

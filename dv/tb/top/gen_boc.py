@@ -84,6 +84,13 @@ CASES.update({
 })
 LOCK_MARGIN_MS = 8.0
 
+# Secondary-code sync after the handover (sec_boc cases, run from gen_sec.py): code periods after the end of the
+# collection over which the data stays constant (the switch, PLL pull-in and two passes of the search), and
+# SYNC_CFG with soft shift 6 (7 for 25 chips, so that a symbol does not saturate), secondary sync on, mismatch
+# limit 0 and loss count 2, so that a lock taken during the pull-in is dropped after two disagreeing symbols
+SEC_SEARCH_PERIODS = {3: 8, 5: 12, 25: 60}
+SEC_SYNC_WORDS = {3: 0x0804_060A, 5: 0x0804_060A, 25: 0x0804_070A}
+
 # The terrestrial build takes the rate as zero at the handover, so its loop settles on the whole rate of the
 # signal and that build gets later epochs. Both builds check lock and the bounds.
 
@@ -254,9 +261,16 @@ def make_signal(case, rng):
     """Searched signal with Doppler, rate, carrier-aided code Doppler, data and, for BOC, a secondary code."""
     if case["code"] == "boc":
         code = siggen.memory_code(BOC_LONG, case["seed"])
-        secondary = siggen.memory_code(SECONDARY_LEN, case["seed"] + 1)
-        # one data symbol per code period
-        signal = siggen.Signal(code, boc=True, secondary=secondary, bit_periods=1,
+        sec_len = case.get("sec_sync", SECONDARY_LEN)
+        secondary = siggen.memory_code(sec_len, case["seed"] + 1)
+        # A code that repeats within its length cannot be locked on one phase, so draw again
+        offset = 2
+        while "sec_sync" in case and any(np.array_equal(np.roll(secondary, shift), secondary)
+                                         for shift in range(1, sec_len)):
+            secondary = siggen.memory_code(sec_len, case["seed"] + offset)
+            offset += 1
+        # One data symbol per code period, or per secondary period for the sync cases
+        signal = siggen.Signal(code, boc=True, secondary=secondary, bit_periods=sec_len if "sec_sync" in case else 1,
                                bits=rng.integers(0, 2, size=64), bit_offset_periods=0)
     else:
         prn = int(rng.integers(1, 33))
@@ -322,6 +336,11 @@ def build(out_dir, name, case, target):
         signal.code_phase_chips = 0.0
         chips = float(signal.chips_at(np.array([tag / rate]))[0])
         signal.code_phase_chips = (length - 20.3 - chips) % length
+        if "sec_sync" in case:
+            sec_phase, release = sec_sync_signal(case, signal, rng, rate, collect_end_estimate, period_samples)
+            ticks = [release]
+            build_ticks = {"hd": ticks, "terr": ticks}
+            count = int(release + 2e-3 * rate)
 
     # C/A data with changing product signs in the fine window, as in the end-to-end case
     if kind == "ca":
@@ -365,7 +384,7 @@ def build(out_dir, name, case, target):
     # slot code as the channel sees it
     if kind == "boc":
         mask = sum(int(bit) << k for k, bit in enumerate(signal.secondary))
-        slot_code = lane.Code(code, True, SECONDARY_LEN, mask)
+        slot_code = lane.Code(code, True, len(signal.secondary), mask)
     else:
         slot_code = lane.Code(code)
 
@@ -548,9 +567,57 @@ def build(out_dir, name, case, target):
     write_lines(os.path.join(out_dir, "samples.hex"), [f"{int(i) & 15:x} {int(q) & 15:x}" for i, q in zip(fe_i, fe_q)])
     write_lines(os.path.join(out_dir, "e2e_expect.txt"), [f"{key} {int(value)}" for key, value in expect.items()])
     write_lines(os.path.join(out_dir, "boc_known.txt"), [f"{check} {reason}" for check, reason in known.items()])
+    if "sec_sync" in case:
+        sec_sync_files(out_dir, case, signal, rate, ticks[-1], sec_phase)
     print(f"gen_boc: true code offset {true_offset:.2f} samples, {len(candidates)} candidates, "
           f"{target} epochs at {ticks}, about {count * STROBE_CYCLES / 1e6:.1f} M cycles, expectations in {out_dir}")
     return status
+
+
+def sec_sync_signal(case, signal, rng, rate, collect_end, period_samples):
+    """Secondary code at a random phase and data that stays constant until SEC_SEARCH_PERIODS after the end
+    of the collection, then random with a transition at each of the first two symbol edges. Returns the phase and
+    the release sample, in the middle of the secondary period after sec_symbols more symbols."""
+    sec_len = len(signal.secondary)
+    sec_phase = int(rng.integers(0, sec_len))
+    signal.code_phase_chips += sec_phase * len(signal.code)
+    last = int(np.floor(signal.chips_at(np.array([collect_end / rate + SEC_SEARCH_PERIODS[sec_len]
+                                                  * period_samples / rate]))[0] / len(signal.code)))
+    symbol = last // sec_len + 1
+    bits = rng.integers(0, 2, size=symbol + 64)
+    bits[:symbol] = bits[0]
+    bits[symbol] = 1 - bits[0]
+    bits[symbol + 1] = bits[0]
+    signal.bits = bits
+    release_period = (symbol + case["sec_symbols"]) * sec_len + sec_len // 2
+    release = int(np.ceil(signal.time_of_chip(release_period * len(signal.code)) * rate))
+    print(f"gen_boc: secondary code {''.join(str(int(c)) for c in signal.secondary)} at phase {sec_phase}, data "
+          f"constant up to period {symbol * sec_len}, release in period {release_period}, "
+          f"{(release - collect_end) / rate * 1e3:.1f} ms after the collection")
+    return sec_phase, release
+
+
+def sec_sync_files(out_dir, case, signal, rate, end, sec_phase):
+    """Start sample and data bit of every secondary period of the run, and the sync settings."""
+    sec_len = len(signal.secondary)
+    length = len(signal.code)
+    lines = []
+    period = 0
+    while True:
+        sample = int(np.ceil(signal.time_of_chip(period * length) * rate))
+        if sample > end:
+            break
+        lines.append(f"{sample} {signal.bit_at_period(period)}")
+        period += sec_len
+    write_lines(os.path.join(out_dir, "sec_truth.txt"), lines)
+    samples = sec_len * length / siggen.CHIP_RATE * rate
+    amplitude = 3.5 * np.sqrt(2.0 * 10.0 ** (signal.cn0_dbhz / 10.0) / rate)
+    sync_word = SEC_SYNC_WORDS[sec_len]
+    nominal = int(amplitude * 2.0 * 31.0 / 2 ** gen_top_acq.FE_SHIFT * 15.0 * samples) >> (sync_word >> 8 & 0xF)
+    write_lines(os.path.join(out_dir, "sec_expect.txt"),
+                [f"sync_word {sync_word}", f"sec_len {sec_len}", f"sec_phase {sec_phase}",
+                 f"symbol_nominal {nominal}", f"symbols {case['sec_symbols']}", f"release {end}"])
+    print(f"gen_boc: {len(lines)} secondary periods to sample {end}, nominal soft symbol {nominal}")
 
 
 def tracking_dumps(tick, collect_end, lag, period_samples):

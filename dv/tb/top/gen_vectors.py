@@ -52,13 +52,13 @@ def main():
     out_dir = arguments[0]
     name = arguments[1] if len(arguments) > 1 else "regs"
     os.makedirs(out_dir, exist_ok=True)
-    for prefix in ("track", "e2e", "obs", "boc"):
+    for prefix in ("track", "e2e", "obs", "boc", "sec"):
         if name.startswith(prefix + "_"):
             sys.path.insert(0, HERE)
             group = __import__("gen_" + prefix)
 
             # Only the BOC cases have epochs that differ between the builds
-            if prefix == "boc":
+            if prefix in ("boc", "sec"):
                 return group.main(out_dir, name, "terr" if terrestrial else "hd")
             return group.main(out_dir, name)
     if name not in SCENARIOS:

@@ -436,6 +436,7 @@ module tb_itz_gnss;
   `include "tests_boc.svh"
   `include "tests_ring.svh"
   `include "tests_rules.svh"
+  `include "tests_sec.svh"
   `include "top_tests.svh"
 
   initial begin

@@ -1485,7 +1485,8 @@
   localparam int NavChannels = 4;
   localparam longint NavMovePeriod = 70;
   logic [127:0] nav_code;
-  // obs_irq_drop_short sends the code without data bits
+  // obs_irq_drop_short and rules_nav_order send the code times the two-chip secondary code of slot 1 (mask 0x2,
+  // index 0 at the channels' start) without data bits
   bit nav_sec = 1'b0;
   bit nav_on = 1'b0;
   longint nav_start = -1;
@@ -1502,7 +1503,7 @@
     pos = (n - nav_start) * 60;
     period = pos >>> 15;
     bit_index = (period - (period >= NavMovePeriod ? 10 : 0)) / 20;
-    i = (nav_code[(pos >>> 8) % 128] ^ (!nav_sec && bit_index[0])) ? 4'h8 : 4'h7;
+    i = (nav_code[(pos >>> 8) % 128] ^ (nav_sec ? period[0] : bit_index[0])) ? 4'h8 : 4'h7;
   endfunction
 
   function automatic longint nav_period();
@@ -1630,9 +1631,9 @@
   endtask
 
   // obs_irq_drop_short, the CI twin of obs_irq_drop: the channel FIFOs fill behind the navigation ring halted by
-  // an error response until a symbol is dropped (source 13), on a slot with a two-chip secondary code. The lanes
-  // apply the secondary chips to a signal that has none, so the prompts alternate in sign, secondary sync locks
-  // and a symbol ends every two code periods instead of every 20.
+  // an error response until a symbol is dropped (source 13), on a slot with a two-chip secondary code that the
+  // signal carries. The prompts alternate in sign with the signal's secondary chips, secondary sync locks and a
+  // symbol ends every two code periods instead of every 20.
   task automatic obs_irq_drop_sec();
     logic [31:0] data;
     logic [31:0] index;

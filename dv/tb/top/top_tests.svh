@@ -1145,6 +1145,7 @@
         if (!handled) run_boc_test(name, handled);
         if (!handled) run_ring_test(name, handled);
         if (!handled) run_rules_test(name, handled);
+        if (!handled) run_sec_test(name, handled);
         if (!handled) $fatal(1, "unknown test %s", name);
       end
     endcase
