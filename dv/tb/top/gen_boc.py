@@ -85,7 +85,7 @@ CASES.update({
 LOCK_MARGIN_MS = 8.0
 
 # Secondary-code sync after the handover (sec_boc cases, run from gen_sec.py): code periods after the end of the
-# collection over which the data stays constant (the switch, PLL pull-in and two passes of the search), and
+# collection over which the data stays constant at least (the switch and two passes of the search), and
 # SYNC_CFG with soft shift 6 (7 for 25 chips, so that a symbol does not saturate), secondary sync on, mismatch
 # limit 0 and loss count 2, so that a lock taken during the pull-in is dropped after two disagreeing symbols
 SEC_SEARCH_PERIODS = {3: 8, 5: 12, 25: 60}
@@ -511,6 +511,14 @@ def build(out_dir, name, case, target):
         latest, doppler_worst, code_worst = predict_case(coefficients, rate, kind, signal.cn0_dbhz, handover, signal,
                                              suffix == "hd", epoch_dumps)
         lock_ms = latest * period
+        if "sec_sync" in case:
+            constant_ms = sec_constant_ms(case, len(signal.secondary), period_samples, rate)
+            print(f"gen_boc: {suffix} symbols checked from {constant_ms:.0f} ms after the collection, predicted "
+                  f"PLL lock {lock_ms:.0f} ms")
+            if lock_ms + LOCK_MARGIN_MS > constant_ms:
+                print(f"gen_boc: the checked symbols come less than {LOCK_MARGIN_MS:g} ms after the predicted lock "
+                      f"in the {suffix} build, choose another seed or a later sec_check_ms")
+                status = 1
         first_epoch_ms = (build_ticks[suffix][0] - handover["collect_end"]) / rate * 1e3
         code_tol = track.code_bound(bound["code_chips"], loops["start_error"], loops["dll_bw"],
                                     (build_ticks[suffix][-1] - expect.get("collect_end_hd", fine_start)) / rate)
@@ -574,15 +582,21 @@ def build(out_dir, name, case, target):
     return status
 
 
+def sec_constant_ms(case, sec_len, period_samples, rate):
+    """Time after the collection up to which the data stays constant: the sync search, and the PLL lock that
+    the symbols checked after it need."""
+    return max(SEC_SEARCH_PERIODS[sec_len] * period_samples / rate * 1e3, case["sec_check_ms"])
+
+
 def sec_sync_signal(case, signal, rng, rate, collect_end, period_samples):
-    """Secondary code at a random phase and data that stays constant until SEC_SEARCH_PERIODS after the end
-    of the collection, then random with a transition at each of the first two symbol edges. Returns the phase and
-    the release sample, in the middle of the secondary period after sec_symbols more symbols."""
+    """Secondary code at a random phase and data that stays constant until sec_constant_ms after the end of the
+    collection, then random with a transition at each of the first two symbol edges. Returns the phase and the
+    release sample, in the middle of the secondary period after sec_symbols more symbols."""
     sec_len = len(signal.secondary)
     sec_phase = int(rng.integers(0, sec_len))
     signal.code_phase_chips += sec_phase * len(signal.code)
-    last = int(np.floor(signal.chips_at(np.array([collect_end / rate + SEC_SEARCH_PERIODS[sec_len]
-                                                  * period_samples / rate]))[0] / len(signal.code)))
+    constant_s = sec_constant_ms(case, sec_len, period_samples, rate) * 1e-3
+    last = int(np.floor(signal.chips_at(np.array([collect_end / rate + constant_s]))[0] / len(signal.code)))
     symbol = last // sec_len + 1
     bits = rng.integers(0, 2, size=symbol + 64)
     bits[:symbol] = bits[0]

@@ -214,6 +214,7 @@
     int checked;
     bit done = 1'b0;
     bit locked = 1'b0;
+    bit pll = 1'b0;
     logic [31:0] seen = '0;
     longint track_at = -1;
     longint pll_at = -1;
@@ -250,7 +251,8 @@
             apb_read(ch_reg(channel, CH_STATUS), data);
             seen |= data;
             if (track_at < 0 && data[7:6] == 2'd2) track_at = longint'(samples_sent);
-            if (pll_at < 0 && data[7:6] == 2'd2 && data[8]) pll_at = longint'(samples_sent);
+            if (data[7:6] == 2'd2 && data[8] && !pll) pll_at = longint'(samples_sent);
+            pll = data[7:6] == 2'd2 && data[8];
             if (data[12] && !locked) begin
               rise_at = longint'(samples_sent);
               rises++;
@@ -264,25 +266,30 @@
           end
           $display("[%0t] channel %0d: track mode from sample %0d, PLL lock from %0d, %0d secondary locks, CH_STATUS %h",
                    $time, channel, track_at, pll_at, rises, data);
-          if (!locked) fail($sformatf("channel %0d without secondary-code lock at the release, CH_STATUS %h", channel, data));
+          if (!locked || !pll)
+            fail($sformatf("channel %0d without secondary-code or PLL lock at the release, CH_STATUS %h", channel, data));
+          if (pll_at >= 0)
+            $display("MEASURE %s_pll_lock_ms %0.1f", test_name, real'(pll_at - e2e({"collect_end_", e2e_build()})) *
+                     1.0e3 / real'(e2e("rate_sps")));
           if (seen[11]) fail($sformatf("channel %0d reported bit sync on a slot with a secondary code", channel));
           if (seen[13]) $display("[%0t] channel %0d lost a secondary lock before the last one", $time, channel);
           if (rise_at >= 0)
             $display("MEASURE %s_sec_lock_ms %0.1f", test_name, real'(rise_at - e2e({"collect_end_", e2e_build()})) *
                      1.0e3 / real'(e2e("rate_sps")));
 
-          // Release, which closes the partial group, then the symbols from the last lock on
+          // Release, which closes the partial group, then the symbols from the last secondary and PLL lock on
           apb_write(channel < 32 ? REG_OWN_RELEASE_LO : REG_OWN_RELEASE_HI, 32'(1) << (channel % 32));
           repeat (20_000) @(posedge clk);
           ring_read(1, RING_WR, index);
           $display("[%0t] %0d navigation records after the release", $time, index[16:0]);
-          sec_check_symbols(E2eNavBase, channel, int'(index[16:0]), locked ? rise_at : longint'(samples_sent), 1'b1,
+          sec_check_symbols(E2eNavBase, channel, int'(index[16:0]),
+                            locked && pll ? (rise_at > pll_at ? rise_at : pll_at) : longint'(samples_sent), 1'b1,
                             e2e("symbol_nominal"), checked);
-          $display("[%0t] channel %0d: %0d symbols after the lock carry the data of their secondary periods", $time,
+          $display("[%0t] channel %0d: %0d symbols after both locks carry the data of their secondary periods", $time,
                    channel, checked);
           if (checked < int'(e2e("symbols")))
-            fail($sformatf("channel %0d delivered %0d symbols after the lock, expected at least %0d", channel, checked,
-                           e2e("symbols")));
+            fail($sformatf("channel %0d delivered %0d symbols after both locks, expected at least %0d", channel,
+                           checked, e2e("symbols")));
           apb_read(REG_IRQ_RAW, data);
           if (data[IRQ_OVERRUN] || data[IRQ_FE_ERROR] || data[IRQ_ACQ_HALT] || data[IRQ_MEAS_HALT] || data[10])
             fail($sformatf("IRQ_RAW %h reports an error", data));
