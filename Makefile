@@ -7,13 +7,14 @@ VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --x-assign unique --x-initial unique
 UNITS := trk facq fe rsmp code fft cacq loop sync meas host
 # Top-level cases of CI, longest first by CPU time, so that the side-by-side run ends with short ones.
-# The *_short and boc_rate_* cases are the CI twins of the long cases of make test-long
+# The *_short, boc_rate_* and sec_boc3 cases are the CI twins of the long cases of make test-long
 # (scripts/test_long.sh, doc/verification.rst). The cases of top+points run on a build of the same
 # testbench that counts the cover points but no RTL lines, about 1.5 times faster. The line and branch
 # figures come from the unit tests and the cases of top and top_terr.
-TOP_TESTS := top_terr:e2e_ca_short top+points:e2e_ca_short top+points:e2e_noise top+points:boc_rate_neg \
-             top+points:e2e_search_fine top_terr:boc_rate_pos top+points:boc_rate_pos top+points:e2e_ho_before \
-             top+points:e2e_repeat_slow top+points:track_commit_race top+points:e2e_repeat_fast
+TOP_TESTS := top_terr:e2e_ca_short top+points:e2e_ca_short top+points:sec_boc3 top+points:e2e_noise \
+             top+points:boc_rate_neg top+points:e2e_search_fine top_terr:boc_rate_pos top+points:boc_rate_pos \
+             top+points:e2e_ho_before top+points:e2e_repeat_slow top+points:track_commit_race \
+             top+points:e2e_repeat_fast
 TOP_TESTS += top+points:search_time top+points:boc_ca_r8_short top+points:obs_fine_abort top+points:acq_r32 \
              top+points:track_lock_r32 top+points:track_boc_lock_short top+points:obs_boc16k_power \
              top+points:obs_boc16k_width top+points:track_commit_len_short top+points:track_lock_r8_short \
@@ -23,15 +24,12 @@ TOP_TESTS += top+points:search_time top+points:boc_ca_r8_short top+points:obs_fi
              top+points:rules_code_write top+points:rules_epoch_mask top+points:rules_coef_write \
              top+points:rules_nav_order
 TOP_TESTS += top:stop_restart top:obs_boc_dsb top:load top_terr:obs_boc_r8 top:obs_boc_r8 top:obs_boc_two \
+             top:sec_host_offset top_terr:sec_host_offset top:sec_host_aligned top_terr:sec_host_aligned \
              top:obs_irq_drop_short top:obs_boc_ssb_hi top:obs_boc_ssb_lo top_terr:rules_commit_track top:cmd_wait \
              top:obs_ring_nav top:obs_irq top:obs_boc_r32 top:cancel top:obs_fine_boc_r2 top:ring_full \
              top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \
              top:regs top_terr:regs top:obs_time_mark
 TOP_TESTS += top+points:rules_start_sweep top+points:rules_fine_code top+points:rules_search_gen
-# Secondary-code sync on signals that carry their secondary code: host starts with the channel's secondary index
-# aligned and offset, and a fine handover of a BOC(1,1) code with a three-chip secondary code
-TOP_TESTS += top+points:sec_boc3 top:sec_host_offset top_terr:sec_host_offset top:sec_host_aligned \
-             top_terr:sec_host_aligned
 TESTS ?= $(TOP_TESTS) $(UNITS) facq_mul
 
 # Units whose mutants run in CI

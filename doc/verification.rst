@@ -219,11 +219,11 @@ from the same generators and models as the long case (``gen_e2e.py``,
        dropped (source 13, ``CH_STATUS[31:24]``, the ring halted at index
        0, the interrupt masked, enabled and cleared), on four hold-mode
        channels of the same 128-chip code at the lane's largest code rate.
-       The slot has a two-chip secondary code and secondary-code sync is on.
-       The lanes apply the secondary chips to a signal that carries none, so
-       the prompts alternate in sign, secondary sync locks, a symbol ends
-       every two code periods instead of every 20, and the 32-symbol FIFOs
-       fill about ten times sooner. The bit-sync loss of the
+       The slot has a two-chip secondary code, which the signal carries
+       without data bits, and secondary-code sync is on. The prompts
+       alternate in sign with the signal's secondary chips, secondary sync
+       locks, a symbol ends every two code periods instead of every 20, and
+       the 32-symbol FIFOs fill about ten times sooner. The bit-sync loss of the
        long case stays in CI in ``obs_irq_sync``. The code rate (0.234 chip
        per sample) and the code period (546 samples) are already at the
        lane limits of the ``itz_trk`` unit document, and the FIFO depth is
@@ -328,6 +328,18 @@ from the same generators and models as the long case (``gen_e2e.py``,
      - ``top_terr:boc_rate_pos``, ``top:boc_rate_neg``
      - The 4,092-chip chain at the other rate sign in the terrestrial build
      -
+   * - ``top:sec_boc25_long``, ``top_terr:sec_boc25_long``,
+       ``top_terr:sec_boc3``
+     - ``top+points:sec_boc3``, ``top:sec_host_offset``,
+       ``top_terr:sec_host_offset``
+     - Secondary-code sync after a fine handover of the 4,092-chip code, on a
+       three-chip secondary code instead of 25 chips, so that the search
+       over the code phase takes 6 prompts instead of 50 and a symbol 12 ms
+       instead of 100 ms, in the high-dynamic build. Sync on a five-chip
+       code at every offset of the channel's index runs in both builds in
+       the host cases
+     - 11.4 million cycles (964 CPU seconds without coverage under load)
+       against 59 million for ``sec_boc25_long``
    * - ``facq`` with ``+trials=200`` (``facq:target_200``) and
        ``+boc_trials=100`` (``facq:boc_4092``)
      - ``facq`` (6 and 8 trials)
@@ -1097,6 +1109,123 @@ it. The tracking cases read:
      - 35 dB-Hz
      - 33 dB-Hz
 
+Secondary-code sync
+^^^^^^^^^^^^^^^^^^^
+
+A pilot carries its secondary code, so the signals of these cases do too,
+with ``SYNC_CFG[18]`` set. ``dv/tb/top/gen_sec.py`` writes the vectors, for
+``sec_boc3`` and ``sec_boc25_long`` through ``gen_boc.py``.
+
+The host cases run at 8.184 Msps (4-bit input, 0.6 MHz IF) on a 128-chip
+memory code of 1,024 samples per period at 1,200 Hz and 50 dB-Hz. The slot
+has ``CODE_SEC_LEN`` 5 and ``CODE_SEC0`` 0x03, and the signal multiplies
+each code period by its secondary chip and each secondary period, from
+index 0, by one data bit. The data stays the same over the first four
+secondary periods after the start, so every window of the sync search is a
+shift of the code or of its inverse, and changes at the next two symbol
+edges. ``SYNC_CFG`` is 0x0004_0500 (soft shift 5, no mismatch allowed, no
+loss check) and the navigation ring is on. The channels are claimed and
+started in hold mode inside a code period, with an integration length of 1
+and the carrier and code terms of the signal. They stop two and a half
+code periods into the eleventh secondary period that starts after the lock
+bound. The testbench reads
+``CH_STATUS`` of every channel about every 85 samples and compares:
+
+- every navigation record bit for bit with the model, which runs the hold-mode
+  prompts of ``dv/tb/trk/trk_model.py`` on the front-end output of
+  ``dv/model/itz_model/fe.py`` through ``dv/tb/sync/sync_model.py``,
+- against the signal, the first read with ``CH_STATUS[12]`` no later than
+  1,024 samples after the boundary of prompt 2S (the first prompt fetches
+  the mask, S prompts fill the history and S more try every index), and not
+  before the model's lock. The lock must hold, and bits 11 and 13 must stay
+  clear,
+- against the signal, every symbol: it starts within 4 samples of index 0
+  of the signal's secondary code, has the sign of the data bit of its
+  secondary period (negative for 1) and lies within half of the nominal
+  size, 636, which is the signal's amplitude through the gains of the front
+  end (2 x 31 / 2^7) and of the carrier table (15), summed over five periods
+  and shifted by 5. At least 10 symbols must arrive with their numbers in
+  order.
+
+The BOC(1,1) cases search the 4,092-chip memory code at 48 dB-Hz and 30
+Hz/s (seed 69, three hypotheses, T = 20 ms) as ``boc_rate_pos`` does, and
+compare the candidate and handover records with the model and the signal's
+record with the truth. The signal carries a three-chip (``sec_boc3``) or
+25-chip (``sec_boc25_long``) secondary code at a random whole-period phase,
+so the secondary index of the channel after the handover does not match
+it, and one data bit per secondary period. The data stays the same until 46
+ms (three chips) or 60 code periods (25 chips) after the collection, then
+changes at the next two symbol edges. The generator fails unless the loop
+model holds PLL lock at least 8 ms before the data changes in both builds
+(from 33 ms high-dynamic and 37 ms terrestrial on this seed). ``SYNC_CFG``
+is 0x0804_060A (0x0804_070A for 25 chips, so that a symbol does not
+saturate): secondary sync on, no mismatch allowed and a loss after two
+disagreeing symbols, which drops a lock taken during the PLL pull-in. The
+channel is released in the middle of the secondary period after the second
+changed symbol. Secondary and PLL lock must hold at the release, no bit sync
+may be reported, and every symbol that starts after the last rise of both
+``CH_STATUS[12]`` and ``CH_STATUS[8]`` must start on index 0 of the
+signal's secondary code, follow the data with one polarity for all (the
+PLL leaves a half-cycle ambiguity) and lie within half of the nominal size.
+At least two such symbols must arrive, and the last two differ in their
+data. Symbols before PLL lock are left out because the carrier phase error
+of the pull-in shrinks them (a first run on another seed gave -2,067 and
+2,827 against 4,845 before lock, with the signs of the data).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Channels
+     - Result
+   * - ``sec_host_aligned``
+     - channel 5, secondary index equal to the signal's
+     - passes in both builds (``scripts/run_tests.sh top:sec_host_aligned
+       top_terr:sec_host_aligned``, 849,110 cycles, 70 and 71 CPU seconds
+       without coverage). Lock read at sample 8,777, the model's lock on
+       prompt 6 at 8,676, bound 13,796. Two records of 8 and 3 symbols equal
+       to the model, all 11 symbols with the data
+   * - ``sec_host_offset``
+     - channels 9, 22, 30 and 41, secondary index 3, 4, 2 and 1 chips
+       ahead of the signal's (the first drawn, the others the remaining
+       offsets)
+     - passes in both builds (854,195 cycles, 73 and 67 CPU seconds without
+       coverage). All four locks read at sample 12,398, the model's lock on
+       prompt 10 (the bound) at 12,172. Eight records equal to the model, 10
+       symbols with the data on each channel
+   * - ``sec_boc3``
+     - the channel of the handover, three-chip code 100 at phase 1
+     - passes in the high-dynamic build (``scripts/run_tests.sh
+       top:sec_boc3``, 11,416,020 cycles, 964 CPU seconds without coverage
+       at a load average of 15 to 18). Candidate and handover record equal
+       to the model, secondary lock read 25.1 ms after the collection, PLL
+       lock 37.1 ms, three symbols after both (4,161, -4,173 and 4,396
+       against a nominal 4,845, data 1, 0 and 1, so the polarity is
+       inverted for all). ``top_terr:sec_boc3`` (``make test-long``) passes as
+       well (11,415,472 cycles, 846 CPU seconds): secondary lock 25.1 ms and
+       PLL lock 41.1 ms after the collection, two symbols after both
+       (-4,672 and 4,754, data 0 and 1). Its PLL lock comes 4 ms after the
+       loop model's latest, so only the two changed symbols are checked
+   * - ``sec_boc25_long`` (``make test-long``)
+     - the channel of the handover, 25-chip code at phase 11
+     - 59 million cycles, has not been run to its end
+
+On the design before the correlator left the secondary code to symbol sync
+(``253bd6a``), where the replica applied the slot's chip of the channel's
+secondary index, the cases fail with the same test files:
+``sec_host_aligned`` never locks and writes no record, in ``sec_host_offset``
+channel 9 never locks and channels 22, 30 and 41 lock on prompts 18 to 20,
+after the bound, with symbols that start off index 0 of the signal's code
+(22 and 41) or come to 71 to 177 against the nominal 636 (30), and
+``sec_boc3`` locks 21.1 ms after the collection on a symbol that starts off
+index 0 of the signal's code, loses that lock and holds none at the release.
+The navigation records of the host cases equal the model of that design, so
+only the checks against the signal catch the fault there.
+``obs_irq_drop_short`` and ``rules_nav_order``, whose signals now carry the
+slot's two-chip code, find no secondary lock there either (no navigation
+record, so source 10 and 13 never rise, and no lock on channels 0 and 1
+within 2,000,000 cycles).
+
 End-to-end tests
 ----------------
 
@@ -1826,9 +1955,9 @@ so no part of the jitter comes from a C/N0 reading.
        the tick, which the rule allows. 382,000 cycles, 24 CPU seconds
        (``scripts/run_tests.sh top+points:rules_epoch_mask``)
    * - ``rules_nav_order``
-     - Four channels on a 128-chip slot with a two-chip secondary code, so
-       a symbol ends every two code periods, with the navigation ring
-       disabled. Three channels stop after eleven symbols and one after
+     - Four channels on a 128-chip slot with a two-chip secondary code that
+       the signal carries, so a symbol ends every two code periods, with the
+       navigation ring disabled. Three channels stop after eleven symbols and one after
        nineteen, then the ring is enabled. Every channel's symbol numbers
        follow on with none dropped, and the channel order of the records is
        a fixed cycle of the four channels, skipping a channel once its
