@@ -1208,7 +1208,12 @@ of the pull-in shrinks them (a first run on another seed gave -2,067 and
        loop model's latest, so only the two changed symbols are checked
    * - ``sec_boc25_long`` (``make test-long``)
      - the channel of the handover, 25-chip code at phase 11
-     - 59 million cycles, has not been run to its end
+     - passes in the high-dynamic build (``RUN_TIMEOUT=30000
+       scripts/run_tests.sh top:sec_boc25_long``, 58,949,013 cycles, 4,367
+       CPU seconds): PLL lock 129.0 ms and secondary lock 201.1 ms after the
+       collection, three symbols after both (-18,955, 19,285 and -19,606
+       against a nominal 20,189, data 1, 0 and 1). The terrestrial build has
+       not been run, nor has this case on the design before the change
 
 On the design before the correlator left the secondary code to symbol sync
 (``253bd6a``), where the replica applied the slot's chip of the channel's
