@@ -10,7 +10,8 @@ built, from the specification and the change, and that review added C34 to
 C38 (C33 is not used). The time-shared schedule of ``itz_facq`` was reviewed
 from its unit document before it was built, which added S1 to S7, and the
 derivation of the Doppler noise of the carrier loop from its closed-loop
-transfer added C39. Each row gives
+transfer added C39. A review of the landed RTL, its checkers and its
+constraints added C40 to C45. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -170,8 +171,8 @@ open, and stands in the known issues of the README.
    * - C4
      - All five taps used the prompt's secondary-code chip, so taps within two chips of a period edge correlated with the wrong chip.
      - major
-     - Each tap uses the secondary chip of the code period its own chip lies in.
-     - ``trk`` unit test (``secedge``, C/A and 4,092-chip BOC codes with a 25-chip secondary code, widest spacing), which fails on the old design (24 tap mismatches).
+     - Each tap used the secondary chip of the code period its own chip lies in. Since C40 the correlator applies no secondary chip, so no tap can take a wrong one.
+     - ``trk`` unit test (``secedge``, C/A and 4,092-chip BOC codes whose signal carries a 25-chip secondary code, widest spacing).
    * - C5
      - RAMs were read at never-written addresses (coarse accumulator and staging table, code RAM, loop commit and handover words, symbol-sync state and mask), and silicon powers up with random contents.
      - major
@@ -377,3 +378,33 @@ open, and stands in the known issues of the README.
      - major
      - The specification gives ``s_f = G s_d`` with the Doppler noise gain ``G`` of the linearized closed loop (135.2 Hz per cycle for the BOC set, so ``s_f`` = 1.21 Hz and a bound of 6.09 Hz at 48 dB-Hz), and a settling time after a fine handover from which the bounds apply. The BOC generator places the epochs after it (112 to 120 ms after the collection in the high-dynamic build, 224 to 244 ms in the terrestrial build) and rejects earlier ones. The loop is unchanged.
      - ``python3 dv/tb/loop/doppler_noise.py`` (``G`` from the register values and from the spectrum of the transfer), ``python3 dv/tb/loop/loop_jitter.py`` (the loop model reads 1.209 Hz at 48 dB-Hz and 1.527 Hz at 46 dB-Hz and -450 Hz/s, against 1.208 and 1.522 Hz derived), ``python3 dv/tb/top/loop_trials.py boc_rate_neg_long --seeds 400`` (no seed above 6.09 Hz at the new epochs, root mean square 1.41 and 1.43 Hz) and ``--fresh 24`` (closed-loop replays of the bit-accurate lane and loop models on fresh noise: none above 6.09 Hz, root mean square 1.48 and 1.18 Hz). ``gen_boc.py`` rejects the former epochs of all eight BOC end-to-end builds (run with those epochs). ``top:boc_rate_neg_long``, ``top_terr:boc_rate_neg_long`` and ``top:boc_mem_r8`` (``make test-long``) pass on the new epochs with at most 0.488, 0.476 and 1.208 Hz against 6.092 Hz. The run of ``top_terr:boc_mem_r32`` on its new epochs has not finished and is listed in the known issues. Open until it passes.
+   * - C40
+     - The replica sign included the slot's secondary chip at the channel's own secondary index. On a signal that carries its secondary code the prompts then held the data alone (index aligned) or the product of two shifts of the code (any other index, and always after a fine handover, where the index starts at 0), and ``itz_sync``, which searches the prompt signs for a shift of the mask, never locked or locked with wrong symbols.
+     - major
+     - The replica is the code chip times the subcarrier chip. The prompts carry the signal's secondary chips, ``itz_sync`` finds their phase and removes them, and the channel's secondary index only counts code periods.
+     - ``trk`` unit test (``corr``, fails on the old design at channel 1), ``top:sec_host_aligned``, ``top:sec_host_offset`` (both builds) and ``top+points:sec_boc3``, which fail on the old design (no lock, late lock or symbols off the signal's code), ``top_terr:sec_boc3`` and ``top:sec_boc25_long`` in ``make test-long``.
+   * - C41
+     - ``itz_meas`` set its in-flight flag on every raw ``fe_strobe``, also while the front end was disabled, so the first time mark after an enable read index 1 for sample 0, and an epoch tick before the count's first step took ``S_e`` one too high.
+     - minor
+     - Only strobes that the front end accepts set the flag or enter the time mark history, and a disable clears the flag.
+     - ``top:obs_mark_enable``, which fails on the old design (index 1 in all eight trials).
+   * - C42
+     - ``SYNC_CFG`` and loop coefficient registers 0 to 2 of every set read back undefined bits written as one.
+     - minor
+     - The read-back mask keeps 0x1FFC0F7F of ``SYNC_CFG`` and 0x3FFFFFFF of those coefficient registers.
+     - ``top:regs`` and ``top_terr:regs`` (every RW register written with all ones), which fail on the old design (13 registers).
+   * - C43
+     - The measurement checker required ``MEAS_STATUS[1]`` after every dropped tick, but a tick dropped in the cycle in which the epoch record is loaded is carried by that record (bit 8), and the load clears the sticky flag, as the interface specifies.
+     - minor
+     - ``a_drop_sticky`` accepts a drop carried by the record loaded in that cycle.
+     - ``top:obs_drop_load`` (second tick 1 to 16 cycles after the first), which stops on the old checker at a gap of 4 cycles.
+   * - C44
+     - An abort of a coarse search dropped ``fft_job_valid`` before the grant, against the hold rule of the FFT checker, and four documents gave three different rules for withdrawing a request.
+     - minor
+     - No FFT client withdraws a request. An aborting search keeps offering its job, takes the grant and ends the job with one ``fft_job_abort``. The internal interfaces state the rule once.
+     - ``cacq`` unit test (``abort_offer``, an abort while the engine serves a fine job, runs the previous job or ends it), which stops on the old design at ``a_a_job_hold``.
+   * - C45
+     - Both sides of a path between two laid-out units took a minimum port delay of 5 % of the period, so neither layout buffered it. A flip-flop of ``itz_meas`` through one AND gate into ``itz_trk`` times at -14.1 ps of hold slack at BC when stitched, while each unit check passed.
+     - major
+     - The receiving unit carries the whole hold margin: its inputs may change 27 ps after the clock (the fastest clock-to-Q of a driver at BC), and an output must only hold for those 27 ps.
+     - ``syn/hold_budget`` (OpenSTA on the example path: sending unit +0.1 ps, receiving unit -20.1 ps before repair) and the layouts of ``doc/units/timing.rst`` under the new delays.

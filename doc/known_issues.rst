@@ -58,6 +58,17 @@ Targets and tests not met
   record needs at least T + 2 N_B - 1 dumps of 1 ms and the testbench
   strobes a sample every 12 cycles. Their time on the cover-point build,
   where two of them now run, has not been measured.
+- The CI case ``top+points:sec_boc3`` takes about 850 to 960 CPU seconds
+  (11.4 million cycles, ``scripts/run_tests.sh top:sec_boc3``), because the
+  search and fine record take 3.4 million cycles and the checked symbols
+  must follow PLL lock.
+- ``top_terr:sec_boc25_long`` (``make test-long``) has not been run, and
+  ``top:sec_boc25_long`` has not been run on the design before the replica
+  left out the secondary code, because each takes about 59 million cycles.
+- The BOC secondary-sync cases check no symbol before PLL lock, because the
+  carrier phase error of the pull-in shrinks the soft symbols, and
+  ``top_terr:sec_boc3`` reads PLL lock 4 ms after the loop model's latest,
+  so it checks only its two changed symbols.
 - The slack of the same logic varies by up to about 300 ps between
   synthesis runs (the ``itz_facq`` intake path moved between -58 and +251
   ps), so a unit figure is not a bound.
@@ -243,6 +254,16 @@ Targets and tests not met
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
+
+- With one data bit per secondary period, secondary sync can lock on a
+  wrong index when its search spans a data change (``sync_model.py``
+  without noise, mask 0x03, limit 0: 192 of 1,280 start phases and data
+  patterns), and without a loss check the wrong lock stays. The top-level
+  secondary cases keep the data constant over the search, so no RTL test
+  covers this.
+- The lane-scheduler dispatch bound is proved at 4 channels (46 cycles),
+  so the 574 cycles of 48 channels rest on the derivation in
+  ``doc/units/formal.rst`` and the assertion in simulation.
 
 - The ``facq`` unit test at two fine slots (``RTL_DEFINES=ITZ_FA_SLOTS=2``)
   fails in its eight-slot groups, because they need eight slots, so the
