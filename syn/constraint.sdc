@@ -3,7 +3,8 @@ current_design $::env(DESIGN_NAME)
 
 set clk_period 2353
 create_clock -name core_clock -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
+set clk_uncertainty 50
+set_clock_uncertainty $clk_uncertainty [get_clocks core_clock]
 
 # Pick the clock pin that the port delays refer to
 # The flip-flops that drive the inputs and capture the outputs of a unit sit in
@@ -27,11 +28,18 @@ if { [llength $clock_pins] == 0 } {
 set reference [list -reference_pin [get_pins [lindex $clock_pins 0]]]
 
 # Set port delays, separate minimum and maximum
+# The minimum delays give the whole hold margin of a path between two units to the receiving
+# unit, so the two budgets add up to the stitched path. An input may change 27 ps after the
+# clock, the fastest clock-to-Q of a driver at BC with no logic after it (DFFHQNx1, 27.1 ps at an
+# ideal clock edge with no load, 32.2 ps at the first point of its table, 218 ps for the RAM and
+# register file macros). An output must then hold for those 27 ps and no longer, and the hold
+# check of an output port subtracts the clock uncertainty, which is therefore added back.
+set hold_input_delay 27
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$reference $data_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock {*}$reference $data_inputs
+set_input_delay -min $hold_input_delay -clock core_clock {*}$reference $data_inputs
 set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$reference [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock {*}$reference [all_outputs]
+set_output_delay -min [expr {$clk_uncertainty - $hold_input_delay}] -clock core_clock {*}$reference [all_outputs]
 
 # The time mark input is asynchronous and enters through the synchronizer
 # (only itz_meas and the top have it)
