@@ -5,8 +5,10 @@ Every unit is synthesized on its own with the OpenROAD flow scripts (Yosys
 through slang, settings in ``syn/config.mk``) and timed with OpenSTA on the
 synthesized netlist.
 The clock is 425 MHz (2,353 ps) with 50 ps of uncertainty, and every data
-port carries 30 % of the period as maximum and 5 % as minimum external delay
-(``syn/constraint.sdc``). Clocks are ideal and no wire load is applied, because
+port carries 30 % of the period as maximum external delay
+(``syn/constraint.sdc``). The minimum delays are 27 ps at an input and 23 ps
+at an output, which gives the whole hold margin of a path between two units
+to the receiving unit (Hold between units, under Layout). Clocks are ideal and no wire load is applied, because
 placement and hold repair come later in the layout flow. The only timing
 exception is the false path from the asynchronous ``time_mark`` input, which
 enters through ``itz_sync2``.
@@ -18,7 +20,7 @@ sit in the neighbouring units on the same clock tree, so they see the clock
 at about the insertion delay of the flip-flops inside. While the clock is ideal
 the reference pin has no latency, and synthesis timing is the same as against
 the port. After clock tree synthesis the reference pin carries the propagated
-latency of its own corner, so the 5 % minimum input delay is measured from
+latency of its own corner, so the minimum input delay is measured from
 the same point as the capturing flip-flops, and the skew between the reference
 flip-flop and the others is left to the clock uncertainty and hold repair.
 Against the ``clk`` port the inputs of ``itz_sync`` missed hold by up to
@@ -707,6 +709,71 @@ finished layout with::
 Wall time and peak memory come from ``/usr/bin/time -v`` around the flow
 (the peak is that of its largest process).
 
+Hold between units
+~~~~~~~~~~~~~~~~~~
+
+A path from a register of one unit to a register of another is cut at the
+port, and the layout of each unit repairs only its own side. The minimum
+port delays of ``syn/constraint.sdc`` are chosen so that the two sides add
+up to the stitched path, and the receiving unit carries its whole hold
+margin.
+
+* An input may change 27 ps after the clock. That is the fastest clock-to-Q
+  at BC of anything that can drive a unit port, with no credit for logic
+  behind it. The ``DFFHQNx1`` of the flow gives 27.1 ps at an ideal clock
+  edge with no load (32.2 ps at the first point of its NLDM table), the
+  larger flip-flops more, and the RAM and register file macros 218 ps.
+* An output must hold for those same 27 ps and no longer. OpenSTA subtracts
+  the 50 ps clock uncertainty in the hold check of an output port as well,
+  so the minimum output delay is 50 - 27 = 23 ps. A flip-flop that drives
+  an output directly passes at an ideal clock with 0.1 ps to spare.
+
+The receiving unit therefore buffers every path from an input on which the
+logic does not cover the hold time of the capturing register and the clock
+uncertainty beyond those 27 ps. The maximum delays stay at 30 % of the
+period. The former minimum delays were 5 % of the period (118 ps) at inputs
+and outputs alike, so each side assumed 118 ps of the other, and no layout
+repaired a short path between units.
+
+The example path runs from ``post_valid_reg`` of ``itz_meas`` through
+``epoch_post_valid`` and one AND gate to ``post_reg`` of the tracking
+scheduler, a ``DFFHQNx1``, an ``AND2x2`` and a ``DFFHQNx1`` with no wire.
+``syn/hold_budget/`` holds it as a stitched netlist and as its two sides,
+and times it with OpenSTA on the BC libraries of the flow::
+
+   sta -no_init -no_splash -exit syn/hold_budget/hold_budget.tcl
+
+``SDC_FILE`` selects another SDC, for example the former one from git. The
+script is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold slack at BC (ps)
+     - Stitched, ideal clocks
+     - Sending side (``epoch_post_valid`` output)
+     - Receiving side (``epoch_post_valid`` input)
+   * - Minimum delays of 118 ps at inputs and outputs
+     - -14.1
+     - 94.8
+     - 70.6
+   * - 27 ps at inputs, 23 ps at outputs
+     - -14.1
+     - 0.1
+     - -20.1
+
+Under the former delays both sides passed a path that fails stitched. Under
+the present ones the receiving side fails by 6 ps more than the stitched
+path, because it takes the fastest clock-to-Q of the table instead of the
+29.2 ps of this flip-flop with its load, so the layout of the receiving unit
+must repair it.
+
+A path between two units is covered when both units are laid out under these
+delays, and then only for a clock skew between the two units within the 50 ps
+uncertainty. The units in Layout results whose figures come from the former
+delays do not cover their paths to other units, and the stitched top has not
+been timed with propagated clocks.
+
 Reduced sizes
 ~~~~~~~~~~~~~
 
@@ -1056,8 +1123,8 @@ unit (``itz_fft_fifo`` for the ``itz_fifo`` output buffer of ``itz_fft``, in
 default of every parameter that has no ``PARAMS`` line. Those defaults are
 the full size and, for ``HIGH_DYNAMIC``, the high-dynamic build.
 
-Every port of a sub-module carries the same 30 % and 5 % external delays as
-the port of a unit, although most of its neighbours are other sub-modules of
+Every port of a sub-module carries the same external delays as the port of
+a unit, although most of its neighbours are other sub-modules of
 the same unit. A path that crosses between two sub-modules without a register
 is therefore timed against less of the period than it has in the unit.
 
