@@ -104,10 +104,9 @@ and dump ``n`` of tap ``k`` is
 ``B(n)`` is the data sign of the bit that holds dump ``n``. Bit edges fall on
 the dumps ``n`` with ``n = b0 (mod NB)``, so dumps ``b0 + j NB`` to
 ``b0 + (j+1) NB - 1`` share one sign. For a long code every code period is
-one symbol, and ``B(n)`` is the product of the data sign (+1 on a pilot),
-the signal's chip of the 25-chip secondary code and the replica's secondary
-chip, which the tracking unit applies from index 0 at the fine start and
-moves on at every code epoch. The unit does not know these signs, but it
+one symbol, and ``B(n)`` is the product of the data sign (+1 on a pilot)
+and the signal's chip of the 25-chip secondary code, which the tracking
+unit does not remove. The unit does not know these signs, but it
 knows the edge ``b0`` from the code phase (see Dispatch). ``a_k`` is the correlation of
 the tap for a code error ``e`` in chips and tap offsets ``s_k`` of ``-1/2``,
 ``0`` and ``+1/2`` chip. It is ``1 - |e + s_k|`` for a C/A code. For a BOC
@@ -751,14 +750,13 @@ their results are discarded, so no RAM write of the cancelled candidate
 lands after the drain. A sequential product in flight runs to its ``done``
 (at most 133 cycles) and is discarded.
 
-The FFT handshake does not let a client withdraw a request, and ``itz_fft``
-ignores ``job_abort`` while it serves the other client. A requested job
-therefore keeps ``fft_job_valid`` until ``fft_job_ready``, also after a
-cancel, and a job is granted in the cycle of ``fft_job_valid`` and
-``fft_job_ready``. The engine ends a granted job with one ``fft_job_abort``
-pulse and sends no further input. It latches ``fft_done`` of its job
-whenever it comes, so a ``done`` in the cycle of the abort, or before it,
-also ends the wait. Only then is the aborted record queued and the slot
+A requested job keeps ``fft_job_valid`` and its fields until
+``fft_job_ready``, also after a cancel, because a client never withdraws a
+request (see FFT clients in the internal interfaces document). The job is
+granted in the cycle of ``fft_job_valid`` and ``fft_job_ready``. The engine
+ends a granted job with one ``fft_job_abort`` pulse and sends no further
+input. It latches ``fft_done`` of its job whenever it comes, so a ``done``
+in the cycle of the abort, or before it, also ends the wait. Only then is the aborted record queued and the slot
 freed, so no read of the cancelled candidate reaches the buffer of a new
 candidate in the same slot. A release of a slot that is still collecting or
 waiting for the engine does not involve the engine (see Aborts).
@@ -825,7 +823,8 @@ is lost.
      - all, with the values of the best cell and job reached
    * - 2 late
      - ``Sf`` passed before the start
-     - identity, ``Sf``, propagated code phase, coarse Doppler
+     - identity, channel when one was claimed (63 otherwise), ``Sf``,
+       propagated code phase, coarse Doppler
    * - 3 aborted
      - revoke or stop of the channel before the handover
      - identity, channel, ``Sf``, propagated code phase, coarse Doppler
@@ -872,6 +871,11 @@ Known limits
 ------------
 
 - Code lengths other than 1,023 and 4,092 chips are retired with status 5.
+- The products show the bit edge only where the product sign B_k B_(k+1)
+  changes from one bit to the next. With T below 2 NB only the bits next to
+  the edge take part, so the edge is found only when B_(k-1) differs from
+  B_(k+1) and B_k from B_(k+2). Otherwise any b0 can win, and the record can
+  fail or carry a Doppler up to 1/(2 NB Ts) off.
 - The statistics of a long code do not follow the chi-square law. Sign
   selection over ``J = T/4`` blocks raises the noise-only rate statistic
   with ``J``, and the decided symbol signs make noise partly coherent in
