@@ -1315,7 +1315,13 @@ detailed routing, with parasitics extracted from the routed wires and the
 settings and SDC above. Cells are counted without fill and tap cells, and
 include the buffers added in the layout. Wall time and peak memory are those
 of the flow run (``/usr/bin/time -v``), on an 8-core machine that was also
-running synthesis and simulation jobs with a load average of 15 to 22.
+running synthesis and simulation jobs with a load average of 15 to 22. The
+layouts under the present port delays ran with ``NUM_CORES=4``.
+
+A row marked "former port delays" comes from a layout under the minimum
+delays of 5 % of the period (118 ps) at inputs and outputs, before the hold
+budget of Hold between units. Those figures hold for the unit on its own, but
+the layout does not cover the hold of its paths to other units.
 
 .. list-table::
    :header-rows: 1
@@ -1328,7 +1334,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - WC setup / hold slack (ps)
      - BC setup / hold slack (ps)
      - Wall time, peak memory
-   * - ``itz_meas``
+   * - ``itz_meas``, former port delays
      - 10,865
      - 3,348
      - 0 unrouted nets of 11,648
@@ -1336,7 +1342,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 781.3 / 58.9
      - 1,174.6 / 4.1
      - 21 min, 6,899 MB
-   * - ``itz_rsmp``, macro clock drivers
+   * - ``itz_rsmp``, macro clock drivers, former port delays
      - 6,751 and 8 macros
      - 69,372
      - 0 unrouted nets of 7,165
@@ -1345,14 +1351,14 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 902.5 / -13.0 (fails)
      - 54 min, 13,305 MB
    * - ``itz_fe``
-     - 10,386 and 4 macros
-     - 6,051
-     - 0 unrouted nets of 10,653
+     - 10,274 and 4 macros
+     - 6,009
+     - 0 unrouted nets of 10,535
      - 0
-     - 584.3 / 58.8
-     - 1,096.1 / 3.9
-     - 13 min, 5,400 MB
-   * - ``itz_code``
+     - 656.3 / 24.4
+     - 1,121.5 / -1.8 (fails)
+     - 38 min, 4,676 MB
+   * - ``itz_code``, former port delays
      - 18,451 and 6 macros
      - 40,516
      - 0 unrouted nets of 18,876
@@ -1360,7 +1366,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 307.1 / 41.0
      - 938.3 / 4.1
      - 36 min, 12,132 MB
-   * - ``itz_sync``
+   * - ``itz_sync``, former port delays
      - 33,084 and 13 macros
      - 27,600
      - 0 unrouted nets of 34,352
@@ -1368,7 +1374,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 175.3 / 48.0
      - 1,071.8 / 4.5
      - 58 min of detailed routing, 14,532 MB
-   * - ``itz_trk``, reduced (one lane, four channels)
+   * - ``itz_trk``, reduced (one lane, four channels), former port delays
      - 39,762 and 32 macros
      - 18,695
      - 0 unrouted nets of 41,778
@@ -1376,7 +1382,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 473.7 / 57.6
      - 677.8 / 0.9
      - 31 min, 13,717 MB
-   * - ``itz_fft_dp``, sub-module of ``itz_fft``
+   * - ``itz_fft_dp``, sub-module of ``itz_fft``, former port delays
      - 31,181
      - 9,840
      - 0 unrouted nets of 31,488
@@ -1384,7 +1390,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 17.2 / 56.2
      - 829.1 / 1.2
      - 63 min, 10,172 MB
-   * - ``itz_fft_twiddle``, sub-module of ``itz_fft``
+   * - ``itz_fft_twiddle``, sub-module of ``itz_fft``, former port delays
      - 23,048
      - 7,238
      - 0 unrouted nets of 23,007
@@ -1392,7 +1398,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 495.2 / 59.8
      - 1,354.8 / 4.5
      - 36 min, 8,381 MB
-   * - ``itz_fft_ctrl``, sub-module of ``itz_fft``
+   * - ``itz_fft_ctrl``, sub-module of ``itz_fft``, former port delays
      - 2,042
      - 609
      - 0 unrouted nets of 2,049
@@ -1416,36 +1422,47 @@ iteration of the detailed router, and every unit ends with none.
    * - Unit
      - Hold buffers (clock tree, global routing)
      - Router violations per iteration
-   * - ``itz_meas``
+   * - ``itz_meas``, former port delays
      - 1,067, 0
      - 2,157, 229, 74, 4, 4, 0
-   * - ``itz_rsmp``
+   * - ``itz_rsmp``, former port delays
      - 637, 18
      - 1,382, 79, 49, 0
    * - ``itz_fe``
-     - 192, 0
-     - 2,309, 205, 119, 20, 0
-   * - ``itz_code``
+     - 200, 3
+     - 2,813, 166, 135, 5, 1, 1, 0
+   * - ``itz_code``, former port delays
      - 960, 1
      - 5,397, 676, 432, 8, 0
-   * - ``itz_sync``
+   * - ``itz_sync``, former port delays
      - 3,470, 4
      - 9,540, 1,538, 1,106, 48, 0
-   * - ``itz_trk``, reduced
+   * - ``itz_trk``, reduced, former port delays
      - 5,723, 0
      - 9,826, 1,164, 660, 21, 5, 5, 0
-   * - ``itz_fft_dp``
+   * - ``itz_fft_dp``, former port delays
      - 515, 9
      - 3,453, 218, 74, 4, 4, 0
-   * - ``itz_fft_twiddle``
+   * - ``itz_fft_twiddle``, former port delays
      - 76, 1
      - 3,864, 378, 209, 15, 1, 1, 0
-   * - ``itz_fft_ctrl``
+   * - ``itz_fft_ctrl``, former port delays
      - 175, 0
      - 587, 42, 20, 1, 1, 0
 
-``itz_code`` and ``itz_fe`` pass with the macro clock drivers (Macro clock
-pins below).
+``itz_fe`` (RTL of ``253bd6a``, with the shared wipe-off mixer
+``itz_wipe_mix``) misses hold at BC by 1.8 ps under the present port delays.
+The path runs from the ``ring_rd_addr[4]`` input through two hold buffers and
+the input buffer to the read address of a sample ring register file
+(``g_bank[1].u_bank.g_row[0].g_col[0].g_m.u_macro/raddr_in[4]``), and
+``raddr_in[3]`` of the same macro follows at -1.2 ps. Such a path from an
+input now carries its own hold margin, because the input may change 27 ps
+after the clock. Hold repair left it above its 5 ps margin on the estimated
+wires, and the routed wires took the rest. The worst WC hold slack fell from
+58.8 to 24.4 ps for the same reason.
+
+``itz_code`` and ``itz_fe`` passed with the macro clock drivers under the
+former port delays (Macro clock pins below).
 Without them its clock tree stage needed 2,468 hold buffers at the 5 ps
 margin and stopped at the buffer limit of hold repair twice with 20 ps, at
 best with -86.1 ps left on the write data of the secondary mask register
