@@ -1300,10 +1300,10 @@ The layout settings in ``syn/config.mk`` are these.
      - M4 and M5, at least two tracks apart
    * - Hold repair
      - both corners, 5 ps margin beyond the clock uncertainty, 20 ps for
-       ``itz_rsmp`` (``HOLD_SLACK_MARGIN_itz_rsmp``)
+       ``itz_rsmp`` and 15 ps for ``itz_fe`` (``HOLD_SLACK_MARGIN_<design>``)
    * - Macro clock drivers
      - one buffer next to the clock pins of every macro after clock tree
-       synthesis, ``itz_code`` and ``itz_fe`` only
+       synthesis, ``itz_code``, ``itz_fe`` and ``itz_rsmp`` only
        (``MACRO_CLOCK_DRIVERS_<design>``, ``syn/cts_macro_clock.tcl``)
 
 Layout results
@@ -1585,10 +1585,10 @@ Macro clock drivers in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The drivers are switched on per unit in ``syn/config.mk``
-(``MACRO_CLOCK_DRIVERS_itz_code`` and ``_itz_fe``). A unit without a line,
-with or without macros, gets the stock clock tree stage. ``itz_rsmp`` keeps
-the stock tree with which its layout passes, although the drivers save it 57
-hold buffers up to clock tree synthesis.
+(``MACRO_CLOCK_DRIVERS_itz_code``, ``_itz_fe`` and ``_itz_rsmp``). A unit
+without a line, with or without macros, gets the stock clock tree stage.
+``itz_rsmp`` takes them because its layout with the stock tree missed BC hold
+by 20.7 ps, against 13.0 ps with the drivers.
 ``itz_sync`` and the reduced ``itz_trk`` keep the stock tree, because there
 the drivers cost hold buffers, and the sub-modules of
 ``itz_fft``, ``itz_cacq``, ``itz_loop`` and ``itz_host`` have not been run
