@@ -72,6 +72,17 @@ export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),5)
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT ?= 100
 
+# Let hold repair at clock tree synthesis add buffers up to a larger share of the instances than the
+# 20 % of OpenROAD (syn/cts_repair.tcl). Under the hold budget between units the reduced itz_trk
+# stopped at that limit with 7,011 buffers and -26.8 ps left on the write data of its latch register
+# file and 3.4 ns of total shortfall, which its last 233 buffers had cut by 1.8 ns.
+HOLD_BUFFER_PERCENT_itz_trk = 30
+ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
+export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/cts_repair.tcl
+endif
+
 # Drive the clock pins of the macros from a buffer next to them (syn/cts_macro_clock.tcl), which
 # then runs the timing repair of the clock tree stage. Without the drivers the clock pins of the
 # code RAM and the secondary mask register file of itz_code arrive up to 220 ps after the

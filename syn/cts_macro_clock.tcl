@@ -76,7 +76,11 @@ if { $result != 0 } {
   error "Detailed placement failed after the macro clock drivers: $msg"
 }
 estimate_parasitics -placement
-repair_timing_helper
+if { [info exists ::env(HOLD_BUFFER_PERCENT)] } {
+  repair_timing_helper -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
+} else {
+  repair_timing_helper
+}
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
   save_progress 4_1_error
