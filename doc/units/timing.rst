@@ -1398,14 +1398,14 @@ the layout does not cover the hold of its paths to other units.
      - 495.2 / 59.8
      - 1,354.8 / 4.5
      - 36 min, 8,381 MB
-   * - ``itz_fft_ctrl``, sub-module of ``itz_fft``, former port delays
-     - 2,042
+   * - ``itz_fft_ctrl``, sub-module of ``itz_fft``
+     - 2,041
      - 609
      - 0 unrouted nets of 2,049
      - 0
-     - 808.5 / 61.2
-     - 850.4 / 5.3
-     - 10 min, 3,228 MB
+     - 807.8 / 29.1
+     - 850.1 / 5.4
+     - 12 min, 1,996 MB
 
 Every data port of these units carries a minimum and a maximum delay (1,736
 of ``itz_trk``, 1,430 ports of ``itz_meas``, 385 of ``itz_rsmp``, 655 of
@@ -1446,9 +1446,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_fft_twiddle``, former port delays
      - 76, 1
      - 3,864, 378, 209, 15, 1, 1, 0
-   * - ``itz_fft_ctrl``, former port delays
+   * - ``itz_fft_ctrl``
      - 175, 0
-     - 587, 42, 20, 1, 1, 0
+     - 527, 99, 59, 3, 0
 
 ``itz_fe`` (RTL of ``253bd6a``, with the shared wipe-off mixer
 ``itz_wipe_mix``) misses hold at BC by 1.8 ps under the present port delays.
