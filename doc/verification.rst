@@ -728,7 +728,9 @@ Tests
      - Access held open during reset, reads of ``ID``, ``BUILD`` and
        ``VERSION`` from the first cycle after reset, reset values of every
        status and ring register, read-back of every read-write register with
-       two patterns, ring size 0 to 16, code length range, all 16 byte-strobe
+       two patterns and with all ones, which must read back as the defined
+       bits only (``SYNC_CFG`` 0x1FFC0F7F, loop coefficient registers 0 to 2
+       of every set 0x3FFFFFFF), ring size 0 to 16, code length range, all 16 byte-strobe
        patterns, 20 unmapped addresses (read and write), 28 read-only registers
        (write refused, value unchanged), a go without its byte, a refused
        search, a search go with every field in range refused because no
@@ -1720,6 +1722,42 @@ so no part of the jitter comes from a C/N0 reading.
        numbers 0 to 36, 6 ignored without a record or the lost flag. The
        mark held high across the end of reset is ignored, so the first
        record has number 0
+   * - ``obs_mark_enable``
+     - strobes 12 to 17 cycles apart from the first cycle after reset with
+       ``CTRL`` = 0, then ``CTRL`` = 1 or 0x5 written between two strobes.
+       The first strobe after the enable (sample 0, cycle ``t``) comes a
+       normal spacing later, and a mark rises with its edge in cycle
+       ``t + 2``. With ``CTRL`` = 0x5 an epoch tick falls between the enable
+       and ``t``, in cycle ``t`` or in cycle ``t + 1``. A second mark follows
+       once the count has moved. Eight trials, each from a reset. Then seven
+       trials in which a disable takes effect 2 to 8 cycles after sample 0,
+       which for the short delays discards the sample inside the front end,
+       and a mark edge two cycles after the first strobe of the next enable
+       must read index 0. Mark records (index, offset), the epoch record's
+       ``S_e`` and ``SAMPLE_LO`` against the strobes seen at the port after
+       the enable
+     - strobes ignored before an enable, a disable with a sample in flight,
+       time marks and ``S_e`` of the first samples after an enable
+     - passes in both builds. Sample 0 came 9 to 14 cycles after the
+       enable write completed, the first mark of every trial read index 0
+       and offset 2, and the ticks before and in cycle ``t`` gave ``S_e``
+       0 and the tick in cycle ``t + 1`` gave 1. The design that counted
+       ignored strobes gave index 1 and ``S_e`` 1 for all of them, and index
+       1 after the disables written 0 to 2 cycles after sample 0
+   * - ``obs_drop_load``
+     - ``CTRL`` = 0x5, measurement ring enabled, no channel running. Epoch
+       ticks in cycles ``t`` and ``t + g`` for ``g`` of 1 to 16, each from a
+       reset, then a third tick. A dropped second tick must appear exactly
+       once, in bit 8 of the first epoch record or in ``MEAS_STATUS[1]``
+       until the next epoch record carries it. The outcomes must go from the
+       record to ``MEAS_STATUS`` to an accepted tick as ``g`` grows. A
+       monitor on ``itz_meas`` counts ticks dropped in the cycle in which the
+       epoch record is loaded, and at least one is required
+     - dropped ticks, the bound checker of ``itz_meas`` on legal input
+     - passes in both builds. Gaps 1 to 4 put the drop in the epoch
+       record, gap 4 in the cycle of the load, gap 5 in ``MEAS_STATUS[1]``,
+       and gaps 6 to 16 were accepted. The checker that required
+       ``status[1]`` after every drop stopped the run at gap 4
    * - ``obs_agc``
      - AGC histograms at 2, 3 and 4 input bits with windows of 2^8
        samples, strobe gaps of 1 to 40 cycles, a full-scale window, a width
@@ -1925,7 +1963,10 @@ so no part of the jitter comes from a C/N0 reading.
        cycles, 9 CPU seconds (``scripts/run_tests.sh
        top+points:rules_start_sweep``)
 
-The terrestrial build runs ``regs`` and ``acq_r8``. Both pass. The eight
+The terrestrial build runs ``regs`` and ``acq_r8``. Both pass.
+``obs_time_mark``, ``obs_mark_enable`` and ``obs_drop_load`` pass in it as
+well (``scripts/run_tests.sh top_terr:<case>``), and CI runs them in the
+high-dynamic build only. The eight
 ``rules_*`` cases pass in both builds, and CI runs ``rules_commit_track`` in
 both. ``rules_fine_code``, ``rules_search_gen`` and ``rules_start_sweep``
 gave the same outcome in every round in both builds (``VERILATOR_JOBS=2

@@ -1286,6 +1286,343 @@
     $display("[%0t] obs_time_mark done", $time);
   endtask
 
+  // Epoch ticks seen at the port, for the enable cases
+  longint unsigned obs_tick_cycle[$];
+
+  always @(posedge clk) begin
+    if (obs_record_strobes && rst_n && epoch_tick) obs_tick_cycle.push_back(cycle);
+  end
+
+  // Strobes 12 to 17 cycles apart, ending after the strobe that finds obs_strobes_on low
+  task automatic mark_strobe_loop();
+    while (1'b1) begin
+      fe_strobe <= 1'b1;
+      fe_i <= 4'($urandom);
+      fe_q <= 4'($urandom);
+      @(posedge clk);
+      fe_strobe <= 1'b0;
+      samples_sent++;
+      if (!obs_strobes_on) break;
+      repeat ($urandom_range(17, 12) - 1) @(posedge clk);
+    end
+  endtask
+
+  // Index of the last accepted strobe at or before a cycle (-1 for none) and the first one at or after it
+  function automatic int mark_last_at(input longint unsigned accepted[$], input longint unsigned at);
+    int found = -1;
+    foreach (accepted[k]) if (accepted[k] <= at) found = k;
+    return found;
+  endfunction
+
+  function automatic int mark_first_from(input longint unsigned accepted[$], input longint unsigned at);
+    foreach (accepted[k]) if (accepted[k] >= at) return k;
+    return accepted.size();
+  endfunction
+
+  // Strobes from the first cycle after reset with CTRL = 0, then the enable. The first accepted strobe is
+  // sample 0 in cycle t and a mark rises with its edge in cycle t + 2. tick_at places an epoch tick:
+  // -1 none, 0 between the enable and t, 1 in cycle t, 2 in cycle t + 1.
+  task automatic mark_enable_trial(input logic [31:0] ctrl, input int tick_at);
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    longint unsigned accepted[$];
+    longint unsigned last_ignored;
+    longint unsigned done;
+    longint unsigned t;
+    int gap;
+    int lead_room;
+    int records;
+    int marks_seen = 0;
+    int epochs_seen = 0;
+    logic [31:0] index;
+    logic [255:0] record;
+    string what = $sformatf("CTRL %0h, tick case %0d", ctrl, tick_at);
+
+    mem.clear_region(MeasBase, 32 * 16);
+    time_mark = 1'b0;
+    epoch_tick <= 1'b0;
+    obs_record_strobes = 1'b0;
+    do_reset(10);
+    obs_strobe_cycle.delete();
+    obs_mark_cycle.delete();
+    obs_tick_cycle.delete();
+    obs_record_strobes = 1'b1;
+
+    // Ignored strobes while the ring is set up
+    obs_strobes_on = 1'b1;
+    fork
+      mark_strobe_loop();
+      begin
+        op_ring(0, MeasBase, 4);
+        obs_apply("ring setup");
+        repeat ($urandom_range(200, 120)) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    last_ignored = cycle;
+
+    // Enable, then the first accepted strobe a normal spacing after the last ignored one
+    obs_write_at(REG_CTRL, ctrl, done);
+    gap = $urandom_range(17, 12);
+    t = last_ignored + longint'(gap);
+    lead_room = int'(t - done) - 1;
+    if (tick_at == 0) begin
+      int lead = $urandom_range(lead_room - 1, 0);
+      repeat (lead) @(posedge clk);
+      epoch_tick <= 1'b1;
+      @(posedge clk);
+      epoch_tick <= 1'b0;
+      repeat (lead_room - lead - 1) @(posedge clk);
+    end else begin
+      repeat (lead_room) @(posedge clk);
+    end
+    fe_strobe <= 1'b1;
+    fe_i <= 4'($urandom);
+    fe_q <= 4'($urandom);
+    if (tick_at == 1) epoch_tick <= 1'b1;
+    @(posedge clk);
+    fe_strobe <= 1'b0;
+    samples_sent++;
+    epoch_tick <= (tick_at == 2);
+
+    // Mark edge two cycles after the strobe
+    @(negedge clk);
+    @(posedge clk);
+    epoch_tick <= 1'b0;
+    @(negedge clk);
+    time_mark = 1'b1;
+    repeat (3) @(negedge clk);
+    time_mark = 1'b0;
+
+    // Later strobes and a second mark once the count has moved
+    obs_strobes_on = 1'b1;
+    fork
+      begin
+        repeat ($urandom_range(17, 12) - 5) @(posedge clk);
+        mark_strobe_loop();
+      end
+      begin
+        repeat ($urandom_range(40, 25)) @(negedge clk);
+        time_mark = 1'b1;
+        repeat (3) @(negedge clk);
+        time_mark = 1'b0;
+        repeat (60) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    repeat (20) @(posedge clk);
+    obs_record_strobes = 1'b0;
+
+    // Expected values from the strobe schedule: only strobes after the enable count
+    foreach (obs_strobe_cycle[k]) begin
+      if (obs_strobe_cycle[k] > last_ignored && obs_strobe_cycle[k] <= done)
+        fail($sformatf("%s: strobe in cycle %0d inside the enable write", what, obs_strobe_cycle[k]));
+      if (obs_strobe_cycle[k] > done) accepted.push_back(obs_strobe_cycle[k]);
+    end
+    if (accepted.size() < 2 || accepted[0] != t)
+      fail($sformatf("%s: first accepted strobe in cycle %0d, planned %0d", what, accepted.size() > 0 ? accepted[0] : 0, t));
+    if (obs_mark_cycle.size() != 2 || obs_mark_cycle[0] != t + 2)
+      fail($sformatf("%s: %0d mark edges, the first in cycle %0d, planned %0d", what, obs_mark_cycle.size(),
+                     obs_mark_cycle.size() > 0 ? obs_mark_cycle[0] : 0, t + 2));
+    $display("[%0t] %s: enable write done in cycle %0d, sample 0 in cycle %0d, %0d strobes accepted, marks at %0d and %0d",
+             $time, what, done, t, accepted.size(), obs_mark_cycle.size() > 0 ? obs_mark_cycle[0] : 0,
+             obs_mark_cycle.size() > 1 ? obs_mark_cycle[1] : 0);
+    obs_check(REG_SAMPLE_LO, 32'(accepted.size()), 32'hFFFF_FFFF, {what, ": SAMPLE_LO"});
+
+    // Records: two marks and, with a tick, one epoch
+    records = 2 + (tick_at >= 0 ? 1 : 0);
+    obs_ring_wait(0, records, 5_000, index);
+    if (index[16:0] != 17'(records)) fail($sformatf("%s: %0d records, expected %0d", what, index[16:0], records));
+    for (int r = 0; r < records && r < int'(index[16:0]); r++) begin
+      record = ring_record(MeasBase, r);
+      if (record[7:0] == 8'h03 && marks_seen < obs_mark_cycle.size()) begin
+        longint unsigned edge_cycle = obs_mark_cycle[marks_seen];
+        int last = mark_last_at(accepted, edge_cycle);
+        longint unsigned want_offset = last < 0 ? 0 : edge_cycle - accepted[last];
+        if (last < 0) fail($sformatf("%s: mark %0d before the first accepted strobe", what, marks_seen));
+        else if (record[63:32] != 32'(marks_seen) || record[64+:48] != 48'(last) || record[128+:16] != 16'(want_offset))
+          fail($sformatf("%s: mark %0d record %h, expected index %0d and offset %0d", what, marks_seen, record, last,
+                         want_offset));
+        else
+          $display("[%0t] %s: mark %0d at index %0d, offset %0d", $time, what, marks_seen, last, want_offset);
+        marks_seen++;
+      end else if (record[7:0] == 8'h01 && epochs_seen == 0 && obs_tick_cycle.size() == 1) begin
+        int want_se = mark_first_from(accepted, obs_tick_cycle[0]);
+        if (record[63:32] != 32'd0 || record[64+:48] != 48'(want_se) || record[8])
+          fail($sformatf("%s: epoch record %h for the tick in cycle %0d, expected epoch 0 at S_e %0d", what, record,
+                         obs_tick_cycle[0], want_se));
+        else
+          $display("[%0t] %s: tick in cycle %0d, S_e %0d", $time, what, obs_tick_cycle[0], want_se);
+        epochs_seen++;
+      end else begin
+        fail($sformatf("%s: unexpected record %0d: %h", what, r, record));
+      end
+    end
+    if (obs_tick_cycle.size() != (tick_at >= 0 ? 1 : 0))
+      fail($sformatf("%s: %0d ticks seen at the port", what, obs_tick_cycle.size()));
+  endtask
+
+  // Sample 0 accepted, then a disable whose write takes effect delay cycles later, so that for short delays the
+  // sample is still in the front end. After the next enable the first strobe is sample 0 again, and a mark edge
+  // two cycles after it must read index 0.
+  task automatic mark_disable_trial(input int delay);
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    longint unsigned first;
+    longint unsigned off_done;
+    longint unsigned on_done;
+    longint unsigned accepted[$];
+    logic [31:0] index;
+    logic [255:0] record;
+    string what = $sformatf("disable %0d cycles after sample 0", delay);
+
+    mem.clear_region(MeasBase, 32 * 16);
+    time_mark = 1'b0;
+    obs_record_strobes = 1'b0;
+    do_reset(10);
+    op_ring(0, MeasBase, 4);
+    op_write(REG_CTRL, 32'h1);
+    obs_apply("ring setup");
+    repeat (10) @(posedge clk);
+    obs_strobe_cycle.delete();
+    obs_mark_cycle.delete();
+    obs_record_strobes = 1'b1;
+
+    // Sample 0, then the disable, which takes effect at the end of the first access cycle
+    fe_strobe <= 1'b1;
+    @(posedge clk);
+    fe_strobe <= 1'b0;
+    samples_sent++;
+    first = cycle;
+    repeat (delay) @(posedge clk);
+    obs_write_at(REG_CTRL, 32'h0, off_done);
+    repeat (12) @(posedge clk);
+
+    // Enable again and strobe a normal spacing later, with a mark edge two cycles after the strobe
+    obs_write_at(REG_CTRL, 32'h1, on_done);
+    repeat (8) @(posedge clk);
+    obs_strobes_on = 1'b1;
+    fork
+      mark_strobe_loop();
+      begin
+        repeat (3) @(negedge clk);
+        time_mark = 1'b1;
+        repeat (3) @(negedge clk);
+        time_mark = 1'b0;
+        repeat (40) @(posedge clk);
+        obs_strobes_on = 1'b0;
+      end
+    join
+    repeat (20) @(posedge clk);
+    obs_record_strobes = 1'b0;
+
+    foreach (obs_strobe_cycle[k]) if (obs_strobe_cycle[k] > on_done) accepted.push_back(obs_strobe_cycle[k]);
+    if (obs_strobe_cycle.size() == 0 || obs_strobe_cycle[0] != first || accepted.size() < 2 ||
+        obs_mark_cycle.size() != 1 || obs_mark_cycle[0] != accepted[0] + 2)
+      fail($sformatf("%s: strobes %p, marks %p, second enable done in cycle %0d", what, obs_strobe_cycle,
+                     obs_mark_cycle, on_done));
+    $display("[%0t] %s: sample 0 in cycle %0d, disable done in cycle %0d, enable done in cycle %0d, mark at %0d", $time,
+             what, first, off_done, on_done, obs_mark_cycle.size() > 0 ? obs_mark_cycle[0] : 0);
+    obs_check(REG_SAMPLE_LO, 32'(accepted.size()), 32'hFFFF_FFFF, {what, ": SAMPLE_LO"});
+    obs_ring_wait(0, 1, 5_000, index);
+    record = ring_record(MeasBase, 0);
+    if (index[16:0] != 17'd1 || record[7:0] != 8'h03 || record[63:32] != 32'd0 || record[64+:48] != 48'd0 ||
+        record[128+:16] != 16'd2)
+      fail($sformatf("%s: %0d records, the first %h, expected mark 0 at index 0 and offset 2", what, index[16:0],
+                     record));
+  endtask
+
+  // Time marks and epoch ticks right after a front-end enable that followed ignored strobes, and after a disable
+  // that discarded sample 0
+  task automatic obs_mark_enable();
+    for (int trial = 0; trial < 2; trial++) begin
+      mark_enable_trial(32'h1, -1);
+      mark_enable_trial(32'h5, 0);
+      mark_enable_trial(32'h5, 1);
+      mark_enable_trial(32'h5, 2);
+    end
+    for (int delay = 0; delay <= 6; delay++) mark_disable_trial(delay);
+    $display("[%0t] obs_mark_enable done", $time);
+  endtask
+
+  // Dropped ticks whose epoch record is loaded in the cycle of the drop, from the drop monitor
+  int obs_drop_at_load = 0;
+
+  // A second tick 1 to 16 cycles after the first, with no channel running. A dropped tick is reported once,
+  // in the epoch record or in MEAS_STATUS[1] until the next epoch record carries it.
+  task automatic obs_drop_load();
+    localparam logic [39:0] MeasBase = 40'h02_0000;
+    logic [31:0] raw;
+    logic [31:0] status;
+    logic [31:0] index;
+    logic [255:0] first;
+    logic [255:0] second;
+    string outcome_name[3] = '{"in the epoch record", "in MEAS_STATUS", "accepted"};
+    int outcome;
+    int phase = 0;
+    int outcomes[3] = '{0, 0, 0};
+    obs_drop_at_load = 0;
+    for (int gap = 1; gap <= 16; gap++) begin
+      mem.clear_region(MeasBase, 32 * 16);
+      do_reset(5);
+      op_ring(0, MeasBase, 4);
+      op_write(REG_CTRL, 32'h5);
+      obs_apply("drop sweep setup");
+      repeat (20) @(posedge clk);
+
+      // Ticks in cycles t and t + gap
+      epoch_tick <= 1'b1;
+      @(posedge clk);
+      epoch_tick <= 1'b0;
+      repeat (gap - 1) @(posedge clk);
+      epoch_tick <= 1'b1;
+      @(posedge clk);
+      epoch_tick <= 1'b0;
+      repeat (200) @(posedge clk);
+
+      obs_read(REG_IRQ_RAW, raw);
+      obs_read(REG_MEAS_STATUS, status);
+      obs_read(REG_RING0 + RING_WR, index);
+      first = ring_record(MeasBase, 0);
+      second = ring_record(MeasBase, 1);
+      if (first[7:0] != 8'h01 || first[63:32] != 32'd0)
+        fail($sformatf("gap %0d: first record %h, expected epoch 0", gap, first));
+      if (status[0]) fail($sformatf("gap %0d: MEAS_STATUS %h, epoch still open", gap, status));
+      if (!raw[2]) begin
+        outcome = 2;
+        if (index[16:0] != 17'd2 || first[8] || second[7:0] != 8'h01 || second[63:32] != 32'd1 || second[8] ||
+            status[1])
+          fail($sformatf("gap %0d: tick not dropped, but %0d records, %h and %h, MEAS_STATUS %h", gap, index[16:0],
+                         first, second, status));
+      end else begin
+        outcome = first[8] ? 0 : 1;
+        if (index[16:0] != 17'd1) fail($sformatf("gap %0d: tick dropped, but %0d records", gap, index[16:0]));
+        if (first[8] == status[1])
+          fail($sformatf("gap %0d: dropped tick in the record %0d times and in MEAS_STATUS %0d times, expected once",
+                         gap, first[8], status[1]));
+
+        // The next epoch record carries a flag left in MEAS_STATUS and clears it
+        pulse_epoch_tick();
+        repeat (200) @(posedge clk);
+        obs_read(REG_MEAS_STATUS, status);
+        obs_read(REG_RING0 + RING_WR, index);
+        second = ring_record(MeasBase, 1);
+        if (index[16:0] != 17'd2 || second[7:0] != 8'h01 || second[63:32] != 32'd1 || second[8] != (outcome == 1) ||
+            status[1])
+          fail($sformatf("gap %0d: after a third tick %0d records, second %h (bit 8 expected %0d), MEAS_STATUS %h", gap,
+                         index[16:0], second, outcome == 1, status));
+      end
+      $display("[%0t] gap %0d: second tick %s", $time, gap, outcome_name[outcome]);
+      if (outcome < phase) fail($sformatf("gap %0d: second tick %s after a shorter gap gave %s", gap,
+                                          outcome_name[outcome], outcome_name[phase]));
+      phase = outcome;
+      outcomes[outcome]++;
+    end
+    $display("[%0t] %0d gaps with the drop in the record, %0d in MEAS_STATUS, %0d accepted, %0d drops in the load cycle",
+             $time, outcomes[0], outcomes[1], outcomes[2], obs_drop_at_load);
+    if (outcomes[0] == 0 || outcomes[2] == 0) fail("the sweep did not span the open epoch");
+    if (obs_drop_at_load == 0) fail("no tick was dropped in the cycle in which its epoch record was loaded");
+    $display("[%0t] obs_drop_load done", $time);
+  endtask
+
   // AGC statistics model: counts of the open window, expected windows in order
   bit agc_on = 1'b0;
   int agc_bits = 4;
@@ -1696,6 +2033,8 @@
       "obs_irq_drop_short": obs_irq_drop_sec();
       "obs_overrun": obs_overrun();
       "obs_time_mark": obs_time_mark();
+      "obs_mark_enable": obs_mark_enable();
+      "obs_drop_load": obs_drop_load();
       "obs_agc": obs_agc();
       "obs_fine_boc_r2": obs_fine_boc_r2();
       "obs_fine_abort": obs_fine_abort();
