@@ -75,8 +75,10 @@ export TNS_END_PERCENT ?= 100
 # Let hold repair at clock tree synthesis add buffers up to a larger share of the instances than the
 # 20 % of OpenROAD (syn/cts_repair.tcl). Under the hold budget between units the reduced itz_trk
 # stopped at that limit with 7,011 buffers and -26.8 ps left on the write data of its latch register
-# file and 3.4 ns of total shortfall, which its last 233 buffers had cut by 1.8 ns.
+# file and 3.4 ns of total shortfall, which its last 233 buffers had cut by 1.8 ns. itz_meas stopped
+# there with 2,069 buffers and every endpoint between 1.4 ps and the 5 ps margin.
 HOLD_BUFFER_PERCENT_itz_trk = 30
+HOLD_BUFFER_PERCENT_itz_meas = 40
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export SKIP_CTS_REPAIR_TIMING = 1

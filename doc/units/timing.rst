@@ -1358,14 +1358,14 @@ the layout does not cover the hold of its paths to other units.
      - 656.3 / 24.4
      - 1,121.5 / -1.8 (fails)
      - 38 min, 4,676 MB
-   * - ``itz_code``, former port delays
-     - 18,451 and 6 macros
+   * - ``itz_code``
+     - 18,603 and 6 macros
      - 40,516
-     - 0 unrouted nets of 18,876
+     - 0 unrouted nets of 19,028
      - 0
-     - 307.1 / 41.0
-     - 938.3 / 4.1
-     - 36 min, 12,132 MB
+     - 302.5 / 40.3
+     - 937.4 / 4.4
+     - 49 min, 11,483 MB
    * - ``itz_sync``, former port delays
      - 33,084 and 13 macros
      - 27,600
@@ -1431,9 +1431,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_fe``
      - 200, 3
      - 2,813, 166, 135, 5, 1, 1, 0
-   * - ``itz_code``, former port delays
-     - 960, 1
-     - 5,397, 676, 432, 8, 0
+   * - ``itz_code``
+     - 1,112, 1
+     - 5,347, 625, 416, 10, 2, 2, 0
    * - ``itz_sync``, former port delays
      - 3,470, 4
      - 9,540, 1,538, 1,106, 48, 0
@@ -1461,8 +1461,10 @@ after the clock. Hold repair left it above its 5 ps margin on the estimated
 wires, and the routed wires took the rest. The worst WC hold slack fell from
 58.8 to 24.4 ps for the same reason.
 
-``itz_code`` and ``itz_fe`` passed with the macro clock drivers under the
-former port delays (Macro clock pins below).
+``itz_code`` passes with the macro clock drivers under the present port
+delays, with 152 hold buffers more than under the former ones. ``itz_code``
+and ``itz_fe`` passed with the macro clock drivers under the former port
+delays (Macro clock pins below).
 Without them its clock tree stage needed 2,468 hold buffers at the 5 ps
 margin and stopped at the buffer limit of hold repair twice with 20 ps, at
 best with -86.1 ps left on the write data of the secondary mask register
