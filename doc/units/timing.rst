@@ -1489,6 +1489,15 @@ tree synthesis added 637 hold buffers and global routing 18, and the router
 violations went 1,382, 79, 49, 0. The routed wires therefore took about 40
 ps of the margin at these pins.
 
+``itz_meas`` (RTL of ``c6344a7``) has no layout under the present port
+delays. Before repair 1,262 of its endpoints missed hold at BC by up to 26.8
+ps, most of them on paths from an input, and the clock tree stage stopped at
+the limit of 20 % of the instances in hold buffers (2,069), with every
+endpoint at 1.4 ps or more but inside the 5 ps margin. The second layout,
+with a limit of 40 % (``HOLD_BUFFER_PERCENT_itz_meas``), has not been run,
+because the machine had no time left for it before the layouts were closed.
+The ``itz_meas`` row above is that of the former port delays.
+
 ``itz_meas`` and ``itz_fe`` had passed before with the port delays against
 the ``clk`` port. The 5 % minimum input delay was then short of the hold
 requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
