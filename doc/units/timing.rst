@@ -1490,13 +1490,12 @@ violations went 1,382, 79, 49, 0. The routed wires therefore took about 40
 ps of the margin at these pins.
 
 ``itz_meas`` (RTL of ``c6344a7``) has no layout under the present port
-delays. Before repair 1,262 of its endpoints missed hold by up to 26.8 ps
-(against 1,067 buffers in all under the former delays), and the clock tree
-stage stopped at
+delays. Before repair 1,262 of its endpoints missed hold by up to 26.8 ps,
+and the clock tree stage stopped at
 the limit of 20 % of the instances in hold buffers (2,069), with every
 endpoint at 1.4 ps or more but inside the 5 ps margin. The second layout,
 with a limit of 40 % (``HOLD_BUFFER_PERCENT_itz_meas``), has not been run,
-because the machine had no time left for it before the layouts were closed.
+because the layout of ``itz_trk`` ran until the layouts were closed.
 The ``itz_meas`` row above is that of the former port delays.
 
 ``itz_meas`` and ``itz_fe`` had passed before with the port delays against
