@@ -1374,14 +1374,15 @@ the layout does not cover the hold of its paths to other units.
      - 175.3 / 48.0
      - 1,071.8 / 4.5
      - 58 min of detailed routing, 14,532 MB
-   * - ``itz_trk``, reduced (one lane, four channels), former port delays
-     - 39,762 and 32 macros
-     - 18,695
-     - 0 unrouted nets of 41,778
+   * - ``itz_trk``, reduced (one lane, four channels), 30 % hold buffer
+       limit
+     - 42,272 and 32 macros
+     - 18,474
+     - 0 unrouted nets of 44,188
      - 0
-     - 473.7 / 57.6
-     - 677.8 / 0.9
-     - 31 min, 13,717 MB
+     - 347.3 / 40.8
+     - 619.0 / 2.5
+     - 86 min from clock tree synthesis, 13,523 MB
    * - ``itz_fft_dp``, sub-module of ``itz_fft``, former port delays
      - 31,181
      - 9,840
@@ -1437,9 +1438,9 @@ iteration of the detailed router, and every unit ends with none.
    * - ``itz_sync``, former port delays
      - 3,470, 4
      - 9,540, 1,538, 1,106, 48, 0
-   * - ``itz_trk``, reduced, former port delays
-     - 5,723, 0
-     - 9,826, 1,164, 660, 21, 5, 5, 0
+   * - ``itz_trk``, reduced
+     - 7,797, 1,052
+     - 11,671, 2,162, 1,741, 474, 395, 347, 220, 190, 86, 83, 59, 14, 14, 0
    * - ``itz_fft_dp``, former port delays
      - 515, 9
      - 3,453, 218, 74, 4, 4, 0
@@ -1506,8 +1507,14 @@ clock tree synthesis), and hold repair put delay buffers on them (``itz_meas``
 margin the clock tree stage of ``itz_meas`` stopped at the buffer limit, which
 is why the margin is 5 ps.
 
-``itz_trk`` passes at its reduced size with the stock clock tree, with
-0.9 ps of hold slack left at BC.
+``itz_trk`` (RTL of ``4548890``) passes at its reduced size with the stock
+clock tree under the present port delays, with 2.5 ps of hold slack left at
+BC. Its first layout stopped in clock tree synthesis at the limit of 20 % of
+the instances in hold buffers (7,011), with -26.8 ps left on the write data
+of the latch register file. The second layout was resumed from the placed
+design of the first with a limit of 30 % (``HOLD_BUFFER_PERCENT_itz_trk``,
+``syn/cts_repair.tcl``), and its wall time counts from clock tree synthesis.
+The first run took 19 minutes up to that point.
 
 ``itz_fft_dp`` passes at full size and width with the stock clock tree. Its
 worst setup path at WC runs from the ``twiddle`` input into a butterfly
