@@ -1460,7 +1460,9 @@ the input buffer to the read address of a sample ring register file
 input now carries its own hold margin, because the input may change 27 ps
 after the clock. Hold repair left it above its 5 ps margin on the estimated
 wires, and the routed wires took the rest. The worst WC hold slack fell from
-58.8 to 24.4 ps for the same reason.
+58.8 to 24.4 ps for the same reason. This layout ran with the 5 ps margin.
+The 15 ps margin of ``HOLD_SLACK_MARGIN_itz_fe`` has not been run, because
+the layouts were closed before it.
 
 ``itz_code`` passes with the macro clock drivers under the present port
 delays, with 152 hold buffers more than under the former ones. ``itz_code``
