@@ -62,12 +62,28 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 
 # Hold repair at both corners with 5 ps of margin, because repair works on estimated parasitics and
 # the routed wires of itz_meas took 0.2 ps more than it left with none. itz_rsmp takes 20 ps, because
-# its routed wires took 12 ps more at BC on the data inputs of its RAM macros. A 20 ps margin stops
-# the clock tree synthesis of itz_code and itz_meas at the buffer limit of hold repair.
+# its routed wires took 12 ps more at BC on the data inputs of its RAM macros. itz_fe takes 15 ps,
+# because its routed wires took at least 6.8 ps more at BC on the read addresses of its register files,
+# which come straight from an input. A 20 ps margin stops the clock tree synthesis of itz_code and
+# itz_meas at the buffer limit of hold repair.
 HOLD_SLACK_MARGIN_itz_rsmp = 20
+HOLD_SLACK_MARGIN_itz_fe = 15
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),5)
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT ?= 100
+
+# Let hold repair at clock tree synthesis add buffers up to a larger share of the instances than the
+# 20 % of OpenROAD (syn/cts_repair.tcl). Under the hold budget between units the reduced itz_trk
+# stopped at that limit with 7,011 buffers and -26.8 ps left on the write data of its latch register
+# file and 3.4 ns of total shortfall, which its last 233 buffers had cut by 1.8 ns. itz_meas stopped
+# there with 2,069 buffers and every endpoint between 1.4 ps and the 5 ps margin.
+HOLD_BUFFER_PERCENT_itz_trk = 30
+HOLD_BUFFER_PERCENT_itz_meas = 40
+ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
+export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/cts_repair.tcl
+endif
 
 # Drive the clock pins of the macros from a buffer next to them (syn/cts_macro_clock.tcl), which
 # then runs the timing repair of the clock tree stage. Without the drivers the clock pins of the

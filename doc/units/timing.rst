@@ -5,8 +5,10 @@ Every unit is synthesized on its own with the OpenROAD flow scripts (Yosys
 through slang, settings in ``syn/config.mk``) and timed with OpenSTA on the
 synthesized netlist.
 The clock is 425 MHz (2,353 ps) with 50 ps of uncertainty, and every data
-port carries 30 % of the period as maximum and 5 % as minimum external delay
-(``syn/constraint.sdc``). Clocks are ideal and no wire load is applied, because
+port carries 30 % of the period as maximum external delay
+(``syn/constraint.sdc``). The minimum delays are 27 ps at an input and 23 ps
+at an output, which gives the whole hold margin of a path between two units
+to the receiving unit (Hold between units, under Layout). Clocks are ideal and no wire load is applied, because
 placement and hold repair come later in the layout flow. The only timing
 exception is the false path from the asynchronous ``time_mark`` input, which
 enters through ``itz_sync2``.
@@ -18,7 +20,7 @@ sit in the neighbouring units on the same clock tree, so they see the clock
 at about the insertion delay of the flip-flops inside. While the clock is ideal
 the reference pin has no latency, and synthesis timing is the same as against
 the port. After clock tree synthesis the reference pin carries the propagated
-latency of its own corner, so the 5 % minimum input delay is measured from
+latency of its own corner, so the minimum input delay is measured from
 the same point as the capturing flip-flops, and the skew between the reference
 flip-flop and the others is left to the clock uncertainty and hold repair.
 Against the ``clk`` port the inputs of ``itz_sync`` missed hold by up to
@@ -707,6 +709,71 @@ finished layout with::
 Wall time and peak memory come from ``/usr/bin/time -v`` around the flow
 (the peak is that of its largest process).
 
+Hold between units
+~~~~~~~~~~~~~~~~~~
+
+A path from a register of one unit to a register of another is cut at the
+port, and the layout of each unit repairs only its own side. The minimum
+port delays of ``syn/constraint.sdc`` are chosen so that the two sides add
+up to the stitched path, and the receiving unit carries its whole hold
+margin.
+
+* An input may change 27 ps after the clock. That is the fastest clock-to-Q
+  at BC of anything that can drive a unit port, with no credit for logic
+  behind it. The ``DFFHQNx1`` of the flow gives 27.1 ps at an ideal clock
+  edge with no load (32.2 ps at the first point of its NLDM table), the
+  larger flip-flops more, and the RAM and register file macros 218 ps.
+* An output must hold for those same 27 ps and no longer. OpenSTA subtracts
+  the 50 ps clock uncertainty in the hold check of an output port as well,
+  so the minimum output delay is 50 - 27 = 23 ps. A flip-flop that drives
+  an output directly passes at an ideal clock with 0.1 ps to spare.
+
+The receiving unit therefore buffers every path from an input on which the
+logic does not cover the hold time of the capturing register and the clock
+uncertainty beyond those 27 ps. The maximum delays stay at 30 % of the
+period. The former minimum delays were 5 % of the period (118 ps) at inputs
+and outputs alike, so each side assumed 118 ps of the other, and no layout
+repaired a short path between units.
+
+The example path runs from ``post_valid_reg`` of ``itz_meas`` through
+``epoch_post_valid`` and one AND gate to ``post_reg`` of the tracking
+scheduler, a ``DFFHQNx1``, an ``AND2x2`` and a ``DFFHQNx1`` with no wire.
+``syn/hold_budget/`` holds it as a stitched netlist and as its two sides,
+and times it with OpenSTA on the BC libraries of the flow::
+
+   sta -no_init -no_splash -exit syn/hold_budget/hold_budget.tcl
+
+``SDC_FILE`` selects another SDC, for example the former one from git. The
+script is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold slack at BC (ps)
+     - Stitched, ideal clocks
+     - Sending side (``epoch_post_valid`` output)
+     - Receiving side (``epoch_post_valid`` input)
+   * - Minimum delays of 118 ps at inputs and outputs
+     - -14.1
+     - 94.8
+     - 70.6
+   * - 27 ps at inputs, 23 ps at outputs
+     - -14.1
+     - 0.1
+     - -20.1
+
+Under the former delays both sides passed a path that fails stitched. Under
+the present ones the receiving side fails by 6 ps more than the stitched
+path, because it takes the fastest clock-to-Q of the table instead of the
+29.2 ps of this flip-flop with its load, so the layout of the receiving unit
+must repair it.
+
+A path between two units is covered when both units are laid out under these
+delays, and then only for a clock skew between the two units within the 50 ps
+uncertainty. The units in Layout results whose figures come from the former
+delays do not cover their paths to other units, and the stitched top has not
+been timed with propagated clocks.
+
 Reduced sizes
 ~~~~~~~~~~~~~
 
@@ -1056,8 +1123,8 @@ unit (``itz_fft_fifo`` for the ``itz_fifo`` output buffer of ``itz_fft``, in
 default of every parameter that has no ``PARAMS`` line. Those defaults are
 the full size and, for ``HIGH_DYNAMIC``, the high-dynamic build.
 
-Every port of a sub-module carries the same 30 % and 5 % external delays as
-the port of a unit, although most of its neighbours are other sub-modules of
+Every port of a sub-module carries the same external delays as the port of
+a unit, although most of its neighbours are other sub-modules of
 the same unit. A path that crosses between two sub-modules without a register
 is therefore timed against less of the period than it has in the unit.
 
@@ -1233,10 +1300,10 @@ The layout settings in ``syn/config.mk`` are these.
      - M4 and M5, at least two tracks apart
    * - Hold repair
      - both corners, 5 ps margin beyond the clock uncertainty, 20 ps for
-       ``itz_rsmp`` (``HOLD_SLACK_MARGIN_itz_rsmp``)
+       ``itz_rsmp`` and 15 ps for ``itz_fe`` (``HOLD_SLACK_MARGIN_<design>``)
    * - Macro clock drivers
      - one buffer next to the clock pins of every macro after clock tree
-       synthesis, ``itz_code`` and ``itz_fe`` only
+       synthesis, ``itz_code``, ``itz_fe`` and ``itz_rsmp`` only
        (``MACRO_CLOCK_DRIVERS_<design>``, ``syn/cts_macro_clock.tcl``)
 
 Layout results
@@ -1248,7 +1315,13 @@ detailed routing, with parasitics extracted from the routed wires and the
 settings and SDC above. Cells are counted without fill and tap cells, and
 include the buffers added in the layout. Wall time and peak memory are those
 of the flow run (``/usr/bin/time -v``), on an 8-core machine that was also
-running synthesis and simulation jobs with a load average of 15 to 22.
+running synthesis and simulation jobs with a load average of 15 to 22. The
+layouts under the present port delays ran with ``NUM_CORES=4``.
+
+A row marked "former port delays" comes from a layout under the minimum
+delays of 5 % of the period (118 ps) at inputs and outputs, before the hold
+budget of Hold between units. Those figures hold for the unit on its own, but
+the layout does not cover the hold of its paths to other units.
 
 .. list-table::
    :header-rows: 1
@@ -1261,7 +1334,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - WC setup / hold slack (ps)
      - BC setup / hold slack (ps)
      - Wall time, peak memory
-   * - ``itz_meas``
+   * - ``itz_meas``, former port delays
      - 10,865
      - 3,348
      - 0 unrouted nets of 11,648
@@ -1269,7 +1342,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 781.3 / 58.9
      - 1,174.6 / 4.1
      - 21 min, 6,899 MB
-   * - ``itz_rsmp``, macro clock drivers
+   * - ``itz_rsmp``, macro clock drivers, former port delays
      - 6,751 and 8 macros
      - 69,372
      - 0 unrouted nets of 7,165
@@ -1278,22 +1351,22 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 902.5 / -13.0 (fails)
      - 54 min, 13,305 MB
    * - ``itz_fe``
-     - 10,386 and 4 macros
-     - 6,051
-     - 0 unrouted nets of 10,653
+     - 10,274 and 4 macros
+     - 6,009
+     - 0 unrouted nets of 10,535
      - 0
-     - 584.3 / 58.8
-     - 1,096.1 / 3.9
-     - 13 min, 5,400 MB
+     - 656.3 / 24.4
+     - 1,121.5 / -1.8 (fails)
+     - 38 min, 4,676 MB
    * - ``itz_code``
-     - 18,451 and 6 macros
+     - 18,603 and 6 macros
      - 40,516
-     - 0 unrouted nets of 18,876
+     - 0 unrouted nets of 19,028
      - 0
-     - 307.1 / 41.0
-     - 938.3 / 4.1
-     - 36 min, 12,132 MB
-   * - ``itz_sync``
+     - 302.5 / 40.3
+     - 937.4 / 4.4
+     - 49 min, 11,483 MB
+   * - ``itz_sync``, former port delays
      - 33,084 and 13 macros
      - 27,600
      - 0 unrouted nets of 34,352
@@ -1301,15 +1374,16 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 175.3 / 48.0
      - 1,071.8 / 4.5
      - 58 min of detailed routing, 14,532 MB
-   * - ``itz_trk``, reduced (one lane, four channels)
-     - 39,762 and 32 macros
-     - 18,695
-     - 0 unrouted nets of 41,778
+   * - ``itz_trk``, reduced (one lane, four channels), 30 % hold buffer
+       limit
+     - 42,272 and 32 macros
+     - 18,474
+     - 0 unrouted nets of 44,188
      - 0
-     - 473.7 / 57.6
-     - 677.8 / 0.9
-     - 31 min, 13,717 MB
-   * - ``itz_fft_dp``, sub-module of ``itz_fft``
+     - 347.3 / 40.8
+     - 619.0 / 2.5
+     - 86 min from clock tree synthesis, 13,523 MB
+   * - ``itz_fft_dp``, sub-module of ``itz_fft``, former port delays
      - 31,181
      - 9,840
      - 0 unrouted nets of 31,488
@@ -1317,7 +1391,7 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 17.2 / 56.2
      - 829.1 / 1.2
      - 63 min, 10,172 MB
-   * - ``itz_fft_twiddle``, sub-module of ``itz_fft``
+   * - ``itz_fft_twiddle``, sub-module of ``itz_fft``, former port delays
      - 23,048
      - 7,238
      - 0 unrouted nets of 23,007
@@ -1326,13 +1400,13 @@ running synthesis and simulation jobs with a load average of 15 to 22.
      - 1,354.8 / 4.5
      - 36 min, 8,381 MB
    * - ``itz_fft_ctrl``, sub-module of ``itz_fft``
-     - 2,042
+     - 2,041
      - 609
      - 0 unrouted nets of 2,049
      - 0
-     - 808.5 / 61.2
-     - 850.4 / 5.3
-     - 10 min, 3,228 MB
+     - 807.8 / 29.1
+     - 850.1 / 5.4
+     - 12 min, 1,996 MB
 
 Every data port of these units carries a minimum and a maximum delay (1,736
 of ``itz_trk``, 1,430 ports of ``itz_meas``, 385 of ``itz_rsmp``, 655 of
@@ -1349,36 +1423,51 @@ iteration of the detailed router, and every unit ends with none.
    * - Unit
      - Hold buffers (clock tree, global routing)
      - Router violations per iteration
-   * - ``itz_meas``
+   * - ``itz_meas``, former port delays
      - 1,067, 0
      - 2,157, 229, 74, 4, 4, 0
-   * - ``itz_rsmp``
+   * - ``itz_rsmp``, former port delays
      - 637, 18
      - 1,382, 79, 49, 0
    * - ``itz_fe``
-     - 192, 0
-     - 2,309, 205, 119, 20, 0
+     - 200, 3
+     - 2,813, 166, 135, 5, 1, 1, 0
    * - ``itz_code``
-     - 960, 1
-     - 5,397, 676, 432, 8, 0
-   * - ``itz_sync``
+     - 1,112, 1
+     - 5,347, 625, 416, 10, 2, 2, 0
+   * - ``itz_sync``, former port delays
      - 3,470, 4
      - 9,540, 1,538, 1,106, 48, 0
    * - ``itz_trk``, reduced
-     - 5,723, 0
-     - 9,826, 1,164, 660, 21, 5, 5, 0
-   * - ``itz_fft_dp``
+     - 7,797, 1,052
+     - 11,671, 2,162, 1,741, 474, 395, 347, 220, 190, 86, 83, 59, 14, 14, 0
+   * - ``itz_fft_dp``, former port delays
      - 515, 9
      - 3,453, 218, 74, 4, 4, 0
-   * - ``itz_fft_twiddle``
+   * - ``itz_fft_twiddle``, former port delays
      - 76, 1
      - 3,864, 378, 209, 15, 1, 1, 0
    * - ``itz_fft_ctrl``
      - 175, 0
-     - 587, 42, 20, 1, 1, 0
+     - 527, 99, 59, 3, 0
 
-``itz_code`` and ``itz_fe`` pass with the macro clock drivers (Macro clock
-pins below).
+``itz_fe`` (RTL of ``253bd6a``, with the shared wipe-off mixer
+``itz_wipe_mix``) misses hold at BC by 1.8 ps under the present port delays.
+The path runs from the ``ring_rd_addr[4]`` input through two hold buffers and
+the input buffer to the read address of a sample ring register file
+(``g_bank[1].u_bank.g_row[0].g_col[0].g_m.u_macro/raddr_in[4]``), and
+``raddr_in[3]`` of the same macro follows at -1.2 ps. Such a path from an
+input now carries its own hold margin, because the input may change 27 ps
+after the clock. Hold repair left it above its 5 ps margin on the estimated
+wires, and the routed wires took the rest. The worst WC hold slack fell from
+58.8 to 24.4 ps for the same reason. This layout ran with the 5 ps margin.
+The 15 ps margin of ``HOLD_SLACK_MARGIN_itz_fe`` has not been run, because
+the layouts were closed before it.
+
+``itz_code`` passes with the macro clock drivers under the present port
+delays, with 152 hold buffers more than under the former ones. ``itz_code``
+and ``itz_fe`` passed with the macro clock drivers under the former port
+delays (Macro clock pins below).
 Without them its clock tree stage needed 2,468 hold buffers at the 5 ps
 margin and stopped at the buffer limit of hold repair twice with 20 ps, at
 best with -86.1 ps left on the write data of the secondary mask register
@@ -1403,6 +1492,15 @@ tree synthesis added 637 hold buffers and global routing 18, and the router
 violations went 1,382, 79, 49, 0. The routed wires therefore took about 40
 ps of the margin at these pins.
 
+``itz_meas`` (RTL of ``c6344a7``) has no layout under the present port
+delays. Before repair 1,262 of its endpoints missed hold by up to 26.8 ps,
+and the clock tree stage stopped at
+the limit of 20 % of the instances in hold buffers (2,069), with every
+endpoint at 1.4 ps or more but inside the 5 ps margin. The second layout,
+with a limit of 40 % (``HOLD_BUFFER_PERCENT_itz_meas``), has not been run,
+because the layout of ``itz_trk`` ran until the layouts were closed.
+The ``itz_meas`` row above is that of the former port delays.
+
 ``itz_meas`` and ``itz_fe`` had passed before with the port delays against
 the ``clk`` port. The 5 % minimum input delay was then short of the hold
 requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
@@ -1411,8 +1509,14 @@ clock tree synthesis), and hold repair put delay buffers on them (``itz_meas``
 margin the clock tree stage of ``itz_meas`` stopped at the buffer limit, which
 is why the margin is 5 ps.
 
-``itz_trk`` passes at its reduced size with the stock clock tree, with
-0.9 ps of hold slack left at BC.
+``itz_trk`` (RTL of ``4548890``) passes at its reduced size with the stock
+clock tree under the present port delays, with 2.5 ps of hold slack left at
+BC. Its first layout stopped in clock tree synthesis at the limit of 20 % of
+the instances in hold buffers (7,011), with -26.8 ps left on the write data
+of the latch register file. The second layout was resumed from the placed
+design of the first with a limit of 30 % (``HOLD_BUFFER_PERCENT_itz_trk``,
+``syn/cts_repair.tcl``), and its wall time counts from clock tree synthesis.
+The first run took 19 minutes up to that point.
 
 ``itz_fft_dp`` passes at full size and width with the stock clock tree. Its
 worst setup path at WC runs from the ``twiddle`` input into a butterfly
@@ -1501,10 +1605,10 @@ Macro clock drivers in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The drivers are switched on per unit in ``syn/config.mk``
-(``MACRO_CLOCK_DRIVERS_itz_code`` and ``_itz_fe``). A unit without a line,
-with or without macros, gets the stock clock tree stage. ``itz_rsmp`` keeps
-the stock tree with which its layout passes, although the drivers save it 57
-hold buffers up to clock tree synthesis.
+(``MACRO_CLOCK_DRIVERS_itz_code``, ``_itz_fe`` and ``_itz_rsmp``). A unit
+without a line, with or without macros, gets the stock clock tree stage.
+``itz_rsmp`` takes them because its layout with the stock tree missed BC hold
+by 20.7 ps, against 13.0 ps with the drivers.
 ``itz_sync`` and the reduced ``itz_trk`` keep the stock tree, because there
 the drivers cost hold buffers, and the sub-modules of
 ``itz_fft``, ``itz_cacq``, ``itz_loop`` and ``itz_host`` have not been run
