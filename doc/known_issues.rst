@@ -43,14 +43,20 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- ``top_terr:boc_mem_r32`` (``make test-long``, ``RUN_TIMEOUT=30000
-  scripts/run_tests.sh top_terr:boc_mem_r32``) has not run to its epochs at
-  240.7 and 244.7 ms after the collection, because its 144 million cycles
-  take close to three hours.
-- ``top:boc_mem_r32``, ``top_terr:boc_mem_r8``, ``top:boc_rate_pos_long``
-  and ``top_terr:boc_rate_pos_long`` (``make test-long``) have not been run
-  with the present epochs and the derived Doppler bound, because each takes
-  20 million cycles or more.
+- ``top:boc_mem_r32`` (``make test-long``) has not been run with the
+  present epochs and the derived Doppler bound, because its 144 million
+  cycles take about three hours.
+- ``make pnr U=fe`` misses BC hold by 1.8 ps on ``ring_rd_addr`` into the
+  sample ring register file under the 27 ps minimum input delay, because
+  the routed wires took more than the 5 ps repair margin (first of two
+  attempts, the 15 ps margin has not been run).
+- ``make pnr U=meas`` has no layout under the present port delays, because
+  clock tree synthesis stopped at the 20 % hold buffer limit (the 40 %
+  limit has not been run).
+- ``itz_sync``, ``itz_rsmp``, ``itz_fft_dp`` and ``itz_fft_twiddle`` have
+  layout figures only under the former minimum port delays, which do not
+  cover hold on paths between units, and the stitched top has not been
+  timed with propagated clocks.
 - The memory-code CI cases ``top:boc_rate_pos``, ``top_terr:boc_rate_pos``
   and ``top:boc_rate_neg`` take 367 to 428 CPU seconds with coverage, over
   the 5 minutes per case that CI aims at (``COVERAGE=1 scripts/run_tests.sh
