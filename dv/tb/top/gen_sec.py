@@ -14,6 +14,7 @@ sys.path.insert(0, HERE)
 
 from itz_model import fe, siggen, track  # noqa: E402
 import gen_boc  # noqa: E402
+import gen_top_acq  # noqa: E402
 import sync_model  # noqa: E402
 import trk_model  # noqa: E402
 
@@ -99,15 +100,6 @@ def symbol_nominal(cn0_dbhz, samples, shift):
     return int(amplitude * 2.0 * 31.0 / 2 ** FE_SHIFT * 15.0 * samples) >> shift
 
 
-def write_lines(path, lines):
-    with open(path, "w") as handle:
-        handle.write("".join(line + "\n" for line in lines))
-
-
-def apb_lines(writes):
-    return [f"{address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes]
-
-
 def main(out_dir, name, target="hd"):
     if name in BOC_CASES:
         return gen_boc.build(out_dir, name, BOC_CASES[name], target)
@@ -160,7 +152,7 @@ def main(out_dir, name, target="hd"):
     if_hz = if_word * RATE / 2.0 ** 32
     fe_i, fe_q, _ = siggen.generate([signal], RATE, run_samples, bits=4, if_hz=if_hz, seed=case["seed"],
                                     noise_lsb=NOISE_LSB)
-    write_lines(os.path.join(out_dir, "samples.hex"), [f"{int(i) & 15:x} {int(q) & 15:x}" for i, q in zip(fe_i, fe_q)])
+    gen_boc.write_lines(os.path.join(out_dir, "samples.hex"), [f"{int(i) & 15:x} {int(q) & 15:x}" for i, q in zip(fe_i, fe_q)])
     out = fe.front_end(fe_i, fe_q, BITS_MODE, FE_SHIFT, if_word)
     packed = ((out[:, 0] & 15) << 4 | (out[:, 1] & 15)).astype(np.int64)
 
@@ -171,7 +163,7 @@ def main(out_dir, name, target="hd"):
     setup += [(CODE_LEN, CODE_LEN_CHIPS), (CODE_SEC_LEN, SEC_LEN), (CODE_SEC0, SEC_MASK)]
     claim = sum(1 << ch for ch in case["channels"])
     setup += [(OWN_CLAIM, claim & 0xFFFFFFFF), (OWN_CLAIM + 4, claim >> 32)]
-    write_lines(os.path.join(out_dir, "setup.apb"), apb_lines(setup))
+    gen_top_acq.write_apb(os.path.join(out_dir, "setup.apb"), setup)
 
     # Hold-mode starts at the signal's carrier and code terms, secondary index offset per channel
     code_freq = track.code_freq_word(signal.chip_rate * (1.0 + signal.doppler_hz / siggen.L1_HZ), RATE)
@@ -185,7 +177,7 @@ def main(out_dir, name, target="hd"):
         writes = [(address, data | index << 16 if address == base + 0x20 else data) for address, data in writes]
         starts += writes
         channels.append((channel, index, offset))
-    write_lines(os.path.join(out_dir, "start.apb"), apb_lines(starts))
+    gen_top_acq.write_apb(os.path.join(out_dir, "start.apb"), starts)
 
     # Truth: each secondary period of the signal, its first sample and its data bit
     truth = []
@@ -256,9 +248,9 @@ def main(out_dir, name, target="hd"):
         for k, value in enumerate(symbols):
             word |= (value & 0xFFFF) << (128 + 16 * k)
         lines.append(f"{word:064x}")
-    write_lines(os.path.join(out_dir, "sec_records.hex"), lines)
-    write_lines(os.path.join(out_dir, "sec_truth.txt"), [f"{sample} {bit}" for sample, bit in truth])
-    write_lines(os.path.join(out_dir, "sec_expect.txt"), [f"{key} {value}" for key, value in expect.items()])
+    gen_boc.write_lines(os.path.join(out_dir, "sec_records.hex"), lines)
+    gen_boc.write_lines(os.path.join(out_dir, "sec_truth.txt"), [f"{sample} {bit}" for sample, bit in truth])
+    gen_boc.write_lines(os.path.join(out_dir, "sec_expect.txt"), [f"{key} {value}" for key, value in expect.items()])
     print(f"gen_sec: {len(records)} model records, {len(truth)} secondary periods of truth, about "
           f"{run_samples * 12 / 1e6:.2f} M cycles")
     return status
