@@ -61,12 +61,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 
 # Hold repair at both corners with 5 ps of margin, because repair works on estimated parasitics and
-# the routed wires of itz_meas took 0.2 ps more than it left with none. itz_rsmp takes 20 ps, because
-# its routed wires took 12 ps more at BC on the data inputs of its RAM macros. itz_fe takes 15 ps,
+# the routed wires of itz_meas took 0.2 ps more than it left with none. itz_rsmp takes 45 ps, because
+# its routed wires took about 40 ps of a 20 ps margin at BC on the data inputs of its RAM macros. itz_fe takes 15 ps,
 # because its routed wires took at least 6.8 ps more at BC on the read addresses of its register files,
 # which come straight from an input. A 20 ps margin stops the clock tree synthesis of itz_code and
 # itz_meas at the buffer limit of hold repair.
-HOLD_SLACK_MARGIN_itz_rsmp = 20
+HOLD_SLACK_MARGIN_itz_rsmp = 45
 HOLD_SLACK_MARGIN_itz_fe = 15
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),5)
 export SETUP_SLACK_MARGIN ?= 0
