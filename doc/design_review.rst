@@ -392,7 +392,7 @@ open, and stands in the known issues of the README.
      - ``SYNC_CFG`` and loop coefficient registers 0 to 2 of every set read back undefined bits written as one.
      - minor
      - The read-back mask keeps 0x1FFC0F7F of ``SYNC_CFG`` and 0x3FFFFFFF of those coefficient registers.
-     - ``top:regs`` and ``top_terr:regs`` (every RW register written with all ones), which fail on the old design (13 registers).
+     - ``top:regs`` and ``top_terr:regs`` (the global RW registers, the ring base and read index registers and ``CODE_SLOT`` written with all ones), which fail on the old design (13 registers).
    * - C43
      - The measurement checker required ``MEAS_STATUS[1]`` after every dropped tick, but a tick dropped in the cycle in which the epoch record is loaded is carried by that record (bit 8), and the load clears the sticky flag, as the interface specifies.
      - minor

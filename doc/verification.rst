@@ -739,8 +739,9 @@ Tests
    * - ``regs``
      - Access held open during reset, reads of ``ID``, ``BUILD`` and
        ``VERSION`` from the first cycle after reset, reset values of every
-       status and ring register, read-back of every read-write register with
-       two patterns and with all ones, which must read back as the defined
+       status and ring register, read-back of the global read-write registers,
+       the ring base and read index registers and ``CODE_SLOT`` with two
+       patterns and with all ones, which must read back as the defined
        bits only (``SYNC_CFG`` 0x1FFC0F7F, loop coefficient registers 0 to 2
        of every set 0x3FFFFFFF), ring size 0 to 16, code length range, all 16 byte-strobe
        patterns, 20 unmapped addresses (read and write), 28 read-only registers

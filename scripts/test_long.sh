@@ -13,6 +13,8 @@ cases="top:boc_mem_r32|
 top_terr:boc_mem_r32|
 top:boc_ca_r32|
 top_terr:boc_ca_r32|
+top:sec_boc25_long|
+top_terr:sec_boc25_long|
 top:e2e_ca|
 top_terr:e2e_ca|
 top:boc_mem_r8|
@@ -43,8 +45,6 @@ top:e2e_ca_edge|
 top_terr:acq_r8|
 top:obs_ca_r32|
 top_terr:boc_rate_neg|
-top:sec_boc25_long|
-top_terr:sec_boc25_long|
 top_terr:sec_boc3|
 sync:lowcn0_long|"
 

@@ -52,7 +52,8 @@ FFT clients (``itz_fft``)
 Client ``a`` is the coarse search and client ``f`` fine acquisition. A job is
 requested with ``job_valid``/``job_ready`` and its size, batch count and
 direction. ``job_log2n`` is L (6 to 14). ``job_batch`` is the number of
-transforms B (1 to 256, with B 2^L at most 16,384), and 0 is illegal. Input beats follow on ``in_valid``/``in_ready`` and output beats on
+transforms B (1 to 256, with B 2^L at most 16,384), and 0 is illegal.
+Input beats follow on ``in_valid``/``in_ready`` and output beats on
 ``out_valid``/``out_ready`` in the stream order of the interface
 specification. ``done`` pulses once per job after its last output beat is
 accepted. ``done`` and ``job_ready`` of the next job may be high in the same
@@ -193,7 +194,9 @@ Epoch latch (``itz_meas`` and ``itz_trk``)
 ``smp_count`` in that cycle. Two posts are at least 6 cycles apart, because
 ``itz_meas`` drops ticks until the last record of an epoch is taken, and that
 record follows ``epoch_mask_valid``, two cycles after the post, by at least
-two cycles. The dispatch bound of the lane scheduler relies on this spacing. A post before the previous epoch completed replaces its mask. ``itz_trk`` answers with one
+two cycles. The dispatch bound of the lane scheduler relies on this spacing.
+A post before the previous epoch completed replaces its mask. ``itz_trk``
+answers with one
 ``epoch_mask_valid`` pulse (channels active at ``S_e``) and then one
 ``latch_valid`` pulse per channel of that mask, with ``latch_ok`` low when
 the channel stopped before it reached ``S_e``. ``latch_rd_data`` (valid the

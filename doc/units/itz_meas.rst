@@ -141,9 +141,10 @@ and the number of cycles ``E - s`` from that strobe's cycle ``s``. Because strob
 in cycles ``E + 1`` and ``E + 2``. The unit keeps the index and age of the last
 two accepted strobes and picks the older one when the newer strobe is less
 than two cycles old. The offset saturates at 0xFFFF. Before the first accepted
-strobe after reset the record holds index 0 and offset 0xFFFF. A mark taken
-while the front end is disabled, or before its first accepted sample, has
-free index and offset fields.
+strobe after reset the record holds index 0 and offset 0xFFFF. Apart from
+that case, you must not rely on the index and offset of a mark taken while
+the front end is disabled or before its first accepted sample, which the
+interface leaves free.
 
 The synchronizer flops hold reset values in the first two cycles with
 ``rst_n`` high (``R`` and ``R + 1``). The edge detector therefore waits until
