@@ -1,10 +1,15 @@
 """Prompt sums of tracked channels at a given C/N0"""
 import math
 
-# Secondary code of slot 12 (25 chips, chip 0 in bit 0), as the testbench's code service returns it
+# Secondary codes as the testbench's code service returns them (chip 0 in bit 0): 25 chips in slot 12, five
+# chips in slot 5, whose windows across a data change include shifts of the code, and two chips in slot 2
 SLOT_25 = 12
 MASK_25 = 0x180E3A5
-CODES = {SLOT_25: (25, MASK_25)}
+SLOT_5 = 5
+MASK_5 = 0x03
+SLOT_2 = 2
+MASK_2 = 0x2
+CODES = {SLOT_25: (25, MASK_25), SLOT_5: (5, MASK_5), SLOT_2: (2, MASK_2)}
 
 SAMPLES_PER_MS = 16368
 SIGMA_1MS = 2000.0
@@ -57,16 +62,17 @@ class CaStream:
 
 
 class SecondaryStream:
-    """BOC(1,1) memory code with 4 ms prompts, 25-chip secondary code and a data symbol per code period. The
-    prompt t has secondary index (t + phase) % 25."""
+    """BOC(1,1) memory code with 4 ms prompts, the secondary code of a slot (25 chips unless given) and a data
+    symbol per secondary period. The prompt t has secondary index (t + phase) % S and lies in secondary period
+    (t + phase) // S, whose data bit first_bits can set."""
 
     def __init__(self, rng, channel, cn0, phase, first_sample=0, remove_at=None, slip_at=None, slip=0,
-                 data=True):
+                 data=True, slot=SLOT_25, first_bits=None):
         self.rng = rng
         self.channel = channel
-        self.slot = SLOT_25
+        self.slot = slot
         self.int_len = 1
-        self.length, self.mask = CODES[SLOT_25]
+        self.length, self.mask = CODES[slot]
         self.sigma = SIGMA_1MS * 0.75 * 2.0
         self.amp = amplitude(cn0, 4, self.sigma)
         self.phase = phase
@@ -75,12 +81,19 @@ class SecondaryStream:
         self.slip_at = slip_at
         self.slip = slip
         self.use_data = data
-        self.bits = {}
+        self.bits = dict(first_bits or {})
 
-    def prompt(self, t):
+    def position(self, t):
         position = t + self.phase
         if self.slip_at is not None and t >= self.slip_at:
             position += self.slip
+        return position
+
+    def index(self, t):
+        return self.position(t) % self.length
+
+    def prompt(self, t):
+        position = self.position(t)
         index = position % self.length
         symbol = position // self.length
         if symbol not in self.bits:

@@ -46,6 +46,9 @@ class Channel:
         self.index = 0
         self.locked = False
         self.disagree = 0
+        self.tests = 0
+        self.hits = 0
+        self.inverted = False
         # Running symbol
         self.summing = False
         self.total = 0
@@ -70,7 +73,6 @@ class Model:
         self.codes = codes
         self.channels = {}
         self.records = []
-        self.references = {}
         self.coverage = Counter()
 
     def set_config(self, cfg_word):
@@ -85,19 +87,6 @@ class Model:
         if number not in self.channels:
             self.channels[number] = Channel(number)
         return self.channels[number]
-
-    def reference(self, slot):
-        # Reference per hypothesis: R[j] = mask[(c + 1 + j) mod S]
-        if slot not in self.references:
-            length, mask = self.codes.get(slot, (0, 0))
-            table = []
-            for c in range(length):
-                word = 0
-                for j in range(length):
-                    word |= ((mask >> ((c + 1 + j) % length)) & 1) << j
-                table.append(word)
-            self.references[slot] = table
-        return self.references[slot]
 
     # Symbols, groups and records
     def emit(self, ch, value):
@@ -132,7 +121,7 @@ class Model:
         cfg = self.cfg
         length, mask = self.codes.get(slot, (0, 0))
         if cfg.sec_enable and ch.mask_valid and length > 0:
-            return self.secondary(ch, slot, length, mask, sample, value)
+            return self.secondary(ch, length, mask, sample, value)
         ch.sec_active = False
         lost = self.bit_sync(ch, sample, value, int_len, locked, bitsync, edge_count)
         # The fetch for the slot is served before the channel's next prompt
@@ -216,30 +205,32 @@ class Model:
         ch.total = 0
         ch.start = sample
 
-    def secondary(self, ch, slot, length, mask, sample, value):
+    def secondary(self, ch, length, mask, sample, value):
         cfg = self.cfg
+        mask &= (1 << length) - 1
         if not ch.sec_active:
             ch.sec_active = True
             ch.synced = False
             ch.summing = False
             ch.history = 0
             ch.seen = 0
-            # The first prompt that sees the code takes index 0
-            ch.index = length - 1
+            ch.index = 0
             ch.locked = False
             ch.disagree = 0
+            ch.tests = 0
+            ch.hits = 0
             ch.fine = False
-        reference = self.reference(slot)
 
-        # Shift the sign in as the newest bit and advance the hypothesis
+        # Shift the sign in as the newest bit and compare the history with the mask
         sign = 1 if value < 0 else 0
         ch.history = (ch.history >> 1) | (sign << (length - 1))
         ch.seen = min(ch.seen + 1, length)
-        ch.index = (ch.index + 1) % length
-        mismatches = bin(ch.history ^ reference[ch.index]).count("1")
+        mismatches = bin(ch.history ^ mask).count("1")
+        agree = mismatches <= cfg.limit or mismatches >= length - cfg.limit
 
         # Locked: wipe the chip, deliver at index S - 1 and check the symbol
         if ch.locked:
+            ch.index = (ch.index + 1) % length
             chip = -1 if (mask >> ch.index) & 1 else 1
             if ch.summing:
                 ch.total += chip * value
@@ -250,7 +241,7 @@ class Model:
             ch.summing = True
             ch.total = 0
             ch.start = sample
-            if cfg.limit < mismatches < length - cfg.limit:
+            if not agree:
                 ch.disagree += 1
                 self.coverage["secondary symbol disagrees"] += 1
             else:
@@ -261,17 +252,32 @@ class Model:
                 ch.locked = False
                 ch.summing = False
                 ch.disagree = 0
+                ch.tests = 0
+                ch.hits = 0
                 ch.lost = True
                 self.coverage["secondary loss"] += 1
                 self.close(ch)
                 return True
             return False
 
-        # Search: lock on a match, else try the next index
+        # Search: test "this prompt is index S - 1" once the history is full
         if ch.seen < length:
             return False
-        if mismatches <= cfg.limit or mismatches >= length - cfg.limit:
-            self.coverage["secondary lock, inverted" if mismatches >= length - cfg.limit else "secondary lock"] += 1
+        if agree:
+            ch.index = length - 1
+            ch.hits = min(ch.hits + 1, 2)
+            ch.inverted = mismatches >= length - cfg.limit
+        else:
+            ch.index = (ch.index + 1) % length
+        ch.tests += 1
+        if ch.tests < length:
+            return False
+
+        # End of the round: lock on exactly one hit, else start a new round
+        if ch.hits == 1:
+            self.coverage["secondary lock, inverted" if ch.inverted else "secondary lock"] += 1
+            self.coverage["secondary lock at index S - 1" if ch.index == length - 1 else
+                          "secondary lock before index S - 1"] += 1
             if ch.lost:
                 self.coverage["secondary lock after a loss"] += 1
             ch.locked = True
@@ -280,5 +286,8 @@ class Model:
             ch.total = 0
             ch.start = sample
         else:
-            ch.index = (ch.index + 1) % length
+            self.coverage["secondary round without a hit" if ch.hits == 0 else
+                          "secondary round with two or more hits"] += 1
+        ch.tests = 0
+        ch.hits = 0
         return False

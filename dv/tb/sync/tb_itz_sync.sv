@@ -68,7 +68,7 @@ module tb_itz_sync;
   int new_grid_symbols[int];
   int shift = 2;
 
-  // Records, status and losses expected by the model on the low C/N0 channels
+  // Records, status and losses expected by the model on the channels of the vector files
   typedef struct {
     int count;
     int fine;
@@ -170,21 +170,27 @@ module tb_itz_sync;
     end
   end
 
-  // Secondary codes: 25 chips in slot 12, NH20 in slot 21, none elsewhere
+  // Secondary codes: 25 chips in slot 12, NH20 in slot 21, five chips in slot 5, two in slot 2, none elsewhere
   logic [99:0] sec_mask_12 = 100'h0_0000_0000_0000_0000_0180_E3A5;
   logic [99:0] sec_mask_21 = 100'h0_0000_0000_0000_0000_0007_2B20;
+  logic [99:0] sec_mask_5 = 100'h0_0000_0000_0000_0000_0000_0003;
+  logic [99:0] sec_mask_2 = 100'h0_0000_0000_0000_0000_0000_0002;
   int chan_slot[int];
   int fetches[int];
 
   function automatic int code_len(input int slot);
     if (slot == 12) return 25;
     if (slot == 21) return 20;
+    if (slot == 5) return 5;
+    if (slot == 2) return 2;
     return 0;
   endfunction
 
   function automatic int code_chip(input int slot, input int index);
     if (slot == 12) return sec_mask_12[index] ? -1 : 1;
     if (slot == 21) return sec_mask_21[index] ? -1 : 1;
+    if (slot == 5) return sec_mask_5[index] ? -1 : 1;
+    if (slot == 2) return sec_mask_2[index] ? -1 : 1;
     return 1;
   endfunction
 
@@ -196,8 +202,13 @@ module tb_itz_sync;
       fetches[int'(code_rd_slot)] = fetches[int'(code_rd_slot)] + 1;
       code_rd_ack <= 1'b1;
       code_rd_sec_len <= 7'(code_len(int'(code_rd_slot)));
-      code_rd_sec_mask <= (code_rd_slot == 6'd12) ? sec_mask_12 : (code_rd_slot == 6'd21) ? sec_mask_21 :
-          {4'hF, 96'h0};
+      case (code_rd_slot)
+        6'd12: code_rd_sec_mask <= sec_mask_12;
+        6'd21: code_rd_sec_mask <= sec_mask_21;
+        6'd5: code_rd_sec_mask <= sec_mask_5;
+        6'd2: code_rd_sec_mask <= sec_mask_2;
+        default: code_rd_sec_mask <= {4'hF, 96'h0};
+      endcase
     end
   end
 
@@ -362,10 +373,11 @@ module tb_itz_sync;
     repeat (400) @(negedge clk);
   endtask
 
-  // Low C/N0 prompt sequences from gen_vectors.py, every output compared with the model
+  // Prompt sequences from gen_vectors.py, every output compared with the model: the low C/N0 channels (files
+  // sync_*) and the secondary-code search across data changes (files sec_data_*)
   string vec_dir = ".";
 
-  task automatic run_model_sequences();
+  task automatic run_model_sequences(input string prefix, input string group, input string label);
     int vectors;
     int records;
     int code;
@@ -380,11 +392,14 @@ module tb_itz_sync;
     logic [31:0] cfg_before;
 
     cfg_before = cfg_sync;
+    model_mismatches = 0;
+    model_records_seen = 0;
+    model_symbols_seen = 0;
 
     // Load the expected records
-    records = $fopen({vec_dir, "/sync_records.txt"}, "r");
-    vectors = $fopen({vec_dir, "/sync_vectors.txt"}, "r");
-    if (records == 0 || vectors == 0) $fatal(1, "low C/N0 vectors not found in %s", vec_dir);
+    records = $fopen({vec_dir, "/", prefix, "_records.txt"}, "r");
+    vectors = $fopen({vec_dir, "/", prefix, "_vectors.txt"}, "r");
+    if (records == 0 || vectors == 0) $fatal(1, "%s vectors not found in %s", label, vec_dir);
     while (!$feof(records)) begin
       model_record_t r;
       int ch;
@@ -392,7 +407,7 @@ module tb_itz_sync;
                      r.symbols[0], r.symbols[1], r.symbols[2], r.symbols[3], r.symbols[4], r.symbols[5],
                      r.symbols[6], r.symbols[7]);
       if (code == -1) break;
-      if (code != 13) $fatal(1, "unparsed record line in %s/sync_records.txt", vec_dir);
+      if (code != 13) $fatal(1, "unparsed record line in %s/%s_records.txt", vec_dir, prefix);
       model_records[ch].push_back(r);
       model_checked[ch] = 1;
     end
@@ -401,14 +416,14 @@ module tb_itz_sync;
     // Drive the prompts, check status and loss events after each
     forever begin
       code = $fscanf(vectors, "%s", kind);
-      if (code != 1) $fatal(1, "low C/N0 vectors end without an end line");
+      if (code != 1) $fatal(1, "%s vectors end without an end line", label);
       if (kind == "e") break;
       if (kind == "c") begin
         logic [31:0] word;
         code = $fscanf(vectors, "%h %d\n", word, phase);
         if (code != 2) $fatal(1, "unparsed configuration line");
         cfg_sync = word;
-        $display("[tb] low C/N0: phase %0d, cfg_sync %08h, %0d prompts so far", phase, word, prompts);
+        $display("[tb] %s: phase %0d, cfg_sync %08h, %0d prompts so far", label, phase, word, prompts);
         repeat (10) @(negedge clk);
       end else if (kind == "w") begin
         int cycles;
@@ -422,7 +437,7 @@ module tb_itz_sync;
         if (code != 2) $fatal(1, "unparsed true-loss line");
         deadline[ch] = bound;
         since[ch] = 0;
-        $display("[tb] low C/N0: true loss starts on channel %0d, bound %0d prompts", ch, bound);
+        $display("[tb] %s: true loss starts on channel %0d, bound %0d prompts", label, ch, bound);
       end else if (kind == "s") begin
         int ch;
         code = $fscanf(vectors, "%d\n", ch);
@@ -456,13 +471,13 @@ module tb_itz_sync;
         if (deadline.exists(ch)) begin
           since[ch]++;
           if (seen != 0) begin
-            $display("[tb] low C/N0: channel %0d lost sync %0d prompts after the change", ch, since[ch]);
+            $display("[tb] %s: channel %0d lost sync %0d prompts after the change", label, ch, since[ch]);
             deadline.delete(ch);
           end else if (since[ch] >= deadline[ch]) begin
             $fatal(1, "channel %0d: no loss within %0d prompts of the change", ch, deadline[ch]);
           end
         end
-        if (prompts % 50000 == 0) $display("[tb] low C/N0: %0d prompts, %0d losses", prompts, rtl_losses);
+        if (prompts % 50000 == 0) $display("[tb] %s: %0d prompts, %0d losses", label, prompts, rtl_losses);
       end else begin
         $fatal(1, "unknown vector line '%s'", kind);
       end
@@ -475,12 +490,12 @@ module tb_itz_sync;
     foreach (model_records[ch])
       if (model_records[ch].size() != 0) model_mismatch($sformatf("channel %0d: %0d records missing", ch,
                                                                   model_records[ch].size()));
-    foreach (phase_losses[k]) $display("[tb] low C/N0: phase %0d, %0d losses", k, phase_losses[k]);
-    $display("[tb] low C/N0: %0d prompts, %0d records, %0d symbols, %0d losses (model %0d), %0d mismatches", prompts,
+    foreach (phase_losses[k]) $display("[tb] %s: phase %0d, %0d losses", label, k, phase_losses[k]);
+    $display("[tb] %s: %0d prompts, %0d records, %0d symbols, %0d losses (model %0d), %0d mismatches", label, prompts,
              model_records_seen, model_symbols_seen, rtl_losses, model_losses, model_mismatches);
-    $display("MEASURE sync_lowcn0_prompts %0d", prompts);
-    $display("MEASURE sync_lowcn0_losses %0d", rtl_losses);
-    if (model_mismatches != 0) $fatal(1, "low C/N0: %0d mismatches with the model", model_mismatches);
+    $display("MEASURE sync_%s_prompts %0d", group, prompts);
+    $display("MEASURE sync_%s_losses %0d", group, rtl_losses);
+    if (model_mismatches != 0) $fatal(1, "%s: %0d mismatches with the model", label, model_mismatches);
   endtask
 
   // One group of tests when +test=<group> is given, all of them otherwise
@@ -501,7 +516,8 @@ module tb_itz_sync;
     if (selected("moved_edge")) test_moved_edge();
     if (selected("ring_full")) test_ring_full();
     if (selected("secondary")) test_secondary();
-    if (selected("lowcn0")) run_model_sequences();
+    if (selected("secondary_data")) run_model_sequences("sec_data", "secondary_data", "secondary data");
+    if (selected("lowcn0")) run_model_sequences("sync", "lowcn0", "low C/N0");
     if (selected("reset")) test_reset();
 
     $display("TEST PASSED");
