@@ -25,6 +25,7 @@ TOP_TESTS += top+points:search_time top+points:boc_ca_r8_short top+points:obs_fi
              top+points:rules_nav_order
 TOP_TESTS += top:stop_restart top:obs_boc_dsb top:load top_terr:obs_boc_r8 top:obs_boc_r8 top:obs_boc_two \
              top:sec_host_offset top_terr:sec_host_offset top:sec_host_aligned top_terr:sec_host_aligned \
+             top:sec_host_data top_terr:sec_host_data \
              top:obs_irq_drop_short top:obs_boc_ssb_hi top:obs_boc_ssb_lo top_terr:rules_commit_track top:cmd_wait \
              top:obs_ring_nav top:obs_irq top:obs_boc_r32 top:cancel top:obs_fine_boc_r2 top:ring_full \
              top_terr:obs_reset top:dma_err top:obs_reset top:obs_reset_min top_terr:obs_reset_min top:obs_overrun \

@@ -41,22 +41,26 @@ CODE_LEN_CHIPS = 128
 DOPPLER_HZ = 1200.0
 CN0_DBHZ = 50.0
 
-# Secondary code of five chips, mask 0x03: no cyclic shift of it equals the mask or its inverse
+# Secondary code of five chips, mask 0x03: no cyclic shift of it equals the mask or its inverse, and a window
+# across a data change can equal a shift of it
 SEC_LEN = 5
 SEC_MASK = 0x03
 # Soft shift 5, secondary-code sync on, mismatch limit 0, no loss check
 SYNC_WORD = 0x0004_0500
 
-# Data stays constant over the sync search, so that every window of the search is a shift of the code or
-# its inverse. Symbols delivered before the stop, and the stop in the middle of a secondary period.
-CONSTANT_SEC_PERIODS = 4
+# Symbols delivered before the stop, and the stop in the middle of a secondary period
 SYMBOLS = 10
 START_SAMPLES = 2000
 
-# Cases: seed, and the channel's secondary index minus the signal's for each channel (None draws it)
+# Cases: seed, the channel's secondary index minus the signal's for each channel (None draws it), and the
+# secondary periods from the start over which the data stays constant before it changes at the next two symbol
+# edges (0: one random data bit per secondary period from the start). Seed 78 puts a data change into the first
+# round of the search, where a window across it equals a shift of the code.
 CASES = {
-    "sec_host_aligned": dict(seed=71, channels=[5], offsets=[0]),
-    "sec_host_offset": dict(seed=72, channels=[9, 22, 30, 41], offsets=[None, None, None, None]),
+    "sec_host_aligned": dict(seed=71, channels=[5], offsets=[0], constant=4),
+    "sec_host_offset": dict(seed=72, channels=[9, 22, 30, 41], offsets=[None, None, None, None], constant=4),
+    "sec_host_data": dict(seed=78, channels=[3, 17, 28, 36, 45], offsets=[0, None, None, None, None],
+                          constant=0),
 }
 
 # Fine acquisition and handover of a 4,092-chip BOC(1,1) memory code whose signal carries a secondary code of
@@ -89,8 +93,8 @@ def shifts_distinct(mask, length):
 
 def lock_bound(length):
     """Prompts from the start by which secondary sync must lock on clean signs: the first prompt fetches the
-    mask, S prompts fill the history, and every hypothesis is tried within S prompts."""
-    return 2 * length
+    mask, and the first round of the search ends on prompt 2S - 1 counted from the next one."""
+    return 1 + 2 * length - 1
 
 
 def symbol_nominal(cn0_dbhz, samples, shift):
@@ -115,8 +119,8 @@ def main(out_dir, name, target="hd"):
     # Offsets: one drawn, the others the remaining nonzero offsets in random order
     offsets = list(case["offsets"])
     if None in offsets:
-        drawn = [int(k) for k in rng.permutation(np.arange(1, SEC_LEN))]
-        offsets = [drawn[k] if offset is None else offset for k, offset in enumerate(offsets)]
+        drawn = iter(int(k) for k in rng.permutation(np.arange(1, SEC_LEN)))
+        offsets = [next(drawn) if offset is None else offset for offset in offsets]
 
     # Signal: code and secondary chips, one data bit per secondary period starting at index 0
     code = siggen.memory_code(CODE_LEN_CHIPS, case["seed"])
@@ -130,10 +134,12 @@ def main(out_dir, name, target="hd"):
     first_period = probe.period_at(start)
     first_sec = first_period // SEC_LEN
     bits = rng.integers(0, 2, size=64)
-    bits[first_sec:first_sec + CONSTANT_SEC_PERIODS] = bits[first_sec]
-    # Transitions at the first two symbol edges after the search
-    bits[first_sec + CONSTANT_SEC_PERIODS] = 1 - bits[first_sec]
-    bits[first_sec + CONSTANT_SEC_PERIODS + 1] = bits[first_sec]
+    constant = case["constant"]
+    if constant:
+        bits[first_sec:first_sec + constant] = bits[first_sec]
+        # Transitions at the first two symbol edges after the search
+        bits[first_sec + constant] = 1 - bits[first_sec]
+        bits[first_sec + constant + 1] = bits[first_sec]
     signal.bits = bits
     signal.memory = True
 
@@ -146,6 +152,8 @@ def main(out_dir, name, target="hd"):
     print(f"gen_sec: {name}, {RATE / 1e6:.3f} Msps, {CODE_LEN_CHIPS}-chip code with the {SEC_LEN}-chip secondary "
           f"code {SEC_MASK:#04x}, {CN0_DBHZ} dB-Hz, start at sample {start} in period {first_period} (secondary "
           f"index {first_period % SEC_LEN}), stop at sample {stop_sample}, {run_samples} samples")
+    print(f"gen_sec: data bits of the secondary periods from the start: "
+          f"{''.join(str(int(b)) for b in bits[first_sec:first_sec + 6])}...")
 
     # Samples and the front-end output that the lanes read
     if_word = track.if_word(IF_HZ, RATE)
@@ -219,14 +227,16 @@ def main(out_dir, name, target="hd"):
         expect[f"offset{order}"] = offset
         expect[f"lock_bound{order}"] = bound_sample
         if lock_prompt is None:
-            print(f"gen_sec: WARNING the model never locks channel {channel.number}")
+            print(f"gen_sec: FAIL the model never locks channel {channel.number}")
             expect[f"lock_model{order}"] = bound_sample
+            status = 1
         else:
             print(f"gen_sec: model locks channel {channel.number} on prompt {lock_prompt[0]} (sample "
                   f"{lock_prompt[1]}), bound prompt {lock_bound(SEC_LEN)} (sample {bound_sample})")
             expect[f"lock_model{order}"] = lock_prompt[1]
             if lock_prompt[0] > lock_bound(SEC_LEN):
-                print(f"gen_sec: WARNING the model locks after the bound")
+                print(f"gen_sec: FAIL the model locks after the bound")
+                status = 1
 
         # The model's symbols against the data of the signal
         edges = dict(truth)
@@ -236,8 +246,9 @@ def main(out_dir, name, target="hd"):
             for k, value in enumerate(symbols):
                 near = [s for s in edges if abs(s - samples[k]) <= 4]
                 if not near or (value < 0) != (edges[near[0]] == 1):
-                    print(f"gen_sec: WARNING model symbol {first_number + k} of channel {number} is {value}, "
+                    print(f"gen_sec: FAIL model symbol {first_number + k} of channel {number} is {value}, "
                           f"which does not carry the data of a secondary period")
+                    status = 1
             records.append(record)
         print(f"gen_sec: model records of channel {channel.number}: "
               + ", ".join(f"{r[1]} from symbol {r[3]} at sample {r[4]}" for r in model.records))

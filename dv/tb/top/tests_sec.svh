@@ -117,7 +117,8 @@
   endtask
 
   // Host start in hold mode on a 128-chip code with a five-chip secondary code, at the signal's terms, with the
-  // channel's secondary index equal to the signal's or off by a number of chips
+  // channel's secondary index equal to the signal's or off by a number of chips, and data that stays constant
+  // over the search (sec_host_aligned, sec_host_offset) or changes within it (sec_host_data)
   task automatic test_sec_host();
     logic [31:0] data;
     logic [31:0] index;
@@ -308,7 +309,7 @@
   task automatic run_sec_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)
-      "sec_host_aligned", "sec_host_offset": test_sec_host();
+      "sec_host_aligned", "sec_host_offset", "sec_host_data": test_sec_host();
       "sec_boc3", "sec_boc25_long": test_sec_boc();
       default: handled = 1'b0;
     endcase
