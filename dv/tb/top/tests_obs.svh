@@ -1822,8 +1822,11 @@
   localparam int NavChannels = 4;
   localparam longint NavMovePeriod = 70;
   logic [127:0] nav_code;
-  // obs_irq_drop_short and rules_nav_order send the code times the two-chip secondary code of slot 1 (mask 0x2,
-  // index 0 at the channels' start) without data bits
+  // obs_irq_drop_short and rules_nav_order send the code times the three-chip secondary code of slot 1 (mask 0x1,
+  // index 0 at the channels' start) without data bits. A two-chip code would never lock without data, because its
+  // shift by one chip is its inverse.
+  localparam int NavSecLen = 3;
+  localparam logic [31:0] NavSecMask = 32'h1;
   bit nav_sec = 1'b0;
   bit nav_on = 1'b0;
   longint nav_start = -1;
@@ -1840,7 +1843,7 @@
     pos = (n - nav_start) * 60;
     period = pos >>> 15;
     bit_index = (period - (period >= NavMovePeriod ? 10 : 0)) / 20;
-    i = (nav_code[(pos >>> 8) % 128] ^ (nav_sec ? period[0] : bit_index[0])) ? 4'h8 : 4'h7;
+    i = (nav_code[(pos >>> 8) % 128] ^ (nav_sec ? NavSecMask[period%NavSecLen] : bit_index[0])) ? 4'h8 : 4'h7;
   endfunction
 
   function automatic longint nav_period();
@@ -1968,9 +1971,9 @@
   endtask
 
   // obs_irq_drop_short, the CI twin of obs_irq_drop: the channel FIFOs fill behind the navigation ring halted by
-  // an error response until a symbol is dropped (source 13), on a slot with a two-chip secondary code that the
-  // signal carries. The prompts alternate in sign with the signal's secondary chips, secondary sync locks and a
-  // symbol ends every two code periods instead of every 20.
+  // an error response until a symbol is dropped (source 13), on a slot with a three-chip secondary code that the
+  // signal carries. The prompts follow the signal's secondary chips, secondary sync locks and a symbol ends every
+  // three code periods instead of every 20.
   task automatic obs_irq_drop_sec();
     logic [31:0] data;
     logic [31:0] index;
@@ -1981,8 +1984,8 @@
     op_write(REG_CODE_SLOT, 32'h1);
     for (int w = 0; w < 4; w++) op_write(16'h204, nav_code[32*w+:32]);
     op_write(REG_CODE_LEN, 32'd128);
-    op_write(16'h210, 32'd2);
-    op_write(16'h214, 32'h2);
+    op_write(16'h210, 32'(NavSecLen));
+    op_write(16'h214, NavSecMask);
     mem.error_addr.delete();
     mem.error_addr.push_back(NavBadBase);
     op_ring(1, NavBadBase, 4);
@@ -1998,7 +2001,7 @@
     nav_start = longint'(samples_sent) + 600;
     for (int ch = 0; ch < NavChannels; ch++) op_nav_start(ch, nav_start);
     obs_apply("channel start");
-    $display("[%0t] %0d channels start at sample %0d on a two-chip secondary code", $time, NavChannels, nav_start);
+    $display("[%0t] %0d channels start at sample %0d on a three-chip secondary code", $time, NavChannels, nav_start);
     nav_wait_bit(REG_IRQ_RAW, 10, 2_000_000, "navigation ring halted (source 10)");
     nav_wait_bit(REG_IRQ_RAW, 13, 4_000_000, "navigation symbol dropped (source 13)");
     nav_pause();

@@ -434,8 +434,8 @@
     op_write(REG_CODE_SLOT, 32'h1);
     for (int w = 0; w < 4; w++) op_write(REG_CODE_DATA, nav_code[32*w+:32]);
     op_write(REG_CODE_LEN, 32'd128);
-    op_write(REG_CODE_SEC_LEN, 32'd2);
-    op_write(16'h214, 32'h2);
+    op_write(REG_CODE_SEC_LEN, 32'(NavSecLen));
+    op_write(16'h214, NavSecMask);
     mem.error_addr.delete();
     mem.clear_region(RulesNavBase, 32 * 32);
     op_write(REG_SYNC_CFG, 32'h0004_0F01);
@@ -452,12 +452,12 @@
     for (int ch = 0; ch < NavChannels; ch++)
       nav_wait_bit(ch_reg(ch, CH_STATUS), 12, 2_000_000, $sformatf("secondary-code sync on channel %0d", ch));
 
-    // Eleven symbols of two periods each, then stops that close the partial groups, eight symbols later on channel 2
+    // Eleven symbols, then stops that close the partial groups, eight symbols later on channel 2
     synced = nav_period();
-    while (nav_period() < synced + 22) @(posedge clk);
+    while (nav_period() < synced + 11 * NavSecLen) @(posedge clk);
     for (int ch = 0; ch < NavChannels; ch++) if (ch != 2) op_write(ch_reg(ch, CH_CTRL), 32'h3);
     obs_apply("stop");
-    while (nav_period() < synced + 38) @(posedge clk);
+    while (nav_period() < synced + 19 * NavSecLen) @(posedge clk);
     op_write(ch_reg(2, CH_CTRL), 32'h3);
     obs_apply("stop");
     repeat (20_000) @(posedge clk);
