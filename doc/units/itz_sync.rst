@@ -381,14 +381,14 @@ Secondary-code sync of the 4 ms memory code with the 25-chip code, limit
 --parts sec --cn0 25 --sec-trials 200`` and ``python3
 dv/tb/sync/false_loss.py --parts sec --cn0 30 --sec-trials 50``). A symbol disagrees with probability ``q`` = 0.049 at 25
 dB-Hz and 3.6e-7 at 30 dB-Hz (binomial over the 25 prompt signs), and the
-computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. In
-the first 50 trials at loss count 3, the model's disagreeing symbols were
-exactly those with 4 to 21 sign errors among their prompts, counted
-separately, and held one run of three where about 10 were expected, so the
-low count at loss count 3 comes from the drawn noise. The loss at loss
-count 5 followed a lock one index off the true one at the start of its
-trial (a false lock rather than the loss of a correct one). The loss at loss
-count 4 was not examined.
+computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. The
+count at loss count 3 lies at about half the computed rate, and neither it
+nor the loss at loss count 4 was examined further. The first lock of every
+trial came on prompt 49 after the first prompt that sees the code (the
+median at both levels) and at 25 dB-Hz at most 50 prompts later, after
+rounds that noise left without a hit or with two. Of all locks at 25 dB-Hz
+(one at the start of each trial and one after each loss) exactly one was at
+a wrong index, in the trials at loss count 1. None was at 30 dB-Hz.
 
 .. list-table::
    :header-rows: 1
@@ -399,7 +399,7 @@ count 4 was not examined.
      - Losses at 30 dB-Hz in 10,000 s
      - Computed at 30 dB-Hz (per s)
    * - 1
-     - 18,581
+     - 18,570
      - 4.6e-1
      - 0
      - 3.6e-6
@@ -419,7 +419,7 @@ count 4 was not examined.
      - 0
      - 1.8e-25
    * - 5
-     - 1
+     - 0
      - 2.5e-6
      - 0
      - 6.4e-32
@@ -482,13 +482,13 @@ rounded up (bound).
      -
    * - Secondary signal removed, loss count 1
      - 25
-     - 479
+     - 481
      - 68 ms
      - 148 ms
      - 200 ms
    * - Secondary signal removed, loss count 2
      - 25
-     - 498
+     - 497
      - 168 ms
      - 248 ms
      - 300 ms

@@ -12,20 +12,25 @@ import signals  # noqa: E402
 from sync_model import Config, Model  # noqa: E402
 
 
-def run_stream(cfg_word, stream, count, change_at=None):
+def run_stream(cfg_word, stream, count, change_at=None, locks=None):
     """Loss prompts of one channel up to the first loss at or after change_at, and whether the channel was
-    in sync at change_at"""
+    in sync at change_at. A list in locks collects the prompt and the index error of every secondary lock."""
     model = Model(cfg_word, signals.CODES)
+    channel = model.channel(1)
     losses = []
     in_sync = False
+    locked = False
     for t in range(count):
         if t == change_at:
-            in_sync = model.channel(1).status() & 3 != 0
+            in_sync = channel.status() & 3 != 0
         value, bitsync, edge_count = stream.prompt(t)
         if model.prompt(1, stream.slot, stream.sample(t), value, stream.int_len, 1, bitsync, edge_count):
             losses.append(t)
             if change_at is not None and t >= change_at:
                 break
+        if locks is not None and channel.locked and not locked:
+            locks.append((t, (channel.index - stream.index(t)) % stream.length))
+        locked = channel.locked
         # Keep the record list short, only the loss events matter here
         model.records.clear()
     if change_at is None:
@@ -46,7 +51,9 @@ def false_secondary(job):
     rng = random.Random(seed)
     stream = signals.SecondaryStream(rng, 1, cn0, phase=rng.randrange(25))
     cfg = Config.word_of(lead=6, sec_enable=1, limit=limit, loss_count=loss_count)
-    return len(run_stream(cfg, stream, seconds * 250))
+    locks = []
+    losses = run_stream(cfg, stream, seconds * 250, locks=locks)
+    return len(losses), sum(1 for t, error in locks if error), locks[0][0] if locks else None
 
 
 def delay_ca(job):
@@ -90,6 +97,28 @@ def delay_secondary(job):
     return after[0] if after else None
 
 
+def lock_probe(job):
+    """Noise-free signs of a code at one start phase of the first prompt that sees it and one pattern of data
+    bits, one per secondary period: the prompt of the first lock and the number of locks at a wrong index"""
+    length, mask, limit, phase, pattern, periods = job
+    cfg = Config.word_of(lead=6, sec_enable=1, limit=limit, loss_count=0)
+    model = Model(cfg, {1: (length, mask)})
+    channel = model.channel(0)
+    channel.mask_valid = True
+    first = None
+    wrong = 0
+    locked = False
+    for t in range(periods * length - phase):
+        position = t + phase
+        negative = (mask >> (position % length)) & 1 ^ (pattern >> (position // length)) & 1
+        model.prompt(0, 1, t, -1000 if negative else 1000)
+        if channel.locked and not locked:
+            first = t + 1 if first is None else first
+            wrong += channel.index != position % length
+        locked = channel.locked
+    return first, wrong
+
+
 def disagree_probability(cn0, limit, length=25):
     # Per-symbol chance that the mismatch count lies strictly between limit and length - limit
     flip = 0.5 * math.erfc(math.sqrt(2.0 * 10.0 ** (cn0 / 10.0) * 4e-3) / math.sqrt(2.0))
@@ -107,13 +136,29 @@ def main():
     parser.add_argument("--sec-trials", type=int, default=50, help="secondary trials per configuration")
     parser.add_argument("--delays", type=int, default=0, help="true-loss trials per configuration")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--parts", default="ca,sec", help="comma-separated parts: ca, sec")
+    parser.add_argument("--parts", default="ca,sec", help="comma-separated parts: ca, sec, lock")
+    parser.add_argument("--delay-parts", default="ca,sec", help="true-loss delays of these parts: ca, sec")
     parser.add_argument("--cn0", default="25,30", help="C/N0 values in dB-Hz")
     args = parser.parse_args()
     pool = multiprocessing.Pool(args.jobs)
     total = args.seconds * args.trials
     parts = args.parts.split(",")
     levels = [int(v) for v in args.cn0.split(",")]
+
+    # Secondary lock on noise-free signs: every start phase and data pattern of eight secondary periods
+    if "lock" in parts:
+        print("Secondary lock, noise-free signs, every start phase and pattern of 8 data bits")
+        for length, mask, limit in ((5, 0x03, 0), (3, 0x1, 0), (4, 0x7, 0), (2, 0x2, 0), (4, 0x5, 0), (5, 0x03, 3)):
+            jobs = [(length, mask, limit, phase, pattern, 8) for phase in range(length) for pattern in range(256)]
+            results = pool.map(lock_probe, jobs)
+            firsts = {}
+            for first, wrong in results:
+                firsts[first] = firsts.get(first, 0) + 1
+            print("lock {} chips mask {:#x} limit {}: {} runs, {} with a wrong lock, first lock on prompt {}".format(
+                length, mask, limit, len(jobs), sum(1 for r in results if r[1]),
+                ", ".join("{}: {}".format(k, n) for k, n in sorted(firsts.items(),
+                                                                   key=lambda item: (item[0] is None, item[0] or 0)))),
+                flush=True)
 
     if "ca" in parts:
         print("Bit sync, C/A 1 ms prompts, random data, edge from a handover, {} x {} s".format(args.trials, args.seconds))
@@ -134,16 +179,23 @@ def main():
         for loss_count in range(1, 8):
             jobs = [(cn0, loss_count, 3, args.sec_seconds, 7000 * loss_count + cn0 * 100000 + k)
                     for k in range(args.sec_trials)]
-            counts = pool.map(false_secondary, jobs)
+            results = pool.map(false_secondary, jobs)
             computed = 10.0 * q ** loss_count * (1.0 - q)
-            print("sec cn0 {} loss {}: {} losses in {} s, {:.2e} per s, computed {:.1e} per s".format(
-                cn0, loss_count, sum(counts), total, sum(counts) / total, computed), flush=True)
+            firsts = sorted(r[2] for r in results if r[2] is not None)
+            print("sec cn0 {} loss {}: {} losses in {} s, {:.2e} per s, computed {:.1e} per s, {} locks at a wrong "
+                  "index, first lock after a median {} and at most {} prompts, {} trials without a lock".format(
+                      cn0, loss_count, sum(r[0] for r in results), total, sum(r[0] for r in results) / total,
+                      computed, sum(r[1] for r in results), firsts[len(firsts) // 2] + 1 if firsts else None,
+                      firsts[-1] + 1 if firsts else None, len(results) - len(firsts)), flush=True)
 
+    delay_parts = args.delay_parts.split(",")
     if args.delays:
         print("True loss, {} trials each, 5 s (C/A) or 10 s (secondary) of signal before the change, channels in "
               "sync at the change".format(
             args.delays))
         for kind, cn0 in (("moved", 30), ("moved", 25), ("moved", 60), ("removed", 30), ("removed", 25)):
+            if "ca" not in delay_parts:
+                break
             jobs = [(kind, cn0, 6, 9000000 + cn0 * 1000 + k) for k in range(args.delays)]
             results = pool.map(delay_ca, jobs)
             out = sum(1 for r in results if r is None)
@@ -159,7 +211,7 @@ def main():
             if kind == "moved":
                 line += ", largest {} transitions at the new edge".format(max(transitions))
             print(line, flush=True)
-        for loss_count in range(1, 8):
+        for loss_count in range(1, 8) if "sec" in delay_parts else []:
             jobs = [(25, loss_count, 8000000 + 100 * loss_count + k) for k in range(args.delays)]
             results = pool.map(delay_secondary, jobs)
             out = sum(1 for d in results if d == "out")
