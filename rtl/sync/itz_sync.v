@@ -62,12 +62,13 @@ module itz_sync (
   localparam integer F_GRP_START = 410;
   localparam integer F_GRP_FINE = 458;
   localparam integer F_SEC_HIST = 459;
-  localparam integer F_SEC_REF = 559;
-  localparam integer F_SEC_SEEN = 659;
-  localparam integer F_SEC_LOCKED = 666;
-  localparam integer F_SEC_INDEX = 667;
-  localparam integer F_SEC_BAD = 674;
-  localparam integer STATE_W = 677;
+  localparam integer F_SEC_SEEN = 559;
+  localparam integer F_SEC_LOCKED = 566;
+  localparam integer F_SEC_INDEX = 567;
+  localparam integer F_SEC_BAD = 574;
+  localparam integer F_SEC_ROUND = 577;
+  localparam integer F_SEC_HITS = 584;
+  localparam integer STATE_W = 586;
 
   // Sequencer states
   localparam [2:0] S_IDLE = 3'd0;
@@ -220,11 +221,12 @@ module itz_sync (
   wire signed [33:0] st_sum = st_reg[F_SUM+:34];
   wire [31:0] st_number = st_reg[F_NUMBER+:32];
   wire [SEC-1:0] st_sec_hist = st_reg[F_SEC_HIST+:SEC];
-  wire [SEC-1:0] st_sec_ref = st_reg[F_SEC_REF+:SEC];
   wire [6:0] st_sec_seen = st_reg[F_SEC_SEEN+:7];
   wire st_sec_locked = st_reg[F_SEC_LOCKED];
   wire [6:0] st_sec_index = st_reg[F_SEC_INDEX+:7];
   wire [2:0] st_sec_bad = st_reg[F_SEC_BAD+:3];
+  wire [6:0] st_sec_round = st_reg[F_SEC_ROUND+:7];
+  wire [1:0] st_sec_hits = st_reg[F_SEC_HITS+:2];
 
   // Boundary position and bit-edge arithmetic
   wire sec_mode = cfg_sec_enable && sec_valid_reg && (sec_len_reg != 7'd0);
@@ -275,25 +277,17 @@ module itz_sync (
   wire bit_lost = st_locked && !sec_mode && (cfg_lead != 6'd0) && (st_top_pos != st_edge) &&
       ({1'b0, st_top} >= {1'b0, edge_count} + {1'b0, cfg_lead});
 
-  // Secondary code mode and matching
+  // Secondary history and index of the prompt
   wire [SEC-1:0] len_mask = ({SEC{1'b1}} >> (7'd100 - sec_len_reg));
   wire [SEC-1:0] sec_hist_next = ((st_sec_hist >> 1) | ({{(SEC - 1) {1'b0}}, sign_now} << (sec_len_reg - 7'd1))) &
       len_mask;
-  wire [SEC-1:0] ref_now = (st_sec_seen == 7'd0) ? (sec_mask_reg & len_mask) : st_sec_ref;
   wire [6:0] index_now = (st_sec_seen == 7'd0) ? sec_len_reg - 7'd1 : st_sec_index;
-  wire [SEC-1:0] ref_step1 = ((ref_now >> 1) | ({{(SEC - 1) {1'b0}}, ref_now[0]} << (sec_len_reg - 7'd1))) &
-      len_mask;
-  wire [SEC-1:0] ref_step2 = ((ref_step1 >> 1) | ({{(SEC - 1) {1'b0}}, ref_step1[0]} << (sec_len_reg - 7'd1))) &
-      len_mask;
   wire [6:0] seen_next = (st_sec_seen == sec_len_reg) ? st_sec_seen : st_sec_seen + 7'd1;
   wire [7:0] index_plus1 = {1'b0, index_now} + 8'd1;
   wire [6:0] index_step1 = (index_plus1 >= {1'b0, sec_len_reg}) ? index_plus1[6:0] - sec_len_reg :
       index_plus1[6:0];
-  wire [7:0] index_plus2 = {1'b0, index_step1} + 8'd1;
-  wire [6:0] index_step2 = (index_plus2 >= {1'b0, sec_len_reg}) ? index_plus2[6:0] - sec_len_reg :
-      index_plus2[6:0];
 
-  // Mismatch count of the history against the current hypothesis
+  // Mismatch count of the history against the mask
   function [6:0] popcount100;
     input [SEC-1:0] value;
     integer b;
@@ -308,10 +302,18 @@ module itz_sync (
   reg [SEC-1:0] match_hist_reg;
   reg [SEC-1:0] match_ref_reg;
   reg [6:0] match_index_reg;
-  reg match_full_reg;
+  reg match_test_reg;
   wire [6:0] mismatches = popcount100(match_hist_reg ^ match_ref_reg);
   wire sec_agree = (mismatches <= cfg_sec_mismatch) || (mismatches >= sec_len_reg - cfg_sec_mismatch);
-  wire sec_match = match_full_reg && sec_agree;
+
+  // Search round of S tests
+  // A hit sets the candidate to S-1 and every later prompt advances it, so at the end of a round with
+  // one hit the candidate is the index of the last prompt.
+  wire sec_hit = match_test_reg && sec_agree;
+  wire [1:0] hits_next = (sec_hit && (st_sec_hits != 2'd2)) ? st_sec_hits + 2'd1 : st_sec_hits;
+  wire round_end = match_test_reg && (st_sec_round == sec_len_reg - 7'd1);
+  wire sec_lock = round_end && (hits_next == 2'd1);
+  wire [6:0] candidate_next = sec_hit ? sec_len_reg - 7'd1 : match_index_reg;
 
   // Drop secondary lock after the configured number of symbols in a row that disagree
   wire [2:0] sec_bad_next = sec_agree ? 3'd0 : (st_sec_bad == 3'd7) ? 3'd7 : st_sec_bad + 3'd1;
@@ -424,15 +426,17 @@ module itz_sync (
           st_reg[F_PREV_SIGN] <= sign_now;
           st_reg[F_HAVE_PREV] <= 1'b1;
           match_hist_reg      <= sec_hist_next;
-          match_ref_reg       <= ref_step1;
+          match_ref_reg       <= sec_mask_reg & len_mask;
           match_index_reg     <= index_step1;
-          match_full_reg      <= sec_mode && !st_sec_locked && (seen_next == sec_len_reg);
+          match_test_reg      <= sec_mode && !st_sec_locked && (seen_next == sec_len_reg);
           if (sec_mode) begin
             st_reg[F_SEC_HIST+:SEC] <= sec_hist_next;
             st_reg[F_SEC_SEEN+:7]   <= seen_next;
           end else begin
-            st_reg[F_SEC_SEEN+:7] <= 7'd0;
-            st_reg[F_SEC_LOCKED]  <= 1'b0;
+            st_reg[F_SEC_SEEN+:7]  <= 7'd0;
+            st_reg[F_SEC_LOCKED]   <= 1'b0;
+            st_reg[F_SEC_ROUND+:7] <= 7'd0;
+            st_reg[F_SEC_HITS+:2]  <= 2'd0;
           end
           check_reg <= sec_mode && st_sec_locked && (index_step1 == sec_len_reg - 7'd1);
           if (count_change) begin
@@ -453,7 +457,6 @@ module itz_sync (
             st_reg[F_SUM+:34] <= sum_next;
             if (sec_mode) begin
               st_reg[F_SEC_INDEX+:7] <= index_step1;
-              st_reg[F_SEC_REF+:SEC] <= ref_step1;
             end
             if (sec_mode ? (index_step1 == sec_len_reg - 7'd1) : (pos_next == st_edge)) begin
               push_reg                <= st_accum;
@@ -490,25 +493,24 @@ module itz_sync (
             st_reg[F_SEC_BAD+:3] <= sec_lost ? 3'd0 : sec_bad_next;
           end
           if (sec_lost) begin
-            st_reg[F_SEC_LOCKED] <= 1'b0;
-            st_reg[F_ACCUM]      <= 1'b0;
-            st_reg[F_SUM+:34]    <= 34'sd0;
-            lost_reg             <= 1'b1;
+            st_reg[F_SEC_LOCKED]   <= 1'b0;
+            st_reg[F_SEC_ROUND+:7] <= 7'd0;
+            st_reg[F_SEC_HITS+:2]  <= 2'd0;
+            st_reg[F_ACCUM]        <= 1'b0;
+            st_reg[F_SUM+:34]      <= 34'sd0;
+            lost_reg               <= 1'b1;
           end
           if (sec_mode && !st_sec_locked) begin
-            if (sec_match) begin
+            st_reg[F_SEC_INDEX+:7] <= candidate_next;
+            if (match_test_reg) begin
+              st_reg[F_SEC_ROUND+:7] <= round_end ? 7'd0 : st_sec_round + 7'd1;
+              st_reg[F_SEC_HITS+:2]  <= round_end ? 2'd0 : hits_next;
+            end
+            if (sec_lock) begin
               st_reg[F_SEC_LOCKED]    <= 1'b1;
-              st_reg[F_SEC_INDEX+:7]  <= match_index_reg;
-              st_reg[F_SEC_REF+:SEC]  <= match_ref_reg;
-              st_reg[F_ACCUM]         <= (match_index_reg == sec_len_reg - 7'd1);
+              st_reg[F_ACCUM]         <= (candidate_next == sec_len_reg - 7'd1);
               st_reg[F_SUM+:34]       <= 34'sd0;
               st_reg[F_BIT_START+:SW] <= ev_sample;
-            end else if (match_full_reg) begin
-              st_reg[F_SEC_INDEX+:7] <= index_step2;
-              st_reg[F_SEC_REF+:SEC] <= ref_step2;
-            end else begin
-              st_reg[F_SEC_INDEX+:7] <= match_index_reg;
-              st_reg[F_SEC_REF+:SEC] <= match_ref_reg;
             end
           end
           if (push_reg && !fifo_full) begin
