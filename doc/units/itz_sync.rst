@@ -4,7 +4,7 @@ Symbol sync (itz_sync)
 ``itz_sync`` turns the prompt sums of channels in track or hold mode into
 soft navigation symbols and writes them as navigation records. A prompt
 enters an 8-entry event FIFO and one sequencer handles it in 6 cycles: it
-reads the channel's sync state (one ``itz_ram_1rw`` word of 677 bits),
+reads the channel's sync state (one ``itz_ram_1rw`` word of 586 bits),
 updates bit or secondary-code sync and the running bit sum, and writes the
 state back. A second RAM (``itz_ram_1r1w``, 64 x 107 bits) holds the
 secondary code of each channel's slot. Completed symbols are collected eight to a group. Each channel
@@ -83,26 +83,55 @@ enable is cleared, so a code reloaded into the code memory is read again on
 the next track run. A channel whose slot has a secondary code of length 0
 keeps bit sync. Otherwise secondary sync replaces bit sync for that
 channel, and its history starts empty on the first prompt that sees the
-code, with that prompt taken as index 0. For a code of ``S`` chips (mask bit 1 means -1) each
-channel keeps the last ``S`` prompt signs ``H`` (newest in bit ``S - 1``)
-and a hypothesis ``c`` for the secondary index of the newest prompt, with
-the reference ``R[j] = mask[(c + 1 + j) mod S]``. Each prompt advances ``c``
-by one. Once ``S`` prompts are seen, the prompt is a match when the number
-of bits where ``H`` and ``R`` differ is at most the mismatch limit, or at
-least ``S`` minus it (inverted data). A match locks the index. Without a
-match the hypothesis moves one index further, so every index is tried
-within ``S`` prompts. After lock each prompt I is multiplied by its chip
-(-1 for mask bit 1) before it is summed, and a symbol ends with the prompt
-of index ``S - 1``.
+code.
 
-After lock the history and the reference are compared again at the end of
-every symbol, where ``H`` holds exactly the prompts of that symbol. A symbol
-disagrees when its mismatch count lies above the limit and below ``S``
-minus the limit. The lock is lost after ``n`` consecutive disagreeing
-symbols, where ``n`` is the loss count of ``cfg_sync`` (1 to 7), and the
-hypothesis search then continues from the current index with the history it
-has, so a new lock can come within ``S`` prompts. The symbol that completes
-the count is still delivered.
+For a code of ``S`` chips (mask bit 1 means -1) each channel keeps the last
+``S`` prompt signs ``H`` (newest in bit ``S - 1``). Once ``S`` prompts have
+been seen since the history started, every prompt of a channel without lock
+is a test of whether it is the prompt of index ``S - 1``. ``H`` then holds
+one whole secondary period, in which the data bit cannot change, so it must
+equal the mask or its inverse. The test is a hit when the number of bits in
+which ``H`` and the mask differ is at most the mismatch limit, or at least
+``S`` minus it (inverted data).
+
+The tests are counted in rounds of ``S``, so every index is tested once per
+round on a window of one whole period. Each channel keeps the number of
+tests in the current round, the number of hits in it (0, 1, or 2 for two or
+more) and a candidate index. A hit sets the candidate to ``S - 1``, and
+every other prompt advances it by one modulo ``S``. The ``S``-th test ends
+the round. With exactly one hit the channel locks at the candidate, which
+is the secondary index of that last prompt. With no hit, or with two or
+more, a new round begins on the next prompt. A round that has not ended is
+dropped with the rest of the secondary state when the channel stops, its
+slot changes or the enable is cleared.
+
+The earliest lock comes on prompt ``2S - 1``, counting the first prompt
+that sees the code as prompt 1, and noise-free signs never lock a wrong
+index. A lock within ``S`` prompts cannot be had with unknown data, because
+the first ``S`` prompts give a whole-period window for one index only. A
+round has a second hit without noise only when a window across a data
+change lies within the limit of the mask or its inverse, and the next round
+normally has other data. Data that repeats such a window in every round
+(alternating bits, for some codes) keeps the channel from locking. A code
+with another cyclic shift that lies within the limit of the mask or its
+inverse (every code of two chips, and periodic codes) never locks. Neither
+does any code with a limit of ``(S - 1) / 2`` or more, because every test
+then hits.
+
+After lock each prompt I is multiplied by its chip (-1 for mask bit 1)
+before it is summed, and a symbol ends with the prompt of index ``S - 1``.
+The sum starts clear at lock and takes prompts from index 0 on, so a lock
+at index ``S - 1`` sums from the next prompt and a lock at another index
+skips the rest of that secondary period.
+
+At the end of every symbol ``H`` holds exactly the prompts of that symbol
+and is compared with the mask again. A symbol disagrees when its mismatch
+count lies above the limit and below ``S`` minus the limit. The lock is
+lost after ``n`` consecutive disagreeing symbols, where ``n`` is the loss
+count of ``cfg_sync`` (1 to 7). A loss clears the round and hit counts and
+keeps the history, so the next prompt begins a new round and a new lock can
+come on the ``S``-th prompt after the loss. The symbol that completes the
+count is still delivered.
 
 Sync status and loss events
 ---------------------------
