@@ -219,17 +219,18 @@ from the same generators and models as the long case (``gen_e2e.py``,
        dropped (source 13, ``CH_STATUS[31:24]``, the ring halted at index
        0, the interrupt masked, enabled and cleared), on four hold-mode
        channels of the same 128-chip code at the lane's largest code rate.
-       The slot has a two-chip secondary code, which the signal carries
-       without data bits, and secondary-code sync is on. The prompts
-       alternate in sign with the signal's secondary chips, secondary sync
-       locks, a symbol ends every two code periods instead of every 20, and
-       the 32-symbol FIFOs fill about ten times sooner. The bit-sync loss of the
+       The slot has a three-chip secondary code, which the signal carries
+       without data bits, and secondary-code sync is on. The prompts follow
+       the signal's secondary chips, secondary sync locks, a symbol ends
+       every three code periods instead of every 20, and the 32-symbol FIFOs
+       fill about seven times sooner. A two-chip code would not lock without
+       data, because its shift by one chip is its inverse. The bit-sync loss of the
        long case stays in CI in ``obs_irq_sync``. The code rate (0.234 chip
        per sample) and the code period (546 samples) are already at the
        lane limits of the ``itz_trk`` unit document, and the FIFO depth is
        fixed, so a shorter symbol is the only way to a shorter case
-     - 573,000 cycles (54 CPU seconds with coverage, passes) against about
-       6.5 million
+     - about 863,000 cycles (66 CPU seconds without coverage, passes in the
+       high-dynamic build) against about 6.5 million
    * - ``top:track_cn0_35``
      - ``top:track_lock_r8_short``
      - Tracking from a host start with measurement records against the
@@ -336,8 +337,8 @@ from the same generators and models as the long case (``gen_e2e.py``,
        three-chip secondary code instead of 25 chips, so that the search
        over the code phase takes 6 prompts instead of 50 and a symbol 12 ms
        instead of 100 ms, in the high-dynamic build. Sync on a five-chip
-       code at every offset of the channel's index runs in both builds in
-       the host cases
+       code at every offset of the channel's index, with data changes in the
+       search in ``sec_host_data``, runs in both builds in the host cases
      - 11.4 million cycles (964 CPU seconds without coverage under load)
        against 59 million for ``sec_boc25_long``
    * - ``facq`` with ``+trials=200`` (``facq:target_200``) and
@@ -1122,25 +1123,29 @@ The host cases run at 8.184 Msps (4-bit input, 0.6 MHz IF) on a 128-chip
 memory code of 1,024 samples per period at 1,200 Hz and 50 dB-Hz. The slot
 has ``CODE_SEC_LEN`` 5 and ``CODE_SEC0`` 0x03, and the signal multiplies
 each code period by its secondary chip and each secondary period, from
-index 0, by one data bit. The data stays the same over the first four
-secondary periods after the start, so every window of the sync search is a
-shift of the code or of its inverse, and changes at the next two symbol
-edges. ``SYNC_CFG`` is 0x0004_0500 (soft shift 5, no mismatch allowed, no
+index 0, by one data bit. In ``sec_host_aligned`` and ``sec_host_offset``
+the data stays the same over the first four secondary periods after the
+start and changes at the next two symbol edges. In ``sec_host_data`` it is
+random from the start, and on its seed a data change falls within the first
+round of the search, where a window across it equals a shift of the code.
+``SYNC_CFG`` is 0x0004_0500 (soft shift 5, no mismatch allowed, no
 loss check) and the navigation ring is on. The channels are claimed and
 started in hold mode inside a code period, with an integration length of 1
 and the carrier and code terms of the signal. They stop two and a half
 code periods into the eleventh secondary period that starts after the lock
-bound. The testbench reads
+bound. The lock bound is the end of the first round of the search, prompt
+2S - 1 counted from the first prompt that sees the code. The channel's
+first prompt fetches the mask, so that is its prompt 2S (10). The
+generator fails when the model locks after the bound, never locks, or gives
+a symbol without the data of its period. The testbench reads
 ``CH_STATUS`` of every channel about every 85 samples and compares:
 
 - every navigation record bit for bit with the model, which runs the hold-mode
   prompts of ``dv/tb/trk/trk_model.py`` on the front-end output of
   ``dv/model/itz_model/fe.py`` through ``dv/tb/sync/sync_model.py``,
 - against the signal, the first read with ``CH_STATUS[12]`` no later than
-  1,024 samples after the boundary of prompt 2S (the first prompt fetches
-  the mask, S prompts fill the history and S more try every index), and not
-  before the model's lock. The lock must hold, and bits 11 and 13 must stay
-  clear,
+  1,024 samples after the boundary of the bound prompt, and not before the
+  model's lock. The lock must hold, and bits 11 and 13 must stay clear,
 - against the signal, every symbol: it starts within 4 samples of index 0
   of the signal's secondary code, has the sign of the data bit of its
   secondary period (negative for 1) and lies within half of the nominal
@@ -1183,39 +1188,62 @@ of the pull-in shrinks them (a first run on another seed gave -2,067 and
    * - ``sec_host_aligned``
      - channel 5, secondary index equal to the signal's
      - passes in both builds (``scripts/run_tests.sh top:sec_host_aligned
-       top_terr:sec_host_aligned``, 849,110 cycles, 70 and 71 CPU seconds
-       without coverage). Lock read at sample 8,777, the model's lock on
-       prompt 6 at 8,676, bound 13,796. Two records of 8 and 3 symbols equal
-       to the model, all 11 symbols with the data
+       top_terr:sec_host_aligned``, 849,110 cycles, 59 and 73 CPU
+       seconds without coverage). Lock read at sample 12,873, the model's
+       lock on prompt 10 (the bound) at 12,772. Two records of 8 and 2
+       symbols equal to the model, all 10 symbols with the data
    * - ``sec_host_offset``
      - channels 9, 22, 30 and 41, secondary index 3, 4, 2 and 1 chips
        ahead of the signal's (the first drawn, the others the remaining
        offsets)
-     - passes in both builds (854,195 cycles, 73 and 67 CPU seconds without
-       coverage). All four locks read at sample 12,398, the model's lock on
-       prompt 10 (the bound) at 12,172. Eight records equal to the model, 10
-       symbols with the data on each channel
+     - passes in both builds (854,195 cycles, 63 and 78 CPU seconds
+       without coverage). All four locks read at sample 12,398, the model's
+       lock on prompt 10 (the bound) at 12,172. Eight records equal to the
+       model, 10 symbols with the data on each channel
+   * - ``sec_host_data``
+     - channels 3, 17, 28, 36 and 45, secondary index equal to the signal's
+       on channel 3 and 1, 3, 4 and 2 chips ahead of it on the others. The
+       start lies at secondary index 2, and the data bits of the secondary
+       periods from there are 1, 0, 0, 0, 0, 1
+     - passes in both builds (``scripts/run_tests.sh top:sec_host_data
+       top_terr:sec_host_data``, 863,318 cycles, 55 and 85 CPU seconds
+       without coverage, 2 for the vectors). Locks read at samples 12,350
+       to 12,435, the model's lock on prompt 10 (the bound) at 11,907. Ten
+       records equal to the model, 10 symbols with the data on each
+       channel
    * - ``sec_boc3``
      - the channel of the handover, three-chip code 100 at phase 1
      - passes in the high-dynamic build (``scripts/run_tests.sh
-       top:sec_boc3``, 11,416,020 cycles, 964 CPU seconds without coverage
-       at a load average of 15 to 18). Candidate and handover record equal
-       to the model, secondary lock read 25.1 ms after the collection, PLL
-       lock 37.1 ms, three symbols after both (4,161, -4,173 and 4,396
+       top:sec_boc3``, 11,416,020 cycles, 999 CPU seconds without coverage
+       at a load average of about 10). Candidate and handover record equal
+       to the model, one secondary lock, read 29.1 ms after the collection,
+       PLL lock 37.1 ms, three symbols after both (4,161, -4,173 and 4,396
        against a nominal 4,845, data 1, 0 and 1, so the polarity is
-       inverted for all). ``top_terr:sec_boc3`` (``make test-long``) passes as
-       well (11,415,472 cycles, 846 CPU seconds): secondary lock 25.1 ms and
-       PLL lock 41.1 ms after the collection, two symbols after both
-       (-4,672 and 4,754, data 0 and 1). Its PLL lock comes 4 ms after the
-       loop model's latest, so only the two changed symbols are checked
+       inverted for all). ``top_terr:sec_boc3`` (``make test-long``) passed
+       on the search before rounds (11,415,472 cycles, 846 CPU seconds):
+       secondary lock 25.1 ms and PLL lock 41.1 ms after the collection, two
+       symbols after both (-4,672 and 4,754, data 0 and 1). Its PLL lock
+       came 4 ms after the loop model's latest, so only the two changed
+       symbols are checked. It has not been run on the round search
    * - ``sec_boc25_long`` (``make test-long``)
      - the channel of the handover, 25-chip code at phase 11
-     - passes in the high-dynamic build (``RUN_TIMEOUT=30000
+     - passed in the high-dynamic build (``RUN_TIMEOUT=30000
        scripts/run_tests.sh top:sec_boc25_long``, 58,949,013 cycles, 4,367
        CPU seconds): PLL lock 129.0 ms and secondary lock 201.1 ms after the
        collection, three symbols after both (-18,955, 19,285 and -19,606
-       against a nominal 20,189, data 1, 0 and 1). The terrestrial build has
-       not been run, nor has this case on the design before the change
+       against a nominal 20,189, data 1, 0 and 1), on the search before
+       rounds. The terrestrial build has not been run, nor has this case on
+       the round search
+
+On the design before the round search (``5431dc4``), which locked on the
+first window within the limit of a rotation of the mask, ``sec_host_data``
+fails with the same test files: all five channels lock at sample 9,305,
+before the model's lock, and every symbol starts at sample 11,907 plus
+whole secondary periods, off index 0 of the signal's code, so none carries
+the data of a period. ``sec_host_aligned`` fails there as well, with its
+lock at sample 8,777, also before the model's lock, and records that start
+one secondary period earlier than the model's. ``sec_host_offset`` passes
+there, because on its data the earlier search locked on the same prompt.
 
 On the design before the correlator left the secondary code to symbol sync
 (``253bd6a``), where the replica applied the slot's chip of the channel's
@@ -1228,8 +1256,8 @@ after the bound, with symbols that start off index 0 of the signal's code
 index 0 of the signal's code, loses that lock and holds none at the release.
 The navigation records of the host cases equal the model of that design, so
 only the checks against the signal catch the fault there.
-``obs_irq_drop_short`` and ``rules_nav_order``, whose signals now carry the
-slot's two-chip code, find no secondary lock there either (no navigation
+``obs_irq_drop_short`` and ``rules_nav_order``, whose signals then carried
+a two-chip secondary code, find no secondary lock there either (no navigation
 record, so source 10 and 13 never rise, and no lock on channels 0 and 1
 within 2,000,000 cycles).
 
@@ -1998,19 +2026,20 @@ so no part of the jitter comes from a C/N0 reading.
        the tick, which the rule allows. 382,000 cycles, 24 CPU seconds
        (``scripts/run_tests.sh top+points:rules_epoch_mask``)
    * - ``rules_nav_order``
-     - Four channels on a 128-chip slot with a two-chip secondary code that
-       the signal carries, so a symbol ends every two code periods, with the
+     - Four channels on a 128-chip slot with a three-chip secondary code that
+       the signal carries, so a symbol ends every three code periods, with the
        navigation ring disabled. Three channels stop after eleven symbols and one after
        nineteen, then the ring is enabled. Every channel's symbol numbers
        follow on with none dropped, and the channel order of the records is
        a fixed cycle of the four channels, skipping a channel once its
        records are written
      - round robin order of navigation records
-     - passes in both builds. Nine records of 48 symbols in the channel order
-       0, 1, 2, 3, 0, 1, 2, 3, 2, first eight symbols from each channel,
-       then the partial groups and the second group of channel 2. 308,000
-       cycles, 23 CPU seconds (``scripts/run_tests.sh
-       top+points:rules_nav_order``)
+     - passes in the high-dynamic build. Nine records of 48 symbols in the
+       channel order 0, 1, 2, 3, 0, 1, 2, 3, 2, first eight symbols from each
+       channel, then the partial groups and the second group of channel 2.
+       452,271 cycles, 35 CPU seconds without coverage
+       (``scripts/run_tests.sh top:rules_nav_order``). The terrestrial build
+       has not been run on the three-chip code
    * - ``rules_coef_write``
      - A track-mode channel on set 1, where only ``K1p`` is set, so the
        carrier frequency of a record is the start value exactly when

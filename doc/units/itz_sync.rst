@@ -208,12 +208,15 @@ Verification
 ------------
 
 ``make unit U=sync`` runs ``dv/tb/sync/tb_itz_sync.sv`` with the assertions
-of ``dv/sva/itz_sync_sva.sv``. It runs six groups, and you can run one of
+of ``dv/sva/itz_sync_sva.sv``. It runs seven groups, and you can run one of
 them alone with ``scripts/run_tests.sh sync:<group>``: ``bit_sync``,
-``moved_edge``, ``ring_full``, ``secondary``, ``lowcn0`` and ``reset``. All
-groups except ``lowcn0`` draw random data bits and noise (one third of the
-signal amplitude per period), compute every expected soft symbol from their
-own sums, and check each record's symbols, edge flag, order and numbering.
+``moved_edge``, ``ring_full``, ``secondary``, ``secondary_data``,
+``lowcn0`` and ``reset``. All groups except ``secondary_data`` and
+``lowcn0`` draw their own noise (one third of the signal amplitude per
+period) and, for bit sync, random data bits, compute every expected soft
+symbol from their own sums, and check each record's symbols, edge flag,
+order and numbering. ``secondary_data`` and ``lowcn0`` compare the unit
+with the model (below).
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +235,10 @@ own sums, and check each record's symbols, edge flag, order and numbering.
      - 11 symbols dropped and counted, 32 held and delivered, gap in the
        numbering equal to the drop count
    * - secondary code of 25 chips from slot 12, start index 9
-     - 26 symbols, none missing
+     - 25 symbols, none missing
    * - two channels interleaved, one on slot 12 (25 chips), one on slot 21
        (NH20 code, 20 chips), 700 prompts each
-     - 26 and 32 symbols, none missing, each slot read through client 9
+     - 25 and 32 symbols, none missing, each slot read through client 9
    * - bit edge moved from period 7 to period 16 at period 416 of a
        2,000-period run, 1 ms prompts, lead 6
      - one ``sync_lost`` pulse, status 101 (bit sync held, loss seen), at
@@ -246,16 +249,65 @@ own sums, and check each record's symbols, edge flag, order and numbering.
        count 2
      - one ``sync_lost`` pulse, status 110, at least 18 symbols on the new
        code phase, status 000 after the stop
+   * - secondary search across data changes on up to 16 channels at once
+       (``secondary_data``, below)
+     - every record, status and ``sync_lost`` pulse equal to the model
    * - prompts at 25 and 30 dB-Hz on up to 11 channels at once, with moved
        edges, a secondary slip and removed signals (``lowcn0``, below)
      - every record, status and ``sync_lost`` pulse equal to the model,
        each true loss within its bound
    * - reset in the middle of traffic, a prompt in the first cycle after it
-     - outputs idle in reset, 24 symbols on a new channel, none missing
+     - outputs idle in reset, 32 symbols on a new channel, none missing
 
-Apart from the two secondary-coded channels and the ``lowcn0`` group, the
-tests run one channel at a time. The last run gave 40 symbols on the moved
-edge and 24 after the secondary slip.
+Apart from the two secondary-coded channels and the ``secondary_data`` and
+``lowcn0`` groups, the tests run one channel at a time. The last run gave 40
+symbols on the moved edge and 24 after the secondary slip.
+
+Secondary search across data changes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``secondary_data`` group drives the secondary-code search with a data
+bit that changes within it, and compares every status, ``sync_lost`` pulse
+and record with ``dv/tb/sync/sync_model.py`` as ``lowcn0`` does (below).
+``dv/tb/sync/gen_vectors.py`` writes the prompts, 16 channels at a time,
+each channel stopped before the next 16 start. Every prompt of a channel
+takes the sign of its chip times the data bit of its secondary period. The
+generator also checks the model against the signal and fails when a model
+lock lies on another index than the signal's, or when a first lock or a new
+lock after a loss comes late on noise-free signs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cfg_sync``
+     - Channels
+     - Model locks
+   * - limit 0, loss count 2, ``h`` = 4
+     - Five-chip code 0x03 of slot 5 at 45 dB-Hz (noise-free signs): every
+       start phase of the first prompt that sees the code with every
+       pattern of the data bits of the first eight secondary periods (1,280
+       channels), and eight channels whose code slips by 1 to 4 chips after
+       100 prompts
+     - every first lock on prompt 9, every new lock 5 prompts after the
+       loss, none at a wrong index
+   * - limit 3, loss count 2, ``h`` = 3
+     - 25-chip code of slot 12 at 27 dB-Hz: every start phase with each of
+       the six patterns of the first three data bits that change (150
+       channels), and four channels at 30 dB-Hz whose code slips by 7, 13,
+       18 and 24 chips after 150 prompts
+     - first locks on prompt 49 (one on prompt 74), every new lock 25
+       prompts after the loss, none at a wrong index
+   * - limit 0, loss count 2, ``h`` = 4
+     - Two-chip code 0x2 of slot 2 at 45 dB-Hz, two channels without data
+       and four with random data
+     - none without data, and at the right index on every channel with
+       data (three on prompt 5, one on prompt 7)
+   * - limit 13, loss count 2, ``h`` = 3
+     - 25-chip code at 45 dB-Hz, three channels
+     - none
+
+``scripts/run_tests.sh sync:secondary_data`` drives 72,340 prompts and
+checks 1,531 records and 12 losses in 3 CPU seconds.
 
 Low signal level
 ^^^^^^^^^^^^^^^^
@@ -317,24 +369,26 @@ does not.
      - Wall time
    * - ``scripts/run_tests.sh sync:lowcn0``
      - 336,580
-     - 1,936
-     - 30
+     - 1,940
+     - 29
      - 0
-     - 20 s
+     - 10 s
    * - ``scripts/run_tests.sh sync:lowcn0_long``
      - 3,351,580
-     - 18,026
-     - 133
+     - 18,039
+     - 135
      - 0
-     - 174 s
+     - 105 s
 
 The sequences reach losses of bit sync from signs and from a handover
 edge, a loss on a prompt that completes a bit, a halving that hides a loss
 the unhalved counts would show, edges declared again after a loss, records
 from a new edge on a channel whose first edge came from a handover, a
 handover edge at the end of its own prompt, saturated symbols, secondary
-locks on normal and inverted data, disagreement runs that break, and
-secondary losses and the locks after them. ``gen_vectors.py`` prints how
+locks on normal and inverted data at index ``S - 1`` and before it, search
+rounds without a hit, disagreement runs that break, and secondary losses and
+the locks after them. The ``secondary_data`` sequences add rounds with two
+or more hits. ``gen_vectors.py`` prints how
 often the model meets each of them. They do not use ``cfg_sync[6]``,
 integration lengths above one code period, slot changes or a full ring.
 
@@ -412,12 +466,13 @@ dv/tb/sync/false_loss.py --parts sec --cn0 30 --sec-trials 50``). A symbol disag
 dB-Hz and 3.6e-7 at 30 dB-Hz (binomial over the 25 prompt signs), and the
 computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. The
 count at loss count 3 lies at about half the computed rate, and neither it
-nor the loss at loss count 4 was examined further. The first lock of every
-trial came on prompt 49 after the first prompt that sees the code (the
-median at both levels) and at 25 dB-Hz at most 50 prompts later, after
-rounds that noise left without a hit or with two. Of all locks at 25 dB-Hz
-(one at the start of each trial and one after each loss) exactly one was at
-a wrong index, in the trials at loss count 1. None was at 30 dB-Hz.
+nor the loss at loss count 4 was examined further. In the median at both
+levels the first lock of a trial came on prompt 49, counted from the first
+prompt that sees the code, and at 25 dB-Hz at most 50 prompts later, after
+rounds that noise left without a hit or with two. Of the 18,762 locks at
+loss count 1 and 25 dB-Hz (the first of each trial and one after each
+loss), one was four indices off the signal's. No other lock of the trials
+was at a wrong index.
 
 .. list-table::
    :header-rows: 1
@@ -593,7 +648,7 @@ channels without a signal change.
    * - Secondary, 25 dB-Hz
      - loss count 1
      - 200 s
-     - 96
+     - 98
    * - Secondary, 25 dB-Hz
      - loss count 2
      - 200 s
@@ -610,6 +665,52 @@ channels without a signal change.
      - loss counts 1 and 2
      - 400 s
      - 0
+
+Secondary lock on noise-free signs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``python3 dv/tb/sync/false_loss.py --parts lock`` runs the model on
+noise-free prompt signs with one data bit per secondary period, for every
+start phase of the first prompt that sees the code and every pattern of the
+data bits of eight periods. No run locked at a wrong index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code (chips, mask)
+     - Limit
+     - Runs
+     - First lock
+   * - 5, 0x03
+     - 0
+     - 1,280
+     - prompt 9 in every run
+   * - 3, 0x1
+     - 0
+     - 768
+     - prompt 5 in every run
+   * - 4, 0x7
+     - 0
+     - 1,024
+     - prompt 7 in every run
+   * - 2, 0x2
+     - 0
+     - 512
+     - prompt 3 in 256 runs, later ones after rounds with two hits (5 to
+       15), none in 4 runs
+   * - 4, 0x5
+     - 0
+     - 1,024
+     - prompt 7 in 384 runs, later ones up to prompt 31, none in 140 runs
+   * - 5, 0x03
+     - 3
+     - 1,280
+     - none
+
+The codes 0x2 of two chips and 0x5 of four have a shift that equals their
+inverse or themselves. They lock only in a round where a data change turns
+that shift's window into a miss, so never on constant data. Their locks in
+these runs were all at the right index.
 
 Known limits
 ^^^^^^^^^^^^

@@ -241,6 +241,7 @@ def write_sequences(out_dir, prefix, phase_list, rng):
             model.set_config(phase["cfg"])
             vectors.write("c {:08x} {}\n".format(phase["cfg"], number))
             phase_losses = {}
+            channel_losses = {}
             streams_total = 0
             seconds = 0.0
             for batch in phase.get("batches", [phase.get("streams")]):
@@ -290,6 +291,7 @@ def write_sequences(out_dir, prefix, phase_list, rng):
                     if lost:
                         losses += 1
                         phase_losses.setdefault(index, []).append(t)
+                        channel_losses[channel] = channel_losses.get(channel, 0) + 1
 
                 # Check the model's own true-loss delays against the bounds
                 for index, change in phase.get("change_at", {}).items():
@@ -308,8 +310,8 @@ def write_sequences(out_dir, prefix, phase_list, rng):
                                            for stream, count in streams])
                 lock_checks.extend((phase["name"], check) for check in checks.values())
 
-            print("gen_vectors: phase {} cfg {:08x}: {} streams, {:.1f} s, {} losses, {} records".format(
-                phase["name"], phase["cfg"], streams_total, seconds, sum(len(v) for v in phase_losses.values()),
+            print("gen_vectors: phase {} cfg {:08x}: {} streams, {:.1f} s, {} losses on {}, {} records".format(
+                phase["name"], phase["cfg"], streams_total, seconds, sum(channel_losses.values()), channel_losses,
                 len(model.records) - records_before))
             records_before = len(model.records)
         vectors.write("e\n")
