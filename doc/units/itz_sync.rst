@@ -4,7 +4,7 @@ Symbol sync (itz_sync)
 ``itz_sync`` turns the prompt sums of channels in track or hold mode into
 soft navigation symbols and writes them as navigation records. A prompt
 enters an 8-entry event FIFO and one sequencer handles it in 6 cycles: it
-reads the channel's sync state (one ``itz_ram_1rw`` word of 677 bits),
+reads the channel's sync state (one ``itz_ram_1rw`` word of 586 bits),
 updates bit or secondary-code sync and the running bit sum, and writes the
 state back. A second RAM (``itz_ram_1r1w``, 64 x 107 bits) holds the
 secondary code of each channel's slot. Completed symbols are collected eight to a group. Each channel
@@ -83,26 +83,55 @@ enable is cleared, so a code reloaded into the code memory is read again on
 the next track run. A channel whose slot has a secondary code of length 0
 keeps bit sync. Otherwise secondary sync replaces bit sync for that
 channel, and its history starts empty on the first prompt that sees the
-code, with that prompt taken as index 0. For a code of ``S`` chips (mask bit 1 means -1) each
-channel keeps the last ``S`` prompt signs ``H`` (newest in bit ``S - 1``)
-and a hypothesis ``c`` for the secondary index of the newest prompt, with
-the reference ``R[j] = mask[(c + 1 + j) mod S]``. Each prompt advances ``c``
-by one. Once ``S`` prompts are seen, the prompt is a match when the number
-of bits where ``H`` and ``R`` differ is at most the mismatch limit, or at
-least ``S`` minus it (inverted data). A match locks the index. Without a
-match the hypothesis moves one index further, so every index is tried
-within ``S`` prompts. After lock each prompt I is multiplied by its chip
-(-1 for mask bit 1) before it is summed, and a symbol ends with the prompt
-of index ``S - 1``.
+code.
 
-After lock the history and the reference are compared again at the end of
-every symbol, where ``H`` holds exactly the prompts of that symbol. A symbol
-disagrees when its mismatch count lies above the limit and below ``S``
-minus the limit. The lock is lost after ``n`` consecutive disagreeing
-symbols, where ``n`` is the loss count of ``cfg_sync`` (1 to 7), and the
-hypothesis search then continues from the current index with the history it
-has, so a new lock can come within ``S`` prompts. The symbol that completes
-the count is still delivered.
+For a code of ``S`` chips (mask bit 1 means -1) each channel keeps the last
+``S`` prompt signs ``H`` (newest in bit ``S - 1``). Once ``S`` prompts have
+been seen since the history started, every prompt of a channel without lock
+is a test of whether it is the prompt of index ``S - 1``. ``H`` then holds
+one whole secondary period, in which the data bit cannot change, so it must
+equal the mask or its inverse. The test is a hit when the number of bits in
+which ``H`` and the mask differ is at most the mismatch limit, or at least
+``S`` minus it (inverted data).
+
+The tests are counted in rounds of ``S``, so every index is tested once per
+round on a window of one whole period. Each channel keeps the number of
+tests in the current round, the number of hits in it (0, 1, or 2 for two or
+more) and a candidate index. A hit sets the candidate to ``S - 1``, and
+every other prompt advances it by one modulo ``S``. The ``S``-th test ends
+the round. With exactly one hit the channel locks at the candidate, which
+is the secondary index of that last prompt. With no hit, or with two or
+more, a new round begins on the next prompt. A round that has not ended is
+dropped with the rest of the secondary state when the channel stops, its
+slot changes or the enable is cleared.
+
+The earliest lock comes on prompt ``2S - 1``, counting the first prompt
+that sees the code as prompt 1, and noise-free signs never lock a wrong
+index. A lock within ``S`` prompts cannot be had with unknown data, because
+the first ``S`` prompts give a whole-period window for one index only. A
+round has a second hit without noise only when a window across a data
+change lies within the limit of the mask or its inverse, and the next round
+normally has other data. Data that repeats such a window in every round
+(alternating bits, for some codes) keeps the channel from locking. A code
+with another cyclic shift that lies within the limit of the mask or its
+inverse (every code of two chips, and periodic codes) never locks. Neither
+does any code with a limit of ``(S - 1) / 2`` or more, because every test
+then hits.
+
+After lock each prompt I is multiplied by its chip (-1 for mask bit 1)
+before it is summed, and a symbol ends with the prompt of index ``S - 1``.
+The sum starts clear at lock and takes prompts from index 0 on, so a lock
+at index ``S - 1`` sums from the next prompt and a lock at another index
+skips the rest of that secondary period.
+
+At the end of every symbol ``H`` holds exactly the prompts of that symbol
+and is compared with the mask again. A symbol disagrees when its mismatch
+count lies above the limit and below ``S`` minus the limit. The lock is
+lost after ``n`` consecutive disagreeing symbols, where ``n`` is the loss
+count of ``cfg_sync`` (1 to 7). A loss clears the round and hit counts and
+keeps the history, so the next prompt begins a new round and a new lock can
+come on the ``S``-th prompt after the loss. The symbol that completes the
+count is still delivered.
 
 Sync status and loss events
 ---------------------------
@@ -179,12 +208,15 @@ Verification
 ------------
 
 ``make unit U=sync`` runs ``dv/tb/sync/tb_itz_sync.sv`` with the assertions
-of ``dv/sva/itz_sync_sva.sv``. It runs six groups, and you can run one of
+of ``dv/sva/itz_sync_sva.sv``. It runs seven groups, and you can run one of
 them alone with ``scripts/run_tests.sh sync:<group>``: ``bit_sync``,
-``moved_edge``, ``ring_full``, ``secondary``, ``lowcn0`` and ``reset``. All
-groups except ``lowcn0`` draw random data bits and noise (one third of the
-signal amplitude per period), compute every expected soft symbol from their
-own sums, and check each record's symbols, edge flag, order and numbering.
+``moved_edge``, ``ring_full``, ``secondary``, ``secondary_data``,
+``lowcn0`` and ``reset``. All groups except ``secondary_data`` and
+``lowcn0`` draw their own noise (one third of the signal amplitude per
+period) and, for bit sync, random data bits, compute every expected soft
+symbol from their own sums, and check each record's symbols, edge flag,
+order and numbering. ``secondary_data`` and ``lowcn0`` compare the unit
+with the model (below).
 
 .. list-table::
    :header-rows: 1
@@ -203,10 +235,10 @@ own sums, and check each record's symbols, edge flag, order and numbering.
      - 11 symbols dropped and counted, 32 held and delivered, gap in the
        numbering equal to the drop count
    * - secondary code of 25 chips from slot 12, start index 9
-     - 26 symbols, none missing
+     - 25 symbols, none missing
    * - two channels interleaved, one on slot 12 (25 chips), one on slot 21
        (NH20 code, 20 chips), 700 prompts each
-     - 26 and 32 symbols, none missing, each slot read through client 9
+     - 25 and 32 symbols, none missing, each slot read through client 9
    * - bit edge moved from period 7 to period 16 at period 416 of a
        2,000-period run, 1 ms prompts, lead 6
      - one ``sync_lost`` pulse, status 101 (bit sync held, loss seen), at
@@ -217,16 +249,65 @@ own sums, and check each record's symbols, edge flag, order and numbering.
        count 2
      - one ``sync_lost`` pulse, status 110, at least 18 symbols on the new
        code phase, status 000 after the stop
+   * - secondary search across data changes on up to 16 channels at once
+       (``secondary_data``, below)
+     - every record, status and ``sync_lost`` pulse equal to the model
    * - prompts at 25 and 30 dB-Hz on up to 11 channels at once, with moved
        edges, a secondary slip and removed signals (``lowcn0``, below)
      - every record, status and ``sync_lost`` pulse equal to the model,
        each true loss within its bound
    * - reset in the middle of traffic, a prompt in the first cycle after it
-     - outputs idle in reset, 24 symbols on a new channel, none missing
+     - outputs idle in reset, 32 symbols on a new channel, none missing
 
-Apart from the two secondary-coded channels and the ``lowcn0`` group, the
-tests run one channel at a time. The last run gave 40 symbols on the moved
-edge and 24 after the secondary slip.
+Apart from the two secondary-coded channels and the ``secondary_data`` and
+``lowcn0`` groups, the tests run one channel at a time. The last run gave 40
+symbols on the moved edge and 24 after the secondary slip.
+
+Secondary search across data changes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``secondary_data`` group drives the secondary-code search with a data
+bit that changes within it, and compares every status, ``sync_lost`` pulse
+and record with ``dv/tb/sync/sync_model.py`` as ``lowcn0`` does (below).
+``dv/tb/sync/gen_vectors.py`` writes the prompts, 16 channels at a time,
+each channel stopped before the next 16 start. Every prompt of a channel
+takes the sign of its chip times the data bit of its secondary period. The
+generator also checks the model against the signal and fails when a model
+lock lies on another index than the signal's, or when a first lock or a new
+lock after a loss comes late on noise-free signs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cfg_sync``
+     - Channels
+     - Model locks
+   * - limit 0, loss count 2, ``h`` = 4
+     - Five-chip code 0x03 of slot 5 at 45 dB-Hz (noise-free signs): every
+       start phase of the first prompt that sees the code with every
+       pattern of the data bits of the first eight secondary periods (1,280
+       channels), and eight channels whose code slips by 1 to 4 chips after
+       100 prompts
+     - every first lock on prompt 9, every new lock 5 prompts after the
+       loss, none at a wrong index
+   * - limit 3, loss count 2, ``h`` = 3
+     - 25-chip code of slot 12 at 27 dB-Hz: every start phase with each of
+       the six patterns of the first three data bits that change (150
+       channels), and four channels at 30 dB-Hz whose code slips by 7, 13,
+       18 and 24 chips after 150 prompts
+     - first locks on prompt 49 (one on prompt 74), every new lock 25
+       prompts after the loss, none at a wrong index
+   * - limit 0, loss count 2, ``h`` = 4
+     - Two-chip code 0x2 of slot 2 at 45 dB-Hz, two channels without data
+       and four with random data
+     - none without data, and at the right index on every channel with
+       data (three on prompt 5, one on prompt 7)
+   * - limit 13, loss count 2, ``h`` = 3
+     - 25-chip code at 45 dB-Hz, three channels
+     - none
+
+``scripts/run_tests.sh sync:secondary_data`` drives 72,340 prompts and
+checks 1,531 records and 12 losses in 3 CPU seconds.
 
 Low signal level
 ^^^^^^^^^^^^^^^^
@@ -288,24 +369,26 @@ does not.
      - Wall time
    * - ``scripts/run_tests.sh sync:lowcn0``
      - 336,580
-     - 1,936
-     - 30
+     - 1,940
+     - 29
      - 0
-     - 20 s
+     - 10 s
    * - ``scripts/run_tests.sh sync:lowcn0_long``
      - 3,351,580
-     - 18,026
-     - 133
+     - 18,039
+     - 135
      - 0
-     - 174 s
+     - 105 s
 
 The sequences reach losses of bit sync from signs and from a handover
 edge, a loss on a prompt that completes a bit, a halving that hides a loss
 the unhalved counts would show, edges declared again after a loss, records
 from a new edge on a channel whose first edge came from a handover, a
 handover edge at the end of its own prompt, saturated symbols, secondary
-locks on normal and inverted data, disagreement runs that break, and
-secondary losses and the locks after them. ``gen_vectors.py`` prints how
+locks on normal and inverted data at index ``S - 1`` and before it, search
+rounds without a hit, disagreement runs that break, and secondary losses and
+the locks after them. The ``secondary_data`` sequences add rounds with two
+or more hits. ``gen_vectors.py`` prints how
 often the model meets each of them. They do not use ``cfg_sync[6]``,
 integration lengths above one code period, slot changes or a full ring.
 
@@ -381,14 +464,15 @@ Secondary-code sync of the 4 ms memory code with the 25-chip code, limit
 --parts sec --cn0 25 --sec-trials 200`` and ``python3
 dv/tb/sync/false_loss.py --parts sec --cn0 30 --sec-trials 50``). A symbol disagrees with probability ``q`` = 0.049 at 25
 dB-Hz and 3.6e-7 at 30 dB-Hz (binomial over the 25 prompt signs), and the
-computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. In
-the first 50 trials at loss count 3, the model's disagreeing symbols were
-exactly those with 4 to 21 sign errors among their prompts, counted
-separately, and held one run of three where about 10 were expected, so the
-low count at loss count 3 comes from the drawn noise. The loss at loss
-count 5 followed a lock one index off the true one at the start of its
-trial (a false lock rather than the loss of a correct one). The loss at loss
-count 4 was not examined.
+computed rate for loss count ``n`` is ``10 q^n (1 - q)`` per second. The
+count at loss count 3 lies at about half the computed rate, and neither it
+nor the loss at loss count 4 was examined further. In the median at both
+levels the first lock of a trial came on prompt 49, counted from the first
+prompt that sees the code, and at 25 dB-Hz at most 50 prompts later, after
+rounds that noise left without a hit or with two. Of the 18,762 locks at
+loss count 1 and 25 dB-Hz (the first of each trial and one after each
+loss), one was four indices off the signal's. No other lock of the trials
+was at a wrong index.
 
 .. list-table::
    :header-rows: 1
@@ -399,7 +483,7 @@ count 4 was not examined.
      - Losses at 30 dB-Hz in 10,000 s
      - Computed at 30 dB-Hz (per s)
    * - 1
-     - 18,581
+     - 18,570
      - 4.6e-1
      - 0
      - 3.6e-6
@@ -419,7 +503,7 @@ count 4 was not examined.
      - 0
      - 1.8e-25
    * - 5
-     - 1
+     - 0
      - 2.5e-6
      - 0
      - 6.4e-32
@@ -482,13 +566,13 @@ rounded up (bound).
      -
    * - Secondary signal removed, loss count 1
      - 25
-     - 479
+     - 481
      - 68 ms
      - 148 ms
      - 200 ms
    * - Secondary signal removed, loss count 2
      - 25
-     - 498
+     - 497
      - 168 ms
      - 248 ms
      - 300 ms
@@ -564,7 +648,7 @@ channels without a signal change.
    * - Secondary, 25 dB-Hz
      - loss count 1
      - 200 s
-     - 96
+     - 98
    * - Secondary, 25 dB-Hz
      - loss count 2
      - 200 s
@@ -581,6 +665,52 @@ channels without a signal change.
      - loss counts 1 and 2
      - 400 s
      - 0
+
+Secondary lock on noise-free signs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``python3 dv/tb/sync/false_loss.py --parts lock`` runs the model on
+noise-free prompt signs with one data bit per secondary period, for every
+start phase of the first prompt that sees the code and every pattern of the
+data bits of eight periods. No run locked at a wrong index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code (chips, mask)
+     - Limit
+     - Runs
+     - First lock
+   * - 5, 0x03
+     - 0
+     - 1,280
+     - prompt 9 in every run
+   * - 3, 0x1
+     - 0
+     - 768
+     - prompt 5 in every run
+   * - 4, 0x7
+     - 0
+     - 1,024
+     - prompt 7 in every run
+   * - 2, 0x2
+     - 0
+     - 512
+     - prompt 3 in 256 runs, later ones after rounds with two hits (5 to
+       15), none in 4 runs
+   * - 4, 0x5
+     - 0
+     - 1,024
+     - prompt 7 in 384 runs, later ones up to prompt 31, none in 140 runs
+   * - 5, 0x03
+     - 3
+     - 1,280
+     - none
+
+The codes 0x2 of two chips and 0x5 of four have a shift that equals their
+inverse or themselves. They lock only in a round where a data change turns
+that shift's window into a miss, so never on constant data. Their locks in
+these runs were all at the right index.
 
 Known limits
 ^^^^^^^^^^^^
