@@ -114,9 +114,10 @@ change lies within the limit of the mask or its inverse, and the next round
 normally has other data. Data that repeats such a window in every round
 (alternating bits, for some codes) keeps the channel from locking. A code
 with another cyclic shift that lies within the limit of the mask or its
-inverse (every code of two chips, and periodic codes) never locks. Neither
-does any code with a limit of ``(S - 1) / 2`` or more, because every test
-then hits.
+inverse (every code of two chips, and periodic codes) never locks on
+constant data, and with data only in a round where a data change turns the
+window of that shift into a miss. No code locks with a limit of
+``(S - 1) / 2`` or more, because every test then hits.
 
 After lock each prompt I is multiplied by its chip (-1 for mask bit 1)
 before it is summed, and a symbol ends with the prompt of index ``S - 1``.
