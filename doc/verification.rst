@@ -1159,13 +1159,15 @@ The BOC(1,1) cases search the 4,092-chip memory code at 48 dB-Hz and 30
 Hz/s (seed 69, three hypotheses, T = 20 ms) as ``boc_rate_pos`` does, and
 compare the candidate and handover records with the model and the signal's
 record with the truth. The signal carries a three-chip (``sec_boc3``) or
-25-chip (``sec_boc25_long``) secondary code at a random whole-period phase,
-so the secondary index of the channel after the handover does not match
-it, and one data bit per secondary period. The data stays the same until 46
+25-chip (``sec_boc25_long``) secondary code at a whole-period phase drawn
+from the seed, so the secondary index of the channel after the handover
+need not match it (in ``sec_boc3`` it does not), and one data bit per
+secondary period. The data stays the same until 46
 ms (three chips) or 60 code periods (25 chips) after the collection, then
 changes at the next two symbol edges. The generator fails unless the loop
 model holds PLL lock at least 8 ms before the data changes in both builds
-(from 33 ms high-dynamic and 37 ms terrestrial on this seed). ``SYNC_CFG``
+(for ``sec_boc3`` from 33 ms high-dynamic and 37 ms terrestrial, for
+``sec_boc25_long`` from 141 ms high-dynamic). ``SYNC_CFG``
 is 0x0804_060A (0x0804_070A for 25 chips, so that a symbol does not
 saturate): secondary sync on, no mismatch allowed and a loss after two
 disagreeing symbols, which drops a lock taken during the PLL pull-in. The

@@ -66,9 +66,10 @@ CASES = {
 # Fine acquisition and handover of a 4,092-chip BOC(1,1) memory code whose signal carries a secondary code of
 # sec_sync chips at a random phase, 48 dB-Hz, 30 Hz/s, T = 20 ms on three hypotheses, and a release after
 # sec_symbols symbols past the sync search and the PLL lock (gen_boc.py). The three-chip code keeps the CI case
-# short, and the 25-chip case runs in make test-long. Seed 69 gives records whose rate lies within 126 Hz/s of the
-# truth in the high-dynamic build, so that the loop model holds PLL lock from 33 ms (high-dynamic) and 37 ms
-# (terrestrial) after the collection at the latest.
+# short, and the 25-chip case runs in make test-long. In sec_boc3 seed 69 gives records whose rate lies within
+# 126 Hz/s of the truth in the high-dynamic build, so that the loop model holds PLL lock from 33 ms (high-dynamic)
+# and 37 ms (terrestrial) after the collection at the latest. In sec_boc25_long the high-dynamic record is
+# 376 Hz/s off and the loop model locks at 141 ms, well before its data change.
 BOC_CASES = {
     "sec_boc3": dict(rate=8.184e6, code="boc", seed=69, cn0=48.0, rate_hz_s=30.0, fine=gen_boc.FINE_SHORT,
                      epochs_ms=(0.0,), handover_only=True, hypotheses=3, margin=25_000, sec_sync=3, sec_symbols=2,
