@@ -261,12 +261,23 @@ Targets and tests not met
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
-- With one data bit per secondary period, secondary sync can lock on a
-  wrong index when its search spans a data change (``sync_model.py``
-  without noise, mask 0x03, limit 0: 192 of 1,280 start phases and data
-  patterns), and without a loss check the wrong lock stays. The top-level
-  secondary cases keep the data constant over the search, so no RTL test
-  covers this.
+- Secondary sync locks on prompt 2S - 1 after the first prompt with the
+  code, not within S prompts of the mask fetch, because with unknown data
+  the first S prompts hold a whole-period window for one index only
+  (``itz_sync`` unit document, Secondary-code synchronization).
+- A secondary code with a cyclic shift equal to itself or its inverse (any
+  two-chip code, periodic codes) never locks on constant data, and with
+  data only after a data change breaks the tie of a round, because every
+  round then has two hits (``sync:secondary_data``). ``obs_irq_drop_short``
+  and ``rules_nav_order`` use a three-chip code for this reason.
+- Secondary sync does not lock while the data repeats, in every round, a
+  window across a data change within the limit of the mask or its inverse
+  (mask 0x01 of five chips, limit 1, alternating data, an RTL probe outside
+  the suite), because every round then has two hits.
+- The BOC secondary-sync cases put no bound on the lock time, and
+  ``top_terr:sec_boc3`` passes on two symbols with one free polarity, so
+  its sign check is a single comparison, because symbols are checked only
+  after the last rise of secondary and PLL lock.
 - The lane-scheduler dispatch bound is proved at 4 channels (46 cycles),
   so the 574 cycles of 48 channels rest on the derivation in
   ``doc/units/formal.rst`` and the assertion in simulation.
@@ -321,9 +332,9 @@ Weaknesses found by reasoning or probes
 - At 25 dB-Hz with a lead of 6, the sync model lost a handover edge falsely
   22 times in the first 5 s of 100 trials, while the histogram is nearly
   empty, and 19 times in the remaining 9,500 s.
-- At 25 dB-Hz with data, the sync model locked the 25-chip secondary code
-  one index off in one of 200 trials at loss count 5, the only count
-  examined, and lost the lock five symbols later.
+- At 25 dB-Hz and limit 3, noise can still leave a round with a single hit
+  at a wrong index: the sync model locked the 25-chip code four indices off
+  once in 18,762 locks at loss count 1 (``dv/tb/sync/false_loss.py``).
 - A moved bit edge is found only after up to about 69 data transitions with
   a lead of 6, up to 3.2 s in 500 model trials at 30 dB-Hz, and a removed
   C/A signal was declared lost after up to 10.6 s.
