@@ -11,7 +11,8 @@ C38 (C33 is not used). The time-shared schedule of ``itz_facq`` was reviewed
 from its unit document before it was built, which added S1 to S7, and the
 derivation of the Doppler noise of the carrier loop from its closed-loop
 transfer added C39. A review of the landed RTL, its checkers and its
-constraints added C40 to C45. Each row gives
+constraints added C40 to C45, and a model probe of the secondary-code
+search added C46. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A row whose test does not exist yet or does not pass is marked
 open, and stands in the known issues of the README.
@@ -407,4 +408,9 @@ open, and stands in the known issues of the README.
      - Both sides of a path between two laid-out units took a minimum port delay of 5 % of the period, so neither layout buffered it. A flip-flop of ``itz_meas`` through one AND gate into ``itz_trk`` times at -14.1 ps of hold slack at BC when stitched, while each unit check passed.
      - major
      - The receiving unit carries the whole hold margin: its inputs may change 27 ps after the clock (the fastest clock-to-Q of a driver at BC), and an output must only hold for those 27 ps.
-     - ``syn/hold_budget`` (OpenSTA on the example path: sending unit +0.1 ps, receiving unit -20.1 ps before repair) and the layouts of ``doc/units/timing.rst`` under the new delays.
+     - ``syn/hold_budget`` (OpenSTA on the example path: sending unit +0.1 ps, receiving unit -20.1 ps before repair) and the layouts under the new delays (``make pnr``, ``doc/units/timing.rst``, Layout results). Open for the paths of the units and sub-modules that have no passing layout under these delays (known issues).
+   * - C46
+     - The secondary-code search compared the last S prompt signs with one shifted mask per prompt. A window across a change of the data bit can equal the mask read from a wrong index (mask 0x03: the signal's indices 4, 0, 1, 2, 3 across a change read 0, 0, 0, 1, 1, the code from index 2), so a channel locked two indices off and delivered symbols of wrong size and sign (192 of 1,280 noise-free start phases and data patterns in the sync model), and the true index failed on its own window across a change.
+     - major
+     - Each prompt tests only the index under which the last S prompts are one whole secondary period, where the data cannot change. The tests run in rounds of S, and a round with exactly one hit locks. Noise-free signs never lock a wrong index, and the first lock comes on prompt 2S - 1.
+     - ``sync`` unit test (``secondary_data``: data changes in the search at every phase, masks of 2, 5 and 25 chips, losses and new locks), which fails on the old design with 22,473 mismatches, and ``top:sec_host_data`` and ``top_terr:sec_host_data`` (random data from the start, five channels at random secondary offsets), which fail on the old design with every channel locked off index 0 and no symbol carrying its data.
