@@ -413,4 +413,4 @@ open, and stands in the known issues of the README.
      - The secondary-code search compared the last S prompt signs with one shifted mask per prompt. A window across a change of the data bit can equal the mask read from a wrong index (mask 0x03: the signal's indices 4, 0, 1, 2, 3 across a change read 0, 0, 0, 1, 1, the code from index 2), so a channel locked two indices off and delivered symbols of wrong size and sign (192 of 1,280 noise-free start phases and data patterns in the sync model), and the true index failed on its own window across a change.
      - major
      - Each prompt tests only the index under which the last S prompts are one whole secondary period, where the data cannot change. The tests run in rounds of S, and a round with exactly one hit locks. Noise-free signs never lock a wrong index, and the first lock comes on prompt 2S - 1.
-     - ``sync`` unit test (``secondary_data``: data changes in the search at every phase, masks of 2, 5 and 25 chips, losses and new locks), which fails on the old design with 22,473 mismatches, and ``top:sec_host_data`` and ``top_terr:sec_host_data`` (random data from the start, five channels at random secondary offsets), which fail on the old design with every channel locked off index 0 and no symbol carrying its data.
+     - ``sync`` unit test (``secondary_data``: data changes in the search at every phase, masks of 2, 5 and 25 chips, losses and new locks), which fails on the old design with 22,473 mismatches, and ``top:sec_host_data`` (random data from the start, five channels at random secondary offsets, also run in the terrestrial build), which fails on the old design with every channel locked off index 0 and no symbol carrying its data.
