@@ -378,7 +378,7 @@ open, and stands in the known issues of the README.
      - The Doppler bound took the FLL noise as independent of the PLL noise and left out the update delay of two integrations, so for the BOC(1,1) set (25 Hz PLL, 10 Hz FLL, 4 ms) it gave ``s_f`` = 0.82 Hz and a bound of 4.154 Hz at 48 dB-Hz, where the loop as built has 1.21 Hz. It also gave no start rule after a fine handover, whose carrier phase error of up to a quarter cycle still moves the Doppler field by 2.6 Hz 60 ms after the switch, where the BOC end-to-end epochs lay. ``top_terr:boc_mem_r32`` (4.515 Hz) and ``top:boc_rate_neg_long`` (4.166 Hz) exceeded that bound.
      - major
      - The specification gives ``s_f = G s_d`` with the Doppler noise gain ``G`` of the linearized closed loop (135.2 Hz per cycle for the BOC set, so ``s_f`` = 1.21 Hz and a bound of 6.09 Hz at 48 dB-Hz), and a settling time after a fine handover from which the bounds apply. The BOC generator places the epochs after it (112 to 120 ms after the collection in the high-dynamic build, 224 to 244 ms in the terrestrial build) and rejects earlier ones. The loop is unchanged.
-     - ``python3 dv/tb/loop/doppler_noise.py`` (``G`` from the register values and from the spectrum of the transfer), ``python3 dv/tb/loop/loop_jitter.py`` (the loop model reads 1.209 Hz at 48 dB-Hz and 1.527 Hz at 46 dB-Hz and -450 Hz/s, against 1.208 and 1.522 Hz derived), ``python3 dv/tb/top/loop_trials.py boc_rate_neg_long --seeds 400`` (no seed above 6.09 Hz at the new epochs, root mean square 1.41 and 1.43 Hz) and ``--fresh 24`` (closed-loop replays of the bit-accurate lane and loop models on fresh noise: none above 6.09 Hz, root mean square 1.48 and 1.18 Hz). ``gen_boc.py`` rejects the former epochs of all eight BOC end-to-end builds (run with those epochs). ``top:boc_rate_neg_long``, ``top_terr:boc_rate_neg_long`` and ``top:boc_mem_r8`` (``make test-long``) pass on the new epochs with at most 0.488, 0.476 and 1.208 Hz against 6.092 Hz. ``top_terr:boc_mem_r32`` (-0.767 and -1.495 Hz), ``top_terr:boc_mem_r8`` and both ``boc_rate_pos_long`` builds pass on the new epochs as well, on the design with the replica of C40 (``make test-long`` cases run singly). ``top:boc_mem_r32`` has not been run there.
+     - ``python3 dv/tb/loop/doppler_noise.py`` (``G`` from the register values and from the spectrum of the transfer), ``python3 dv/tb/loop/loop_jitter.py`` (the loop model reads 1.209 Hz at 48 dB-Hz and 1.527 Hz at 46 dB-Hz and -450 Hz/s, against 1.208 and 1.522 Hz derived), ``python3 dv/tb/top/loop_trials.py boc_rate_neg_long --seeds 400`` (no seed above 6.09 Hz at the new epochs, root mean square 1.41 and 1.43 Hz) and ``--fresh 24`` (closed-loop replays of the bit-accurate lane and loop models on fresh noise: none above 6.09 Hz, root mean square 1.48 and 1.18 Hz). ``gen_boc.py`` rejects the former epochs of all eight BOC end-to-end builds (run with those epochs). ``top:boc_rate_neg_long``, ``top_terr:boc_rate_neg_long`` and ``top:boc_mem_r8`` (``make test-long``) pass on the new epochs with at most 0.488, 0.476 and 1.208 Hz against 6.092 Hz. ``top_terr:boc_mem_r32`` (-0.767 and -1.495 Hz), ``top_terr:boc_mem_r8`` and both ``boc_rate_pos_long`` builds pass on the new epochs as well, on the design with the replica of C40 (``make test-long`` cases run singly), and so does ``top:boc_mem_r32`` (0.927 and 2.324 Hz, 0.033 and 0.032 chip, on the tree before the round search of C46, which changes only secondary-code sync).
    * - C40
      - The replica sign included the slot's secondary chip at the channel's own secondary index. On a signal that carries its secondary code the prompts then held the data alone (index aligned) or the product of two shifts of the code (any other index, and always after a fine handover, where the index starts at 0), and ``itz_sync``, which searches the prompt signs for a shift of the mask, never locked or locked with wrong symbols.
      - major

@@ -43,9 +43,6 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- ``top:boc_mem_r32`` (``make test-long``) has not been run with the
-  present epochs and the derived Doppler bound, because its 144 million
-  cycles take about three hours.
 - ``make pnr U=fe`` misses BC hold by 1.8 ps on ``ring_rd_addr`` into the
   sample ring register file under the 27 ps minimum input delay, because
   the routed wires took more than the 5 ps repair margin (first of two
