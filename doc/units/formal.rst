@@ -75,12 +75,12 @@ Proofs
      - ``smtbmc bitwuzla``, cover to depth 16
      - 900 s
 
-The times below were measured with ``nice -n 5 scripts/formal.sh``, the
-script behind ``make formal`` (8 jobs side by side), on the shared 8-core
-machine, at a load average of about 20 from other runs. The CPU time is the
-user and system time of each sby run with its solvers, as the shell reports
-it. The wall time grows with the load, so the CPU time is the better guide
-to a machine of your own.
+The times below come from the formal part of ``make ci`` (``.ci/run`` from
+a clean clone with an empty HOME, 8 jobs), which ran beside the builds and
+tests of CI and a layout on the shared 8-core machine at a load average of
+about 30. The CPU time is the user and system time of each sby run with its
+solvers, as the script reports it. The wall time grows with the load, so the
+CPU time is the better guide to a machine of your own.
 
 .. list-table::
    :header-rows: 1
@@ -89,48 +89,41 @@ to a machine of your own.
      - Wall time
      - CPU time
    * - ``meas/meas.sby prove``
-     - 7 s
-     - 1 s
-   * - ``fft/fft_map.sby``
-     - 11 s
-     - 4 s
-   * - ``trk/trk_sched.sby lemma``
-     - 105 s
-     - 36 s
-   * - ``trk/trk_sched.sby bound``
      - 3 s
      - 1 s
+   * - ``trk/trk_sched.sby bound``
+     - 2 s
+     - 1 s
+   * - ``fft/fft_map.sby``
+     - 6 s
+     - 5 s
    * - ``meas/meas.sby cover``
-     - 23 s
-     - 4 s
+     - 11 s
+     - 5 s
    * - ``cacq/queue.sby``
-     - 37 s
-     - 9 s
+     - 26 s
+     - 10 s
    * - ``fft/fft.sby prove``
-     - 50 s
-     - 13 s
-   * - ``fft/fft.sby cover``
-     - 58 s
+     - 43 s
      - 17 s
-   * - ``trk_atomic/trk_atomic.sby cover``
-     - 60 s
+   * - ``fft/fft.sby cover``
+     - 48 s
      - 19 s
+   * - ``trk_atomic/trk_atomic.sby cover``
+     - 108 s
+     - 45 s
+   * - ``trk/trk_sched.sby lemma``
+     - 146 s
+     - 63 s
    * - ``trk_atomic/trk_atomic.sby bmc``
-     - 187 s
-     - 132 s
+     - 275 s
+     - 154 s
    * - whole run
-     - 187 s
-     - 201 s
+     - 275 s
+     - 320 s
 
-The two ``trk_sched.sby`` rows come from a later run of the same script at a
-load average of about 18. That run took 275 s of wall time and 346 s of CPU
-time in all, of which the ``bmc`` task of ``trk_atomic`` took 198 s. The
-other rows are from the earlier run.
 The ``bmc`` task of ``trk_atomic`` is the longest job and starts first, so
-the whole run takes about as long as that task. At a load average of 40 to
-55, a run of the same proofs took 670 s of wall time and 313 s of CPU time,
-and a run with ``FORMAL_JOBS=2 nice -n 5 scripts/formal.sh`` took 569 s of
-wall time and 245 s of CPU time, of which the ``bmc`` task took 169 s.
+the whole run takes about as long as that task.
 
 FFT bank schedule
 -----------------
