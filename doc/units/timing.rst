@@ -768,11 +768,15 @@ path, because it takes the fastest clock-to-Q of the table instead of the
 29.2 ps of this flip-flop with its load, so the layout of the receiving unit
 must repair it.
 
-A path between two units is covered when both units are laid out under these
-delays, and then only for a clock skew between the two units within the 50 ps
-uncertainty. The units in Layout results whose figures come from the former
-delays do not cover their paths to other units, and the stitched top has not
-been timed with propagated clocks.
+A path between two units is covered when both units have a passing layout
+under these delays, and then only for a clock skew between the two units
+within the 50 ps uncertainty. The units laid out whole (``itz_meas``,
+``itz_rsmp``, ``itz_fe``, ``itz_code`` and ``itz_sync``) and the reduced
+``itz_trk`` pass (Layout results), so the paths among them are covered. A
+path of ``itz_fft``, ``itz_cacq`` or ``itz_host`` is covered only where its
+end in that unit lies in a sub-module with a passing layout, and a path of
+``itz_loop`` or ``itz_facq`` is not covered. The stitched top has not been
+timed with propagated clocks.
 
 Reduced sizes
 ~~~~~~~~~~~~~
