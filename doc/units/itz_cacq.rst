@@ -331,7 +331,8 @@ deduplication about 300 cycles.
      - Measured by
    * - Cycles from command to last candidate, C/A target
      - 2,000,000
-     - 1,476,618
+     - 1,476,616 (a few cycles more or less between runs, with the random
+       code-read latency of the testbench)
      - ``make unit U=cacq`` (``MEASURE search_cycles``)
 
 The search holds its priority on the engine, so fine acquisition jobs add at
