@@ -282,10 +282,13 @@ Weaknesses found by reasoning or probes
 - The ``facq`` unit test at two fine slots (``RTL_DEFINES=ITZ_FA_SLOTS=2``)
   fails in its eight-slot groups, because they need eight slots, so the
   layout size is simulated only on the cases before them.
-- ``make ci`` took 2,327 s on eight cores beside a layout, above the 30
-  minutes it aims at, because ``top_terr:e2e_ca_short`` now tracks to its
-  fourth symbol (about 1,500 CPU seconds) and starts after the top-level
-  builds.
+- ``make ci`` took 4,644 s on eight cores beside layouts and three release
+  simulations (18,921 CPU seconds), above the 30 minutes it aims at, and at
+  that CPU time a two-core machine would need about 9,500 s, past the two
+  hours of the limit, because the top-level cases (``top_terr:e2e_ca_short``
+  about 1,500 CPU seconds, ``top+points:sec_boc3`` about 1,000) dominate and
+  the CPU time of a case grows on a loaded machine. No run on an idle or a
+  two-core machine has been made.
 - The ``host`` unit test does not notice ``srch_done_reg`` reset to one in
   ``itz_host_glob`` (the reset line of the statement that mutant M15 names),
   which a mutant run showed when M15 followed its text to that line.
