@@ -79,6 +79,10 @@ Targets and tests not met
   minutes, set by the longest unit (``itz_trk``, 546 CPU seconds of 2,147
   for the high-dynamic units, 1,879 of them in ABC), because the target has
   only been timed on a shared machine.
+- The full-size synthesis figures (``make synth``) are of the RTL before
+  the round search of secondary-code sync, because ``make synth`` has not
+  been run again. ``itz_sync`` alone now gives 27,237 cells against 28,971
+  (``make synth-unit U=sync``).
 - ``make synth`` does not optimize across unit boundaries, which gives
   about 7 % more cells than a flat run.
 - ``itz_meas``, ``itz_fe``, ``itz_code`` and ``itz_sync`` pass their

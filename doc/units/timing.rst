@@ -217,6 +217,12 @@ terrestrial build ``itz_trk`` has 231,508 cells (494 CPU seconds),
 ``itz_facq`` 182,287 (434), ``itz_loop`` 63,456 (193) and ``itz_host``
 54,215 (115).
 
+``itz_sync`` has changed since that run (the secondary-code search keeps
+round and hit counts in place of a rotated reference, and its state word
+shrinks from 677 to 586 bits). On its own it now synthesizes to 27,237 cells,
+10,673 um2 and 13 macros with 502 ps of WC setup slack (``make synth-unit
+U=sync``), against 28,971 cells and 538 ps in the table.
+
 Every unit passes the array check. The largest memory outside a RAM wrapper
 is the 128 x 27 step table of ``itz_facq`` (3,456 bits), and the largest
 register is the 768-bit ``chan_status`` bus of ``itz_loop``.
