@@ -558,7 +558,8 @@ module tb_itz_gnss_gls;
     end
   endtask
 
-  // Full-width read-write registers, two patterns each, written all before any is read
+  // Read-write registers, two patterns each, written all before any is read
+  // Loop registers 0 to 2 of a set keep bits 29:0 only.
   task check_read_write;
     reg [15:0] addr[0:19];
     reg [31:0] data;
@@ -594,6 +595,7 @@ module tb_itz_gnss_gls;
           data = (32'hA5C3_5A3C ^ (k * 32'h0101_0101)) ^ (pass ? 32'hFFFF_FFFF : 32'h0);
           if (k == 16) apb_check(addr[k], data, 32'hFFFF_FFE0);
           else if (k == 17) apb_check(addr[k], data, 32'h0001_FFFF);
+          else if (k == 12 || k == 14) apb_check(addr[k], data, 32'h3FFF_FFFF);
           else apb_check(addr[k], data, 32'hFFFF_FFFF);
         end
       end
