@@ -65,9 +65,9 @@ Targets and tests not met
   (11.4 million cycles, ``scripts/run_tests.sh top:sec_boc3``), because the
   search and fine record take 3.4 million cycles and the checked symbols
   must follow PLL lock.
-- ``top_terr:sec_boc25_long`` (``make test-long``) has not been run, and
-  ``top:sec_boc25_long`` has not been run on the design before the replica
-  left out the secondary code, because each takes about 59 million cycles.
+- ``top:sec_boc25_long`` has not been run on the design before the
+  replica left out the secondary code, because it takes about 59 million
+  cycles.
 - The BOC secondary-sync cases check no symbol before PLL lock, because the
   carrier phase error of the pull-in shrinks the soft symbols, and
   ``top_terr:sec_boc3`` reads PLL lock 4 ms after the loop model's latest,

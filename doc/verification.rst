@@ -1222,23 +1222,22 @@ of the pull-in shrinks them (a first run on another seed gave -2,067 and
        to the model, one secondary lock, read 29.1 ms after the collection,
        PLL lock 37.1 ms, three symbols after both (4,161, -4,173 and 4,396
        against a nominal 4,845, data 1, 0 and 1, so the polarity is
-       inverted for all). ``top_terr:sec_boc3`` (``make test-long``) passed
-       on the search before rounds (11,415,472 cycles, 846 CPU seconds):
-       secondary lock 25.1 ms and PLL lock 41.1 ms after the collection, two
-       symbols after both (-4,672 and 4,754, data 0 and 1). Its PLL lock
-       came 4 ms after the loop model's latest, so only the two changed
-       symbols are checked. It has not been run on the round search
+       inverted for all). ``top_terr:sec_boc3`` (``make test-long``) passes
+       (11,415,472 cycles, 981 CPU seconds): secondary lock 29.1 ms and
+       PLL lock 41.1 ms after the collection, two symbols after both
+       (-4,672 and 4,754, data 0 and 1). Its PLL lock comes 4 ms after the
+       loop model's latest, so only the two changed symbols are checked
    * - ``sec_boc25_long`` (``make test-long``)
      - the channel of the handover, 25-chip code at phase 11
-     - passed in the high-dynamic build (``RUN_TIMEOUT=30000
-       scripts/run_tests.sh top:sec_boc25_long``, 58,949,013 cycles, 4,367
-       CPU seconds): PLL lock 129.0 ms and secondary lock 201.1 ms after the
-       collection, three symbols after both (-18,955, 19,285 and -19,606
-       against a nominal 20,189, data 1, 0 and 1), on the search before
-       rounds. The terrestrial build has not been run, nor has this case on
-       the round search
+     - passes in both builds (``RUN_TIMEOUT=30000 scripts/run_tests.sh
+       top:sec_boc25_long top_terr:sec_boc25_long``, about 58.9 million
+       cycles, 4,788 and 4,774 CPU seconds). High-dynamic: PLL lock 129.0
+       ms and secondary lock 205.1 ms after the collection, three symbols
+       after both (-18,955, 19,285 and -19,606 against a nominal 20,189,
+       data 1, 0 and 1). Terrestrial: secondary lock 205.0 ms, three
+       symbols (19,294, -19,308 and 19,634, data 1, 0 and 1)
 
-On the design before the round search (``5431dc4``), which locked on the
+On the design before the round search (``184846f``), which locked on the
 first window within the limit of a rotation of the mask, ``sec_host_data``
 fails with the same test files: all five channels lock at sample 9,305,
 before the model's lock, and every symbol starts at sample 11,907 plus
