@@ -66,8 +66,11 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 # because its routed wires took at least 6.8 ps more at BC on the read addresses of its register files,
 # which come straight from an input. A 20 ps margin stops the clock tree synthesis of itz_code and
 # itz_meas at the buffer limit of hold repair.
+# itz_cacq_spectrum takes 45 ps with the macro clock drivers, because with 5 ps and the stock clock
+# tree it missed BC hold by 15.6 ps on the write data and addresses of its RAM macros.
 HOLD_SLACK_MARGIN_itz_rsmp = 45
 HOLD_SLACK_MARGIN_itz_fe = 15
+HOLD_SLACK_MARGIN_itz_cacq_spectrum = 45
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),5)
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT ?= 100
@@ -93,11 +96,12 @@ endif
 # 48 um from their clock pins, where a driver leaves the long wire in place and adds its own delay
 # (448 more hold buffers). The reduced itz_trk keeps it too, where the drivers cost 134 hold
 # buffers. itz_rsmp takes them, because with the stock tree its snapshot RAM write data missed BC
-# hold by 20.7 ps, and by 13.0 ps with the drivers. A unit without a line here gets the stock clock
-# tree stage.
+# hold by 20.7 ps, and by 13.0 ps with the drivers. itz_cacq_spectrum takes them for the same
+# eight RAM macros. A unit without a line here gets the stock clock tree stage.
 MACRO_CLOCK_DRIVERS_itz_code = 1
 MACRO_CLOCK_DRIVERS_itz_fe = 1
 MACRO_CLOCK_DRIVERS_itz_rsmp = 1
+MACRO_CLOCK_DRIVERS_itz_cacq_spectrum = 1
 ifeq ($(MACRO_CLOCK_DRIVERS_$(DESIGN_NAME)),1)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PROJECT_ROOT)/syn/cts_macro_clock.tcl
