@@ -1320,18 +1320,14 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every figure in the table comes from ``make pnr U=<unit>`` or ``make pnr
-U=<unit>/<module>`` in the row, after
-detailed routing, with parasitics extracted from the routed wires and the
-settings and SDC above. Cells are counted without fill and tap cells, and
-include the buffers added in the layout. Wall time and peak memory are those
-of the flow run (``/usr/bin/time -v``), on an 8-core machine that was also
-running synthesis and simulation jobs with a load average of 15 to 22. The
-layouts under the present port delays ran with ``NUM_CORES=4``.
-
-A row marked "former port delays" comes from a layout under the minimum
-delays of 5 % of the period (118 ps) at inputs and outputs, before the hold
-budget of Hold between units. Those figures hold for the unit on its own, but
-the layout does not cover the hold of its paths to other units.
+U=<unit>/<module>`` in the row, after detailed routing, with parasitics
+extracted from the routed wires and the settings and SDC above, on the RTL
+of this tree. Cells are counted without fill and tap cells, and include the
+buffers added in the layout. Wall time and peak memory are those of the
+flow run (``/usr/bin/time -v``), on an 8-core machine that was also running
+simulations. The rows of ``itz_code``, ``itz_trk`` and ``itz_fft_ctrl`` ran
+with ``NUM_CORES=4`` at a load average of 15 to 22, the others with 8
+threads at a load average of 2 to 12.
 
 .. list-table::
    :header-rows: 1
@@ -1344,31 +1340,31 @@ the layout does not cover the hold of its paths to other units.
      - WC setup / hold slack (ps)
      - BC setup / hold slack (ps)
      - Wall time, peak memory
-   * - ``itz_meas``, former port delays
-     - 10,865
-     - 3,348
-     - 0 unrouted nets of 11,648
+   * - ``itz_meas``, 40 % hold buffer limit
+     - 12,187
+     - 3,342
+     - 0 unrouted nets of 12,965
      - 0
-     - 781.3 / 58.9
-     - 1,174.6 / 4.1
-     - 21 min, 6,899 MB
-   * - ``itz_rsmp``, macro clock drivers, former port delays
-     - 6,751 and 8 macros
+     - 819.8 / 31.0
+     - 1,179.9 / 4.2
+     - 10 min, 5,550 MB
+   * - ``itz_rsmp``, macro clock drivers, 45 ps hold margin
+     - 8,252 and 8 macros
      - 69,372
-     - 0 unrouted nets of 7,165
+     - 0 unrouted nets of 8,666
      - 0
-     - 320.8 / 46.7
-     - 902.5 / -13.0 (fails)
-     - 54 min, 13,305 MB
-   * - ``itz_fe``
-     - 10,274 and 4 macros
+     - 236.0 / 35.8
+     - 871.2 / 4.1
+     - 20 min, 13,386 MB
+   * - ``itz_fe``, macro clock drivers, 15 ps hold margin
+     - 10,556 and 4 macros
      - 6,009
-     - 0 unrouted nets of 10,535
+     - 0 unrouted nets of 10,817
      - 0
-     - 656.3 / 24.4
-     - 1,121.5 / -1.8 (fails)
-     - 38 min, 4,676 MB
-   * - ``itz_code``
+     - 659.1 / 46.5
+     - 1,125.8 / 10.5
+     - 10 min, 5,872 MB
+   * - ``itz_code``, macro clock drivers
      - 18,603 and 6 macros
      - 40,516
      - 0 unrouted nets of 19,028
@@ -1376,14 +1372,14 @@ the layout does not cover the hold of its paths to other units.
      - 302.5 / 40.3
      - 937.4 / 4.4
      - 49 min, 11,483 MB
-   * - ``itz_sync``, former port delays
-     - 33,084 and 13 macros
-     - 27,600
-     - 0 unrouted nets of 34,352
+   * - ``itz_sync``
+     - 31,800 and 13 macros
+     - 27,064
+     - 0 unrouted nets of 32,976
      - 0
-     - 175.3 / 48.0
-     - 1,071.8 / 4.5
-     - 58 min of detailed routing, 14,532 MB
+     - 214.3 / 27.6
+     - 1,006.0 / 3.5
+     - 33 min, 14,670 MB
    * - ``itz_trk``, reduced (one lane, four channels), 30 % hold buffer
        limit
      - 42,272 and 32 macros
@@ -1393,22 +1389,22 @@ the layout does not cover the hold of its paths to other units.
      - 347.3 / 40.8
      - 619.0 / 2.5
      - 86 min from clock tree synthesis, 13,523 MB
-   * - ``itz_fft_dp``, sub-module of ``itz_fft``, former port delays
-     - 31,181
+   * - ``itz_fft_dp``, sub-module of ``itz_fft``
+     - 32,141
      - 9,840
-     - 0 unrouted nets of 31,488
+     - 0 unrouted nets of 32,448
      - 0
-     - 17.2 / 56.2
-     - 829.1 / 1.2
-     - 63 min, 10,172 MB
-   * - ``itz_fft_twiddle``, sub-module of ``itz_fft``, former port delays
-     - 23,048
+     - 20.2 / 48.5
+     - 829.9 / 0.9
+     - 23 min, 10,713 MB
+   * - ``itz_fft_twiddle``, sub-module of ``itz_fft``
+     - 23,060
      - 7,238
-     - 0 unrouted nets of 23,007
+     - 0 unrouted nets of 23,019
      - 0
-     - 495.2 / 59.8
-     - 1,354.8 / 4.5
-     - 36 min, 8,381 MB
+     - 488.4 / 23.9
+     - 1,335.8 / 1.4
+     - 24 min, 8,772 MB
    * - ``itz_fft_ctrl``, sub-module of ``itz_fft``
      - 2,041
      - 609
@@ -1417,15 +1413,109 @@ the layout does not cover the hold of its paths to other units.
      - 807.8 / 29.1
      - 850.1 / 5.4
      - 12 min, 1,996 MB
+   * - ``itz_fifo`` (``WIDTH 144 DEPTH_LOG2 4``), sub-module of ``itz_fft``
+     - 14,735
+     - 4,426
+     - 0 unrouted nets of 14,767
+     - 0
+     - 699.2 / 40.6
+     - 1,107.2 / 4.9
+     - 35 min, 6,330 MB
+   * - ``itz_cacq_seq``, sub-module of ``itz_cacq``
+     - 20,241
+     - 6,177
+     - 0 unrouted nets of 20,323
+     - 0
+     - 274.0 / 49.5
+     - 625.7 / 4.8
+     - 19 min, 8,019 MB
+   * - ``itz_cacq_code_feed``, sub-module of ``itz_cacq``
+     - 7,244
+     - 2,192
+     - 0 unrouted nets of 7,389
+     - 0
+     - 685.7 / 17.7
+     - 881.4 / 4.6
+     - 11 min, 4,747 MB
+   * - ``itz_cacq_snap_feed``, sub-module of ``itz_cacq``
+     - 8,472
+     - 2,690
+     - 0 unrouted nets of 8,513
+     - 0
+     - 514.8 / 28.8
+     - 711.0 / 2.6
+     - 11 min, 4,724 MB
+   * - ``itz_cacq_spectrum``, sub-module of ``itz_cacq``, macro clock drivers, 45 ps hold margin
+     - 3,865 and 8 macros
+     - 68,224
+     - 0 unrouted nets of 4,361
+     - 0
+     - 606.4 / 68.1
+     - 743.2 / 21.8
+     - 16 min, 9,379 MB
+   * - ``itz_host_glob``, sub-module of ``itz_host``
+     - 16,152
+     - 4,748
+     - 0 unrouted nets of 16,639
+     - 0
+     - -35.4 / 34.3 (fails setup)
+     - 403.2 / 4.4
+     - 24 min, 7,506 MB
+   * - ``itz_host_obs``, sub-module of ``itz_host``
+     - 1,293
+     - 264
+     - 0 unrouted nets of 1,650
+     - 0
+     - 306.4 / 37.9
+     - 591.6 / 5.1
+     - 10 min, 2,086 MB
+   * - ``itz_host_irq``, sub-module of ``itz_host``
+     - 296
+     - 62
+     - 0 unrouted nets of 350
+     - 0
+     - 1,357.8 / 26.5
+     - 1,482.3 / 4.5
+     - 8 min, 1,178 MB
+   * - ``itz_host_own``, sub-module of ``itz_host``
+     - 5,171
+     - 1,543
+     - 0 unrouted nets of 5,257
+     - 0
+     - 306.7 / 35.4
+     - 815.2 / 4.8
+     - 10 min, 3,958 MB
+   * - ``itz_cacq_stage``, sub-module of ``itz_cacq``
+     - 
+     - 
+     - stopped in clock tree synthesis
+     - 
+     - 
+     - hold -32.8 at the buffer limit (986 buffers)
+     - 
+   * - ``itz_loop_context``, sub-module of ``itz_loop``
+     - 
+     - 
+     - stopped in clock tree synthesis
+     - 
+     - 
+     - hold -119.7 at the buffer limit (1,887 buffers)
+     - 
 
-Every data port of these units carries a minimum and a maximum delay (1,736
-of ``itz_trk``, 1,430 ports of ``itz_meas``, 385 of ``itz_rsmp``, 655 of
-``itz_fe``, 576 of ``itz_code``, 1,861 of ``itz_sync``, 555 of
-``itz_fft_dp``, 125 of ``itz_fft_twiddle`` and 219 of ``itz_fft_ctrl``), and the only
+Every data port of these units carries a minimum and a maximum delay (1,736 of
+``itz_trk``, 1,431 of ``itz_meas``, 385 of ``itz_rsmp``, 655 of ``itz_fe``,
+576 of ``itz_code``, 1,861 of ``itz_sync``, 555 of ``itz_fft_dp``, 125 of
+``itz_fft_twiddle``, 219 of ``itz_fft_ctrl``, 301 of ``itz_fifo``, 399 of
+``itz_cacq_seq``, 372 of ``itz_cacq_code_feed``, 257 of
+``itz_cacq_snap_feed``, 367 of ``itz_cacq_spectrum``, 2,625 of
+``itz_host_glob``, 433 of ``itz_host_obs``, 96 of ``itz_host_irq``, and 283 of
+``itz_host_own``), and the only
 timing exception is the false path from ``time_mark`` of ``itz_meas``. The
-least hold slack of every passing unit lies at BC, within 10 ps of zero,
-because hold repair stops at its margin. The router log shows the violations after each
-iteration of the detailed router, and every unit ends with none.
+least hold slack of every passing unit lies at BC, within 11 ps of zero
+(21.8 ps in ``itz_cacq_spectrum`` with its 45 ps margin), because hold
+repair stops at its margin and the routed wires take part of it. The
+router log shows the violations after each iteration of the detailed
+router, and every unit ends with none.
 
 .. list-table::
    :header-rows: 1
@@ -1433,114 +1523,127 @@ iteration of the detailed router, and every unit ends with none.
    * - Unit
      - Hold buffers (clock tree, global routing)
      - Router violations per iteration
-   * - ``itz_meas``, former port delays
-     - 1,067, 0
-     - 2,157, 229, 74, 4, 4, 0
-   * - ``itz_rsmp``, former port delays
-     - 637, 18
-     - 1,382, 79, 49, 0
+   * - ``itz_meas``
+     - 2,468, 23
+     - 2,075, 192, 119, 2, 0
+   * - ``itz_rsmp``
+     - 1,940, 297
+     - 1,514, 124, 96, 4, 4, 0
    * - ``itz_fe``
-     - 200, 3
-     - 2,813, 166, 135, 5, 1, 1, 0
+     - 481, 4
+     - 2,823, 202, 109, 1, 1, 0
    * - ``itz_code``
      - 1,112, 1
      - 5,347, 625, 416, 10, 2, 2, 0
-   * - ``itz_sync``, former port delays
-     - 3,470, 4
-     - 9,540, 1,538, 1,106, 48, 0
+   * - ``itz_sync``
+     - 3,667, 2
+     - 9,117, 1,257, 937, 25, 2, 2, 0
    * - ``itz_trk``, reduced
      - 7,797, 1,052
      - 11,671, 2,162, 1,741, 474, 395, 347, 220, 190, 86, 83, 59, 14, 14, 0
-   * - ``itz_fft_dp``, former port delays
-     - 515, 9
-     - 3,453, 218, 74, 4, 4, 0
-   * - ``itz_fft_twiddle``, former port delays
-     - 76, 1
-     - 3,864, 378, 209, 15, 1, 1, 0
+   * - ``itz_fft_dp``
+     - 313, 10
+     - 3,455, 221, 81, 4, 4, 0
+   * - ``itz_fft_twiddle``
+     - 88, 1
+     - 3,926, 370, 195, 3, 0
    * - ``itz_fft_ctrl``
      - 175, 0
      - 527, 99, 59, 3, 0
+   * - ``itz_fifo`` (``WIDTH 144 DEPTH_LOG2 4``)
+     - 2,354, 0
+     - 3,246, 330, 145, 0
+   * - ``itz_cacq_seq``
+     - 2,587, 0
+     - 3,987, 430, 258, 2, 0
+   * - ``itz_cacq_code_feed``
+     - 629, 0
+     - 1,580, 146, 80, 2, 2, 0
+   * - ``itz_cacq_snap_feed``
+     - 690, 3
+     - 1,792, 126, 83, 0
+   * - ``itz_cacq_spectrum``
+     - 1,185, 468
+     - 1,284, 217, 174, 1, 0
+   * - ``itz_host_glob``
+     - 1,364, 2
+     - 6,769, 1,524, 1,422, 53, 5, 5, 0
+   * - ``itz_host_obs``
+     - 10, 0
+     - 329, 18, 5, 0
+   * - ``itz_host_irq``
+     - 36, 0
+     - 11, 0
+   * - ``itz_host_own``
+     - 92, 0
+     - 1,511, 191, 120, 0
 
-``itz_fe`` (RTL of ``253bd6a``, with the shared wipe-off mixer
-``itz_wipe_mix``) misses hold at BC by 1.8 ps under the present port delays.
-The path runs from the ``ring_rd_addr[4]`` input through two hold buffers and
-the input buffer to the read address of a sample ring register file
-(``g_bank[1].u_bank.g_row[0].g_col[0].g_m.u_macro/raddr_in[4]``), and
-``raddr_in[3]`` of the same macro follows at -1.2 ps. Such a path from an
-input now carries its own hold margin, because the input may change 27 ps
-after the clock. Hold repair left it above its 5 ps margin on the estimated
-wires, and the routed wires took the rest. The worst WC hold slack fell from
-58.8 to 24.4 ps for the same reason. This layout ran with the 5 ps margin.
-The 15 ps margin of ``HOLD_SLACK_MARGIN_itz_fe`` has not been run, because
-the layouts were closed before it.
+Under the minimum input delay of 27 ps a path from an input carries its own
+hold margin, so the units need more hold buffers than under the former
+delays of 118 ps (``itz_meas`` 2,468 against 1,067, ``itz_rsmp`` 1,940
+against 637, ``itz_sync`` 3,667 against 3,470). Three units take settings
+of their own in ``syn/config.mk``:
 
-``itz_code`` passes with the macro clock drivers under the present port
-delays, with 152 hold buffers more than under the former ones. ``itz_code``
-and ``itz_fe`` passed with the macro clock drivers under the former port
-delays (Macro clock pins below).
-Without them its clock tree stage needed 2,468 hold buffers at the 5 ps
-margin and stopped at the buffer limit of hold repair twice with 20 ps, at
-best with -86.1 ps left on the write data of the secondary mask register
-file. An earlier run with the stock tree and the port delays against the
-ideal clock was stopped in detailed routing at 13,114 MB, to free the
-machine for a CI run.
+* ``itz_meas`` stopped in clock tree synthesis at the default limit of
+  20 % of the instances in hold buffers (2,069), with every endpoint at 1.4
+  ps or more but inside the 5 ps margin. It passes with a limit of 40 %
+  (``HOLD_BUFFER_PERCENT_itz_meas``, ``syn/cts_repair.tcl``).
+* ``itz_fe`` missed BC hold by 1.8 ps with the 5 ps margin, on the read
+  address of a sample ring register file that comes from the
+  ``ring_rd_addr`` input, because the routed wires took more than the
+  margin. It passes with 15 ps (``HOLD_SLACK_MARGIN_itz_fe``).
+* ``itz_rsmp`` missed BC hold on the write data of the snapshot RAM by 20.7
+  ps with the stock clock tree and by 13.0 ps with the macro clock drivers,
+  both with a 20 ps margin, because the routed wires took about 40 ps of the
+  margin at those pins. It passes with the drivers and 45 ps
+  (``HOLD_SLACK_MARGIN_itz_rsmp``).
 
-``itz_sync`` passes with the stock clock tree. Its clock tree stage and global
-routing ran in one flow run, and detailed routing was resumed from the
-global-routing database of that run after the first run of the router had
-ended with its process gone, 90 % through its second iteration. The resumed
-router took 58 minutes, most of it in the first two iterations. With the port
-delays against the ideal clock, hold repair had stopped at its buffer limit
-with -103.0 ps left (6,396 buffers), led by the write data of the secondary
-mask RAM, which comes straight from ``code_rd_sec_mask``.
+The reduced ``itz_trk`` stopped in clock tree synthesis at the 20 % limit
+(7,011 buffers, -26.8 ps left on the write data of the latch register file)
+and passes with 30 % (``HOLD_BUFFER_PERCENT_itz_trk``). That layout was
+resumed from the placed design of the first run, and its wall time counts
+from clock tree synthesis. ``itz_code`` needs the macro clock drivers
+(Macro clock pins below), and with them 152 hold buffers more than under
+the former delays. ``itz_sync`` passes with the stock clock tree. With the
+port delays against the ideal clock instead of a flip-flop clock pin, its
+hold repair had stopped at the buffer limit with -103.0 ps left (6,396
+buffers), led by the write data of the secondary mask RAM, which comes
+straight from ``code_rd_sec_mask``.
 
-``itz_rsmp`` misses hold at BC by 20.7 ps on the write data of the
-snapshot RAM (``u_snapshot.g_row[3].g_col[1].g_m.u_macro/wd_in[3]``, and
-the other write data inputs of that macro and of ``g_row[1].g_col[0]``
-within 3 ps of it), although hold repair works with a 20 ps margin. Clock
-tree synthesis added 637 hold buffers and global routing 18, and the router
-violations went 1,382, 79, 49, 0. The routed wires therefore took about 40
-ps of the margin at these pins.
+``itz_host_glob`` misses WC setup by 35.4 ps on the read path from its
+``offset`` input to its ``glob_rdata`` output (``glob_rdata[3]`` the worst). A sub-module layout gives both ports the 30 % external delay of
+a unit port, so this path through the register read multiplexer gets 40 %
+of the period less the uncertainty. In ``itz_host`` it runs from
+``paddr_reg`` through the read multiplexers into ``prdata_reg``, one whole
+cycle. The layout is a first attempt, and no second one has been run.
 
-``itz_meas`` (RTL of ``c6344a7``) has no layout under the present port
-delays. Before repair 1,262 of its endpoints missed hold by up to 26.8 ps,
-and the clock tree stage stopped at
-the limit of 20 % of the instances in hold buffers (2,069), with every
-endpoint at 1.4 ps or more but inside the 5 ps margin. The second layout,
-with a limit of 40 % (``HOLD_BUFFER_PERCENT_itz_meas``), has not been run,
-because the layout of ``itz_trk`` ran until the layouts were closed.
-The ``itz_meas`` row above is that of the former port delays.
+Three sub-modules with macros missed hold at the macro pins in their first
+attempt, as ``itz_code`` and ``itz_rsmp`` did before their settings:
 
-``itz_meas`` and ``itz_fe`` had passed before with the port delays against
-the ``clk`` port. The 5 % minimum input delay was then short of the hold
-requirement on most input-to-flop paths (about -75 ps in ``itz_meas`` after
-clock tree synthesis), and hold repair put delay buffers on them (``itz_meas``
-9,688 cells, 56 minutes, ``itz_fe`` 11,130 cells, 84 minutes). With a 20 ps
-margin the clock tree stage of ``itz_meas`` stopped at the buffer limit, which
-is why the margin is 5 ps.
+* ``itz_cacq_stage`` stopped in clock tree synthesis at the hold buffer
+  limit with -32.8 ps left on the write data of its register file. With
+  the macro clock drivers the second attempt stopped there with -45.8 ps.
+* ``itz_loop_context`` stopped there with -119.7 ps left on the write data
+  of its state RAM. The second attempt, with the macro clock drivers,
+  stopped because the script found no free location for a driver.
+* ``itz_cacq_spectrum`` missed BC hold by 15.6 ps (WC by 6.9 ps) on the
+  write data and addresses of its RAM macros with the stock clock tree and
+  the 5 ps margin. Like ``itz_rsmp``, which holds the same eight
+  ``fakeram7_2048x39`` macros, it passes with the macro clock drivers and a
+  45 ps margin (``HOLD_SLACK_MARGIN_itz_cacq_spectrum``,
+  ``MACRO_CLOCK_DRIVERS_itz_cacq_spectrum``).
 
-``itz_trk`` (RTL of ``4548890``) passes at its reduced size with the stock
-clock tree under the present port delays, with 2.5 ps of hold slack left at
-BC. Its first layout stopped in clock tree synthesis at the limit of 20 % of
-the instances in hold buffers (7,011), with -26.8 ps left on the write data
-of the latch register file. The second layout was resumed from the placed
-design of the first with a limit of 30 % (``HOLD_BUFFER_PERCENT_itz_trk``,
-``syn/cts_repair.tcl``), and its wall time counts from clock tree synthesis.
-The first run took 19 minutes up to that point.
+No setting of ``syn/config.mk`` is kept for ``itz_cacq_stage`` and
+``itz_loop_context``, because neither attempt passed.
 
-``itz_fft_dp`` passes at full size and width with the stock clock tree. Its
-worst setup path at WC runs from the ``twiddle`` input into a butterfly
-product (``twiddle[76]`` to ``prod_ii_reg[0][141]``, 17.2 ps), because that
-input carries the 30 % external delay of a unit port, although in
-``itz_fft`` it comes from the registers of ``itz_fft_twiddle``. After clock
-tree synthesis 13 of these endpoints missed setup, the worst by 36.7 ps
-before repair and 5.0 ps after it, and after global routing 5 were left at
--18.6 ps. The routed layout meets setup on all of them.
-``itz_fft_twiddle`` passes with the stock clock tree and needed no setup
-repair. On its own it synthesizes to fewer cells than in the hierarchical
-run, because the constants of its tables then reach the products that they
-feed. ``itz_fft_ctrl`` passes as well. No other sub-module of any unit has
-been laid out.
+``itz_fft_dp`` has its worst WC setup path from the ``twiddle`` input into
+a butterfly product (``twiddle[76]`` to ``prod_ii_reg[0][141]``), because
+that input carries the 30 % external delay of a unit port, although in
+``itz_fft`` it comes from the registers of ``itz_fft_twiddle``.
+``itz_fft_twiddle`` synthesizes to fewer cells on its own than in the
+hierarchical run, because the constants of its tables then reach the
+products that they feed. No ECO or metal change has been made to any
+layout, and the flow keeps no script for one.
 
 Macro clock pins
 ~~~~~~~~~~~~~~~~
