@@ -43,17 +43,23 @@ Features not built
 Targets and tests not met
 -------------------------
 
-- ``make pnr U=fe`` misses BC hold by 1.8 ps on ``ring_rd_addr`` into the
-  sample ring register file under the 27 ps minimum input delay, because
-  the routed wires took more than the 5 ps repair margin (first of two
-  attempts, the 15 ps margin has not been run).
-- ``make pnr U=meas`` has no layout under the present port delays, because
-  clock tree synthesis stopped at the 20 % hold buffer limit (the 40 %
-  limit has not been run).
-- ``itz_sync``, ``itz_rsmp``, ``itz_fft_dp`` and ``itz_fft_twiddle`` have
-  layout figures only under the former minimum port delays, which do not
-  cover hold on paths between units, and the stitched top has not been
-  timed with propagated clocks.
+- The hold budget between units covers no path of ``itz_facq`` or of a
+  sub-module without a passing layout, and the stitched top has not been
+  timed with propagated clocks, because those units have no layout
+  (``doc/units/timing.rst``, Hold between units).
+- ``make pnr U=host/itz_host_glob`` misses WC setup by 35.4 ps on the read
+  path from ``offset`` to ``glob_rdata``, because a sub-module layout gives
+  both ports the 30 % external delay of a unit port, while in ``itz_host``
+  the path runs from ``paddr_reg`` to ``prdata_reg`` (first attempt, none
+  other run).
+- ``make pnr U=cacq/itz_cacq_stage`` stops in clock tree synthesis at the
+  hold buffer limit with -32.8 ps on the write data of its register file,
+  the best of two attempts (-45.8 ps with the macro clock drivers), because
+  the macro clock pins arrive late against the flip-flops.
+- ``make pnr U=loop/itz_loop_context`` stops in clock tree synthesis at the
+  hold buffer limit with -119.7 ps on the write data of its state RAM, the
+  best of two attempts (the second, with macro clock drivers, found no free
+  location for a driver), because the macro clock pins arrive late.
 - The memory-code CI cases ``top:boc_rate_pos``, ``top_terr:boc_rate_pos``
   and ``top:boc_rate_neg`` take 367 to 428 CPU seconds with coverage, over
   the 5 minutes per case that CI aims at (``COVERAGE=1 scripts/run_tests.sh
@@ -85,17 +91,11 @@ Targets and tests not met
   (``make synth-unit U=sync``).
 - ``make synth`` does not optimize across unit boundaries, which gives
   about 7 % more cells than a flat run.
-- ``itz_meas``, ``itz_fe``, ``itz_code`` and ``itz_sync`` pass their
-  layouts (``make pnr U=<unit>``) with at most 10 ps of hold slack at BC,
-  because hold repair stops at its 5 ps margin and the routed wires take
+- Every passing layout (``make pnr U=<unit>``) keeps at most 10.5 ps of
+  hold slack at BC (21.8 ps in ``itz_cacq_spectrum``),
+  because hold repair stops at its margin and the routed wires take
   part of it (``doc/units/timing.rst``, Layout results and Macro clock
   drivers in the other units).
-- ``make pnr U=rsmp`` fails hold at BC by 13.0 ps on the write data of the
-  snapshot RAM, the best of two attempts (20.7 ps with the stock clock tree,
-  13.0 ps with the macro clock drivers), because the routed wires take more
-  of the hold margin at those pins than repair leaves. The ``itz_fe``
-  layout predates the shared wipe-off mixer ``itz_wipe_mix``, which holds
-  the same registers as the stages it replaced.
 - ``itz_trk`` is laid out at one lane and four channels with a two-record
   dump FIFO (``make pnr U=trk``), so the multiplexers between lanes are in
   no layout.
@@ -111,27 +111,15 @@ Targets and tests not met
   about 30,000 cells an hour (cell counts from ``doc/units/timing.rst``,
   Sub-modules):
 
-  - ``make pnr U=fft/itz_fifo``, 12,662 cells, also the input FIFO of
-    ``itz_cacq``.
   - ``make pnr U=cacq/itz_cacq_prod_feed``, 37,071 cells.
   - ``make pnr U=cacq/itz_cacq_accum``, 32,491 cells with 8 macros.
-  - ``make pnr U=cacq/itz_cacq_seq``, 18,301 cells.
   - ``make pnr U=cacq/itz_cacq_peak``, 11,093 cells.
-  - ``make pnr U=cacq/itz_cacq_snap_feed``, 8,053 cells.
-  - ``make pnr U=cacq/itz_cacq_code_feed``, 6,831 cells.
-  - ``make pnr U=cacq/itz_cacq_stage``, 4,394 cells with its register files.
-  - ``make pnr U=cacq/itz_cacq_spectrum``, 1,745 cells with 8 macros.
   - ``make pnr U=cacq/itz_cacq_queue``, a 16 x 384 register file queue.
   - ``make pnr U=loop/itz_loop_filter``, 21,206 cells.
   - ``make pnr U=loop/itz_loop_datapath``, 24,353 cells.
   - ``make pnr U=loop/itz_loop_command``, 8,975 cells.
-  - ``make pnr U=loop/itz_loop_context``, 4,864 cells with its macro.
   - ``make pnr U=host/itz_host_dma``, 23,866 cells.
-  - ``make pnr U=host/itz_host_glob``, 13,769 cells.
   - ``make pnr U=host/itz_host_chan``, 11,638 cells with its macros.
-  - ``make pnr U=host/itz_host_own``, 5,020 cells.
-  - ``make pnr U=host/itz_host_obs``, 965 cells.
-  - ``make pnr U=host/itz_host_irq``, the interrupt logic.
 
 - The logic of a unit top is in no layout, because a sub-module layout
   covers only the modules below it: 620 cells of ``itz_fft``, 3,762 of
@@ -141,7 +129,7 @@ Targets and tests not met
 - A sub-module layout times every port against the 30 % and 5 % external
   delays of a unit port, so a path between two sub-modules without a
   register between them is timed against less of the period than it has.
-  ``itz_fft_dp`` keeps only 17.2 ps of WC setup slack on its ``twiddle``
+  ``itz_fft_dp`` keeps only 20.2 ps of WC setup slack on its ``twiddle``
   input, which in the unit comes straight from the registers of
   ``itz_fft_twiddle``.
 - The port delays of ``syn/constraint.sdc`` refer to the clock pin of the
