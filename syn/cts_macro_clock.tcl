@@ -75,16 +75,4 @@ if { $result != 0 } {
   save_progress 4_1_error
   error "Detailed placement failed after the macro clock drivers: $msg"
 }
-estimate_parasitics -placement
-if { [info exists ::env(HOLD_BUFFER_PERCENT)] } {
-  repair_timing_helper -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
-} else {
-  repair_timing_helper
-}
-set result [catch { detailed_placement } msg]
-if { $result != 0 } {
-  save_progress 4_1_error
-  error "Detailed placement failed in CTS: $msg"
-}
-check_placement -verbose
-report_metrics 4 "cts final"
+source [file join [file dirname [info script]] cts_repair.tcl]

@@ -40,19 +40,5 @@ foreach inst [$block getInsts] {
 }
 puts "Removed $removed padding buffers from the macro clock tree."
 
-# Repair timing as the stage does
-estimate_parasitics -placement
-if { [info exists ::env(HOLD_BUFFER_PERCENT)] } {
-  repair_timing_helper -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
-} else {
-  repair_timing_helper
-}
-
-# Legalize the buffers
-set result [catch { detailed_placement } msg]
-if { $result != 0 } {
-  save_progress 4_1_error
-  error "Detailed placement failed in CTS: $msg"
-}
-check_placement -verbose
-report_metrics 4 "cts final"
+# Repair timing and legalize as the stage does
+source [file join [file dirname [info script]] cts_repair.tcl]

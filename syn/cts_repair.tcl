@@ -1,8 +1,12 @@
-# Clock tree timing repair with a larger buffer limit
+# Clock tree timing repair and legalization
 
-# Repair hold as the stage does, with the buffer limit of the unit
+# Repair hold as the stage does, with the buffer limit of the unit where it sets one
 estimate_parasitics -placement
-repair_timing_helper -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
+if { [info exists ::env(HOLD_BUFFER_PERCENT)] } {
+  repair_timing_helper -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
+} else {
+  repair_timing_helper
+}
 
 # Legalize the buffers
 set result [catch { detailed_placement } msg]
